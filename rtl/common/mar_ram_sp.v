@@ -1,0 +1,46 @@
+// Single-port RAM wrapper
+
+module mar_ram_sp #(
+    parameter DEPTH  = 64,
+    parameter WIDTH  = 256,
+    parameter ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              ce,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
+);
+
+`ifdef MAR_ASAP7_MACROS
+  generate
+    if (DEPTH == 64 && WIDTH == 256) begin : g_fakeram
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else begin : g_unsupported
+      mar_ram_sp_unsupported_size u_error ();
+    end
+  endgenerate
+`else
+  mar_ram_sp_model #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_model (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+`endif
+
+endmodule

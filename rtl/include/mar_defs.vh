@@ -1,0 +1,180 @@
+// Marostica-NoC shared definitions
+
+`ifndef MAR_DEFS_VH
+`define MAR_DEFS_VH
+
+// Mesh geometry
+`define MAR_COORD_W 3
+`define MAR_NODE_W 6
+`define MAR_MESH_MAX 8
+
+// Router ports
+`define MAR_PORTS 5
+`define MAR_PORT_W 3
+`define MAR_PORT_LOCAL 0
+`define MAR_PORT_NORTH 1
+`define MAR_PORT_EAST 2
+`define MAR_PORT_SOUTH 3
+`define MAR_PORT_WEST 4
+
+// Mesh link directions of a node, router port = direction + 1
+`define MAR_DIRS 4
+`define MAR_DIR_NORTH 0
+`define MAR_DIR_EAST 1
+`define MAR_DIR_SOUTH 2
+`define MAR_DIR_WEST 3
+
+// Port masks of the admissible set
+`define MAR_SET_W 5
+`define MAR_SET_LOCAL 5'b00001
+`define MAR_SET_NORTH 5'b00010
+`define MAR_SET_EAST 5'b00100
+`define MAR_SET_SOUTH 5'b01000
+`define MAR_SET_WEST 5'b10000
+
+// Virtual channels: vc = {class, lane}
+`define MAR_VC_W 2
+`define MAR_NUM_VC 4
+`define MAR_VC_CLASS 1
+`define MAR_VC_LANE 0
+`define MAR_CLASS_REQ 1'b0
+`define MAR_CLASS_RSP 1'b1
+`define MAR_VC_DEPTH 6
+`define MAR_CREDIT_W 3
+`define MAR_CLASS_CREDIT_W 4
+
+// Flit
+`define MAR_FLIT_W 288
+`define MAR_DATA_W 256
+`define MAR_STRB_W 32
+`define MAR_F_DATA 255:0
+`define MAR_F_STRB 287:256
+`define MAR_WORD_BYTES 32
+`define MAR_PKT_BYTES 256
+`define MAR_PKT_FLITS 8
+`define MAR_FLITS_W 4
+
+// Head fields
+`define MAR_H_SET 4:0
+`define MAR_H_DST_X 7:5
+`define MAR_H_DST_Y 10:8
+`define MAR_H_SRC_X 13:11
+`define MAR_H_SRC_Y 16:14
+`define MAR_H_MODE 18:17
+`define MAR_H_STRICT 19
+`define MAR_H_PATH 20
+`define MAR_H_LANE 21
+`define MAR_H_PRIO 22
+`define MAR_H_TYPE 25:23
+`define MAR_H_AXI_ID 33:26
+`define MAR_H_RID 37:34
+`define MAR_H_TAG 49:38
+`define MAR_H_PKT_NUM 57:50
+`define MAR_H_FLITS 61:58
+`define MAR_H_RESP 63:62
+`define MAR_H_ADDR 103:64
+`define MAR_H_LEN 111:104
+`define MAR_H_SIZE 114:112
+`define MAR_H_BURST 116:115
+`define MAR_H_LOCK 117
+`define MAR_H_CACHE 121:118
+`define MAR_H_PROT 124:122
+`define MAR_H_QOS 128:125
+`define MAR_H_REGION 132:129
+`define MAR_H_USED_W 133
+
+// Head field widths
+`define MAR_TYPE_W 3
+`define MAR_RID_W 4
+`define MAR_TAG_W 12
+`define MAR_PKT_NUM_W 8
+
+// Packet types
+`define MAR_PKT_RD_REQ 3'd0
+`define MAR_PKT_WR_REQ 3'd1
+`define MAR_PKT_RD_RSP 3'd4
+`define MAR_PKT_WR_RSP 3'd5
+
+// Routing modes
+`define MAR_MODE_W 2
+`define MAR_MODE_XY 2'd0
+`define MAR_MODE_OE 2'd1
+`define MAR_MODE_DP 2'd2
+
+// Congestion threshold
+`define MAR_THRESH_W 4
+`define MAR_THRESH_MAX 4'd12
+
+// AXI4
+`define MAR_ADDR_W 40
+`define MAR_AXI_DATA_W 128
+`define MAR_AXI_STRB_W 16
+`define MAR_AXI_ID_W 8
+`define MAR_M_ID_W 14
+`define MAR_LEN_W 8
+`define MAR_SIZE_W 3
+`define MAR_BURST_W 2
+`define MAR_CACHE_W 4
+`define MAR_PROT_W 3
+`define MAR_QOS_W 4
+`define MAR_REGION_W 4
+`define MAR_RESP_W 2
+
+`define MAR_BURST_FIXED 2'b00
+`define MAR_BURST_INCR 2'b01
+`define MAR_BURST_WRAP 2'b10
+
+`define MAR_RESP_OKAY 2'b00
+`define MAR_RESP_EXOKAY 2'b01
+`define MAR_RESP_SLVERR 2'b10
+`define MAR_RESP_DECERR 2'b11
+
+// Interface sizes
+`define MAR_REMAP_ENTRIES 16
+`define MAR_OUTSTANDING 32
+`define MAR_OST_W 5
+`define MAR_ROB_SLOTS 128
+`define MAR_ROB_SLOT_W 7
+`define MAR_ROB_BANK_ROWS 64
+`define MAR_ROB_BANK_ADDR_W 6
+`define MAR_CDC_DEPTH 8
+`define MAR_CDC_PTR_W 4
+
+// APB
+`define MAR_APB_ADDR_W 12
+`define MAR_APB_DATA_W 32
+
+// Register offsets
+`define MAR_REG_ID 12'h000
+`define MAR_REG_NODE 12'h004
+`define MAR_REG_CTRL 12'h008
+`define MAR_REG_STATUS 12'h00C
+`define MAR_REG_THRESH 12'h010
+`define MAR_REG_TILE_BASE_LO 12'h020
+`define MAR_REG_TILE_BASE_HI 12'h024
+`define MAR_REG_TILE_SHIFT 12'h028
+`define MAR_REG_ILV_BASE_LO 12'h030
+`define MAR_REG_ILV_BASE_HI 12'h034
+`define MAR_REG_ILV_SHIFT 12'h038
+`define MAR_REG_ILV_TILES 12'h03C
+`define MAR_REG_QOS_CTRL 12'h040
+`define MAR_REG_RD_REGULATOR 12'h044
+`define MAR_REG_WR_REGULATOR 12'h048
+`define MAR_REG_ERR_STATUS 12'h050
+`define MAR_REG_ERR_ADDR_LO 12'h054
+`define MAR_REG_ERR_ADDR_HI 12'h058
+`define MAR_REG_ERR_INFO 12'h05C
+`define MAR_REG_IRQ_ENABLE 12'h060
+`define MAR_REG_CNT_CTRL 12'h07C
+`define MAR_REG_INJ_FLITS_REQ 12'h080
+`define MAR_REG_INJ_FLITS_RSP 12'h084
+`define MAR_REG_EJ_FLITS_REQ 12'h088
+`define MAR_REG_EJ_FLITS_RSP 12'h08C
+`define MAR_REG_INJ_PKTS_REQ 12'h090
+`define MAR_REG_INJ_PKTS_RSP 12'h094
+`define MAR_REG_EJ_PKTS_REQ 12'h098
+`define MAR_REG_EJ_PKTS_RSP 12'h09C
+
+`define MAR_ID_VALUE 32'h4D41_0100
+
+`endif
