@@ -1,0 +1,3 @@
+`verilator_config
+
+// Each waiver names the file and gives its reason.

@@ -1,0 +1,9 @@
+# Elaboration checks on a 2x2 mesh: every module of the full mesh appears at least once
+read_slang -D MAR_ELAB -I rtl/include -F build/elab/mesh.files --top mar_mesh -G MESH_X=2 -G MESH_Y=2
+hierarchy -check -top mar_mesh
+proc
+flatten
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$sr t:$dlatchsr
+stat

@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+"""Planted test bugs: draw one-line RTL faults into a table, or run the table."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ENABLED = os.path.join(ROOT, "dv", "mutants", "units_in_ci.txt")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>(?!=)", ">="),
+    (r"(?<![<>=!])<(?![=<])", "<="),
+    (r">=", ">"),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r"- 1'b1", "+ 1'b1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|valid|ready|state|count|credit|grant|full|empty|busy|pending|stall|alloc|free|last|idle")
+SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|endmodule|\.|\)|end\b|begin\b|else\s*begin|default)")
+
+
+def candidate_lines(path):
+    """Return (line number, text, kind) for lines a fault can be planted on."""
+    result = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            body = text.split("//")[0]
+            if not body.strip() or SKIP.match(body):
+                continue
+            if not any(re.search(pattern, body) for pattern, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(body) else "data"
+            result.append((number, text.rstrip("\n"), kind))
+    return result
+
+
+def plant(text, seed_index):
+    """Apply the first operator that matches the code part of a line."""
+    code, comment = (text.split("//", 1) + [""])[:2]
+    for pattern, replacement in OPERATORS:
+        matches = list(re.finditer(pattern, code))
+        if matches:
+            match = matches[seed_index % len(matches)]
+            new_code = code[:match.start()] + replacement + code[match.end():]
+            return new_code + ("//" + comment if comment else "")
+    return None
+
+
+def shuf(items, count, seed):
+    """Pick count items with shuf from a seeded random source."""
+    if not items:
+        return []
+    source = os.path.join(ROOT, "build", "mutants", "random-%s" % seed)
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    lines = "\n".join(str(index) for index in range(len(items))) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                            input=lines, capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(index)] for index in picked]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n")
+        handle.write("# never to the product, and run against the named test, which must fail.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(arguments):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    files = arguments.files
+    pool = [(path, number, text, kind) for path in files for number, text, kind in candidate_lines(path)
+            if (path, str(number)) not in taken]
+    control = [item for item in pool if item[3] == "control"]
+    data = [item for item in pool if item[3] == "data"]
+    half = arguments.count // 2
+    chosen = shuf(control, arguments.count - half, arguments.seed + "c") + shuf(data, half, arguments.seed + "d")
+    for index, (path, number, text, kind) in enumerate(chosen):
+        new = plant(text, index)
+        if new is None or new == text:
+            continue
+        rows.append({"id": str(next_id), "unit": arguments.unit, "file": path, "line": str(number),
+                     "kind": kind, "old": text.strip(), "new": new.strip(), "test": arguments.test})
+        print("mutants: drew %d %s:%d (%s)" % (next_id, path, number, kind))
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row, work):
+    copy = os.path.join(work, "m%s" % row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "obj_dir"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    suite, _, test = row["test"].partition(" ")
+    command = ["bash", "dv/%s/run.sh" % suite] + ([test] if test else [])
+    env = dict(os.environ, BUILD=os.path.join(copy, "build"))
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env, timeout=1800)
+    output = result.stdout + result.stderr
+    with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
+        handle.write(output)
+    if re.search(r"^FAIL ", output, re.M):
+        return "killed"
+    if result.returncode != 0:
+        return "error"
+    return "survived"
+
+
+def run(arguments):
+    enabled = set()
+    if os.path.exists(ENABLED):
+        enabled = {line.split()[0] for line in open(ENABLED) if line.strip() and not line.startswith("#")}
+    rows = [row for row in read_table() if row["unit"] in enabled]
+    work = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0}
+    for row in rows:
+        print("mutants: running %s %s:%s against %s" % (row["id"], row["file"], row["line"], row["test"]), flush=True)
+        outcome = run_one(row, work)
+        counts[outcome] += 1
+        print("%s mutant-%s: %s" % ("PASS" if outcome == "killed" else "FAIL", row["id"], outcome), flush=True)
+    print("mutants: %d rows of units %s" % (len(rows), " ".join(sorted(enabled)) or "(none)"))
+    print("%d passed, %d failed" % (counts["killed"], len(rows) - counts["killed"]))
+    return 0 if counts["killed"] == len(rows) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", default="marostica")
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("files", nargs="+")
+    commands.add_parser("run")
+    arguments = parser.parse_args()
+    if arguments.command == "draw":
+        draw(arguments)
+        return 0
+    return run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
