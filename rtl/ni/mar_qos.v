@@ -1,0 +1,106 @@
+// QoS priority and injection regulators
+
+`include "mar_defs.vh"
+
+module mar_qos (
+    input wire clk,
+    input wire rst_n,
+    input wire [`MAR_QOS_W-1:0] cfg_qos_level,
+    input wire cfg_rd_reg_en,
+    input wire [7:0] cfg_rd_reg_rate,
+    input wire [11:0] cfg_rd_reg_depth,
+    input wire cfg_wr_reg_en,
+    input wire [7:0] cfg_wr_reg_rate,
+    input wire [11:0] cfg_wr_reg_depth,
+    input wire [`MAR_QOS_W-1:0] ar_qos,
+    output wire ar_prio,
+    input wire [`MAR_QOS_W-1:0] aw_qos,
+    output wire aw_prio,
+    input wire rd_charge_valid,
+    input wire [`MAR_FLITS_W-1:0] rd_charge_flits,
+    input wire wr_charge_valid,
+    input wire [`MAR_FLITS_W-1:0] wr_charge_flits,
+    output wire rd_allow,
+    output wire wr_allow
+);
+
+  // Tokens are counted in 1/256 flit and signed, so a charge can take a bucket below zero
+  localparam FRACTION_W = 8;
+  localparam DEPTH_W = 12;
+  localparam RATE_W = 8;
+  localparam LEVEL_W = DEPTH_W + FRACTION_W + 2;
+  localparam DIRECTIONS = 2;
+  localparam DIR_READ = 0;
+  localparam DIR_WRITE = 1;
+  localparam signed [LEVEL_W-1:0] ONE_TOKEN = 1 <<< FRACTION_W;
+  localparam signed [LEVEL_W-1:0] FLOOR = -(`MAR_PKT_FLITS <<< FRACTION_W);
+
+  wire [DIRECTIONS-1:0] enable;
+  wire [RATE_W-1:0] rate[0:DIRECTIONS-1];
+  wire [DEPTH_W-1:0] depth[0:DIRECTIONS-1];
+  wire [DIRECTIONS-1:0] charge_valid;
+  wire [`MAR_FLITS_W-1:0] charge_flits[0:DIRECTIONS-1];
+  wire [DIRECTIONS-1:0] allow;
+
+  // Map AxQOS to two levels
+  assign ar_prio = ar_qos >= cfg_qos_level;
+  assign aw_prio = aw_qos >= cfg_qos_level;
+
+  // Gather both directions
+  assign enable[DIR_READ] = cfg_rd_reg_en;
+  assign rate[DIR_READ] = cfg_rd_reg_rate;
+  assign depth[DIR_READ] = cfg_rd_reg_depth;
+  assign charge_valid[DIR_READ] = rd_charge_valid;
+  assign charge_flits[DIR_READ] = rd_charge_flits;
+  assign enable[DIR_WRITE] = cfg_wr_reg_en;
+  assign rate[DIR_WRITE] = cfg_wr_reg_rate;
+  assign depth[DIR_WRITE] = cfg_wr_reg_depth;
+  assign charge_valid[DIR_WRITE] = wr_charge_valid;
+  assign charge_flits[DIR_WRITE] = wr_charge_flits;
+  assign rd_allow = allow[DIR_READ];
+  assign wr_allow = allow[DIR_WRITE];
+
+  genvar dir;
+  generate
+    for (dir = 0; dir < DIRECTIONS; dir = dir + 1) begin : g_bucket
+      reg signed  [LEVEL_W-1:0] level_reg;
+      reg signed  [LEVEL_W-1:0] level_next;
+      wire signed [LEVEL_W-1:0] full_level;
+      wire signed [LEVEL_W-1:0] refill;
+      wire signed [LEVEL_W-1:0] charge;
+      wire signed [LEVEL_W-1:0] sum;
+
+      assign full_level = $signed({2'b00, depth[dir], {FRACTION_W{1'b0}}});
+      assign refill = $signed({{(LEVEL_W - RATE_W) {1'b0}}, rate[dir]});
+      assign charge = charge_valid[dir] ? $signed(
+          {{(LEVEL_W - `MAR_FLITS_W - FRACTION_W) {1'b0}}, charge_flits[dir], {FRACTION_W{1'b0}}}
+      ) : {LEVEL_W{1'b0}};
+      assign sum = level_reg + refill - charge;
+
+      // Hold a disabled bucket full, so enabling it starts from DEPTH
+      always @(*) begin
+        if (!enable[dir]) begin
+          level_next = full_level;
+        end else if (sum > full_level) begin
+          level_next = full_level;
+        end else if (sum < FLOOR) begin
+          level_next = FLOOR;
+        end else begin
+          level_next = sum;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          level_reg <= {LEVEL_W{1'b0}};
+        end else begin
+          level_reg <= level_next;
+        end
+      end
+
+      // Issue while one whole token remains
+      assign allow[dir] = !enable[dir] || (level_reg >= ONE_TOKEN);
+    end
+  endgenerate
+
+endmodule
