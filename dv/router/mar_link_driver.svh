@@ -1,0 +1,111 @@
+// Input link driver
+
+class mar_link_driver;
+  virtual mar_router_if vif;
+  mar_scoreboard scoreboard;
+  int port;
+  int idle_percent;
+  mar_packet pending[`MAR_NUM_VC][$];
+  int credits[`MAR_NUM_VC];
+  int flits_sent[`MAR_NUM_VC];
+  int credits_back[`MAR_NUM_VC];
+  int next_arrival[`MAR_NUM_VC];
+  longint flit_cycles[$];
+  longint credit_cycles[$];
+
+  function new(virtual mar_router_if vif, mar_scoreboard scoreboard, int port);
+    this.vif = vif;
+    this.scoreboard = scoreboard;
+    this.port = port;
+    clear();
+  endfunction
+
+  function void clear();
+    for (int v = 0; v < `MAR_NUM_VC; v++) begin
+      pending[v].delete();
+      credits[v] = `MAR_VC_DEPTH;
+      flits_sent[v] = 0;
+      credits_back[v] = 0;
+      next_arrival[v] = 0;
+    end
+    flit_cycles.delete();
+    credit_cycles.delete();
+  endfunction
+
+  function void enqueue(mar_packet packet);
+    int v = packet.in_vc();
+    packet.arrival = next_arrival[v]++;
+    pending[v].push_back(packet);
+  endfunction
+
+  function bit busy();
+    for (int v = 0; v < `MAR_NUM_VC; v++) if (pending[v].size() > 0) return 1;
+    return 0;
+  endfunction
+
+  function bit credits_home();
+    for (int v = 0; v < `MAR_NUM_VC; v++) if (credits[v] != `MAR_VC_DEPTH) return 0;
+    return 1;
+  endfunction
+
+  // Drive junk while idle so that the router must qualify every field by valid
+  function void drive_idle();
+    bit [`MAR_FLIT_W-1:0] junk;
+    for (int w = 0; w < `MAR_FLIT_W / 32; w++) junk[32*w+:32] = $urandom();
+    vif.s_flit_valid[port] = 1'b0;
+    vif.s_flit_vc[port] = $urandom();
+    vif.s_flit_head[port] = $urandom();
+    vif.s_flit_tail[port] = $urandom();
+    vif.s_flit_data[port] = junk;
+  endfunction
+
+  function void step(longint cycle);
+    bit credit_valid;
+    bit [`MAR_VC_W-1:0] credit_vc;
+    int choices[$];
+    int v;
+    int index;
+    mar_packet packet;
+
+    // Sample the credit wire before this cycle's send
+    credit_valid = vif.s_credit_valid[port];
+    credit_vc = vif.s_credit_vc[port];
+
+    // Pick a VC that holds a flit and a credit
+    for (int c = 0; c < `MAR_NUM_VC; c++)
+      if (pending[c].size() > 0 && credits[c] > 0) choices.push_back(c);
+
+    if (choices.size() > 0 && $urandom_range(99) >= idle_percent) begin
+      v = choices[$urandom_range(choices.size() - 1)];
+      packet = pending[v][0];
+      index = packet.flits_sent;
+
+      // Send one flit
+      vif.s_flit_valid[port] = 1'b1;
+      vif.s_flit_vc[port] = v;
+      vif.s_flit_head[port] = (index == 0);
+      vif.s_flit_tail[port] = (index == packet.length() - 1);
+      vif.s_flit_data[port] = packet.flits[index];
+      credits[v]--;
+      flits_sent[v]++;
+      flit_cycles.push_back(cycle);
+      scoreboard.flits_in++;
+
+      if (index == 0) packet.head_in_cycle = cycle;
+      packet.flits_sent++;
+      if (packet.flits_sent == packet.length()) void'(pending[v].pop_front());
+    end else begin
+      drive_idle();
+    end
+
+    // Count the credit at the end of the cycle
+    if (credit_valid) begin
+      credits[credit_vc]++;
+      credits_back[credit_vc]++;
+      credit_cycles.push_back(cycle);
+      if (credits[credit_vc] > `MAR_VC_DEPTH)
+        mar_log::error($sformatf("input %0d vc %0d: credit returned for a flit never sent", port,
+                                 credit_vc));
+    end
+  endfunction
+endclass

@@ -1,0 +1,30 @@
+// Router test links
+
+`include "mar_defs.vh"
+
+interface mar_router_if (
+    input logic clk
+);
+  logic rst_n;
+  logic [`MAR_COORD_W-1:0] node_x;
+  logic [`MAR_COORD_W-1:0] node_y;
+  logic [`MAR_THRESH_W-1:0] cfg_threshold;
+
+  // Input links and their credit wires
+  logic s_flit_valid[`MAR_PORTS];
+  logic [`MAR_VC_W-1:0] s_flit_vc[`MAR_PORTS];
+  logic s_flit_head[`MAR_PORTS];
+  logic s_flit_tail[`MAR_PORTS];
+  logic [`MAR_FLIT_W-1:0] s_flit_data[`MAR_PORTS];
+  logic s_credit_valid[`MAR_PORTS];
+  logic [`MAR_VC_W-1:0] s_credit_vc[`MAR_PORTS];
+
+  // Output links and their credit wires
+  logic m_flit_valid[`MAR_PORTS];
+  logic [`MAR_VC_W-1:0] m_flit_vc[`MAR_PORTS];
+  logic m_flit_head[`MAR_PORTS];
+  logic m_flit_tail[`MAR_PORTS];
+  logic [`MAR_FLIT_W-1:0] m_flit_data[`MAR_PORTS];
+  logic m_credit_valid[`MAR_PORTS];
+  logic [`MAR_VC_W-1:0] m_credit_vc[`MAR_PORTS];
+endinterface

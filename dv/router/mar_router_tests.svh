@@ -1,0 +1,575 @@
+// Router tests
+
+class mar_router_tests;
+  mar_router_env env;
+  int age_wait;
+
+  function new(virtual mar_router_if vif);
+    env = new(vif);
+  endfunction
+
+  // Find a strict single-output route from an input to an output
+  function mar_packet route_between(int in_port, int out_port, int cls, int lane, int data_flits,
+                                    bit prio = 0);
+    int kinds[4] = '{KIND_XY, KIND_DP_STRICT0, KIND_DP_STRICT1, KIND_OE_STRICT};
+    bit [`MAR_SET_W-1:0] set;
+    int descriptor;
+    int dst;
+
+    foreach (kinds[k])
+      foreach (env.candidates[in_port][kinds[k]][i]) begin
+        descriptor = env.candidates[in_port][kinds[k]][i];
+        dst = destination_of(descriptor);
+        set = mar_route_model::admissible(kind_mode(kinds[k]), env.node_x, env.node_y,
+                                          source_of(descriptor) % MESH_X, dst % MESH_X,
+                                          dst / MESH_X);
+        if (mar_route_model::preferred(set, kind_path(kinds[k])) == out_port)
+          return env.packet_of(in_port, kinds[k], descriptor, cls, lane, data_flits, prio);
+      end
+    return null;
+  endfunction
+
+  // Expected output at zero load with every credit free
+  function int idle_choice(mar_packet packet);
+    bit [`MAR_SET_W-1:0] set;
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    if (packet.mode == `MAR_MODE_OE && !packet.strict) return mar_route_model::preferred(set, 0);
+    return mar_route_model::preferred(set, packet.path);
+  endfunction
+
+  // Single flits and a full packet at zero load, every input to every output
+  task latency();
+    mar_packet packet;
+    int pairs;
+    mar_link_driver driver;
+
+    pairs = 0;
+    for (int p = 0; p < `MAR_PORTS; p++)
+      for (int o = 0; o < `MAR_PORTS; o++)
+        for (int length = 1; length <= `MAR_PKT_FLITS + 1; length += `MAR_PKT_FLITS) begin
+          packet = route_between(p, o, pairs % 2, $urandom_range(1), length - 1);
+          if (packet == null) continue;
+          driver = env.drivers[p];
+          driver.flit_cycles.delete();
+          driver.credit_cycles.delete();
+          env.send(packet);
+          env.drain("latency");
+          env.run(4);
+          pairs++;
+
+          // Each flit leaves three cycles after its link cycle
+          for (int f = 0; f < packet.length(); f++)
+            if (packet.flit_out_cycle[f] != driver.flit_cycles[f] + 3)
+              mar_log::error($sformatf("%s: flit %0d on input in cycle %0d left in cycle %0d",
+                                       packet.describe(), f, driver.flit_cycles[f],
+                                       packet.flit_out_cycle[f]));
+
+          // Each credit is on the wire two cycles after its link cycle
+          if (driver.credit_cycles.size() != packet.length())
+            mar_log::error($sformatf("%s: %0d credits returned for %0d flits", packet.describe(),
+                                     driver.credit_cycles.size(), packet.length()));
+          else
+            for (int f = 0; f < packet.length(); f++)
+              if (driver.credit_cycles[f] != driver.flit_cycles[f] + 2)
+                mar_log::error($sformatf("%s: credit of flit %0d in cycle %0d, expected %0d",
+                                         packet.describe(), f, driver.credit_cycles[f],
+                                         driver.flit_cycles[f] + 2));
+        end
+    mar_log::info($sformatf("latency: %0d input and output pairs checked", pairs));
+    if (pairs < 6) mar_log::error("latency: too few routes through this node");
+  endtask
+
+  // One VC streams 200 flits straight through
+  task stream(int data_flits);
+    mar_packet packets[$];
+    mar_packet packet;
+    longint first_out;
+    longint first_in;
+    int in_port;
+    int out_port;
+    int index;
+    int remaining;
+
+    // Pick a straight route, west to east or south to north
+    in_port = `MAR_PORT_WEST;
+    out_port = `MAR_PORT_EAST;
+    if (route_between(in_port, out_port, 0, 0, 0) == null) begin
+      in_port = `MAR_PORT_SOUTH;
+      out_port = `MAR_PORT_NORTH;
+    end
+
+    remaining = 200;
+    while (remaining > 0) begin
+      packet = route_between(in_port, out_port, `MAR_CLASS_REQ, 0,
+                             (remaining > data_flits) ? data_flits : remaining - 1);
+      if (packet == null) begin
+        mar_log::error("stream: no straight route through this node");
+        return;
+      end
+      remaining -= packet.length();
+      packets.push_back(packet);
+      env.send(packet);
+    end
+    env.drain("stream");
+
+    // Check for one flit per cycle on both links
+    index = 0;
+    first_in = env.drivers[in_port].flit_cycles[0];
+    first_out = packets[0].flit_out_cycle[0];
+    foreach (packets[k])
+      for (int f = 0; f < packets[k].length(); f++) begin
+        if (packets[k].flit_out_cycle[f] != first_out + index)
+          mar_log::error($sformatf("stream: flit %0d left in cycle %0d, expected %0d", index,
+                                   packets[k].flit_out_cycle[f], first_out + index));
+        if (env.drivers[in_port].flit_cycles[index] != first_in + index)
+          mar_log::error($sformatf("stream: flit %0d entered in cycle %0d, input short of credits",
+                                   index, env.drivers[in_port].flit_cycles[index]));
+        index++;
+      end
+    mar_log::info($sformatf("stream: %0d flits left in %0d cycles, first after %0d cycles", index,
+                            packets[$].tail_out_cycle - first_out + 1, first_out - first_in));
+  endtask
+
+  // A low-priority packet against two saturating high-priority streams
+  task aging(int data_flits);
+    int out_port;
+    int stream_ports[$];
+    int low_port;
+    mar_packet low;
+    int bound;
+    int cycles;
+
+    out_port = `MAR_PORT_EAST;
+    low_port = -1;
+    for (int p = `MAR_PORTS - 1; p >= 0; p--) begin
+      if (route_between(p, out_port, 0, 0, 0) == null) continue;
+      if (stream_ports.size() < 2 && p != `MAR_PORT_LOCAL) stream_ports.push_back(p);
+      else if (low_port < 0) low_port = p;
+    end
+    if (stream_ports.size() < 2 || low_port < 0) begin
+      mar_log::error("aging: fewer than three inputs reach the east output here");
+      return;
+    end
+
+    // Saturate the output with high-priority requests on both lanes
+    foreach (stream_ports[s])
+      for (int k = 0; k < 40; k++)
+        env.send(route_between(stream_ports[s], out_port, `MAR_CLASS_REQ, s, `MAR_PKT_FLITS, 1));
+    env.run(60);
+
+    // A low-priority response in the other class, so it needs only the switch
+    low = route_between(low_port, out_port, `MAR_CLASS_RSP, 0, data_flits, 0);
+    env.send(low);
+    env.wait_flits(low, low.length(), "aging");
+    cycles = low.tail_out_cycle - low.head_in_cycle;
+    foreach (low.flit_out_cycle[f])
+      mar_log::info($sformatf("aging: low-priority flit %0d left in cycle %0d", f,
+                              low.flit_out_cycle[f]));
+
+    // The head is buffered after its link cycle, waits age_wait cycles to become aged,
+    // then loses at most one round to each of the two other inputs before stage 2 and the
+    // output register. Data flits age in the buffer behind it and can lose the same two
+    // rounds each. Flits past the sixth enter only on credits freed by the first ones, three
+    // cycles after their grant, and then age once more.
+    bound = (age_wait + 5) + 3 * data_flits;
+    if (data_flits >= `MAR_VC_DEPTH) bound += 3 + age_wait + 4;
+    mar_log::info($sformatf("aging: streams from ports %0d and %0d, low priority from %0d",
+                            stream_ports[0], stream_ports[1], low_port));
+    mar_log::info($sformatf("aging: low-priority packet took %0d cycles (bound %0d)", cycles,
+                            bound));
+    if (cycles > bound)
+      mar_log::error($sformatf("aging: low-priority packet took %0d cycles, bound %0d", cycles,
+                               bound));
+    env.drain("aging");
+  endtask
+
+  // Hold class-1 credits at an output with strict fillers
+  task hold_credits(int out_port, int count);
+    mar_packet filler;
+    for (int k = 0; k < count; k++) begin
+      filler = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_RSP, k % 2, 0);
+      if (filler == null) begin
+        mar_log::error($sformatf("no strict route from local to port %0d", out_port));
+        return;
+      end
+      env.send(filler);
+    end
+    env.sinks[out_port].hold_class(`MAR_CLASS_RSP, 1'b1);
+    env.wait_done("hold credits");
+  endtask
+
+  function void release_all();
+    for (int p = 0; p < `MAR_PORTS; p++)
+      for (int v = 0; v < `MAR_NUM_VC; v++) env.sinks[p].hold[v] = 1'b0;
+  endfunction
+
+  // Find a loose descriptor from the local input with two admissible outputs
+  function int two_way(int kind);
+    bit [`MAR_SET_W-1:0] set;
+    int descriptor;
+    int dst;
+    foreach (env.candidates[`MAR_PORT_LOCAL][kind][i]) begin
+      descriptor = env.candidates[`MAR_PORT_LOCAL][kind][i];
+      dst = destination_of(descriptor);
+      set = mar_route_model::admissible(kind_mode(kind), env.node_x, env.node_y, env.node_x,
+                                        dst % MESH_X, dst / MESH_X);
+      if (mar_route_model::count_of(set) == 2) return descriptor;
+    end
+    return -1;
+  endfunction
+
+  // One selection case: hold credits, set the threshold, send a loose packet
+  task selection_case(int kind, int descriptor, bit path, int threshold, int held_y, int held_x,
+                      bit expect_y);
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int x_port;
+
+    packet = env.packet_of(`MAR_PORT_LOCAL, kind, descriptor, `MAR_CLASS_RSP, $urandom_range(1),
+                           $urandom_range(`MAR_PKT_FLITS), $urandom_range(1));
+    packet.path = path;
+    packet.build(env.node_x, env.node_y);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+
+    env.set_threshold(threshold);
+    hold_credits(y_port, held_y);
+    hold_credits(x_port, held_x);
+    env.run(10);
+
+    packet.expect_port = expect_y ? y_port : x_port;
+    env.send(packet);
+    env.wait_flits(packet, 1, "selection");
+    mar_log::info($sformatf("selection: mode %0d path %0d threshold %0d, room %0d on Y, %0d on X",
+                            packet.mode, path, threshold, 2 * `MAR_VC_DEPTH - held_y,
+                            2 * `MAR_VC_DEPTH - held_x));
+    mar_log::info($sformatf("selection: took %0s", (packet.out_port == y_port) ? "Y" : "X"));
+    release_all();
+    env.drain("selection");
+    env.run(10);
+  endtask
+
+  // Dual-path fallback against the threshold
+  task fallback_dp();
+    int descriptor;
+    descriptor = two_way(KIND_DP_LOOSE);
+    if (descriptor < 0) begin
+      mar_log::error("fallback_dp: no two-way route from this node");
+      return;
+    end
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 0, 0, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 0, 0, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 6, 0, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 7, 0, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 1, 0, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 0, 0, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 8, 10, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 8, 8, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 0, 11, 0, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 0, 7, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 0, 6, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 7, 9, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 3, 11, 10, 0);
+  endtask
+
+  // Flits parked in the router count against their output
+  task fallback_parked();
+    mar_packet packet;
+    mar_packet parked;
+    mar_packet filler;
+    bit [`MAR_SET_W-1:0] set;
+    int descriptor;
+    int y_port;
+    int x_port;
+    int parked_port;
+
+    descriptor = two_way(KIND_DP_LOOSE);
+    if (descriptor < 0) begin
+      mar_log::error("fallback_parked: no two-way route from this node");
+      return;
+    end
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 1, 0, 0);
+    packet.path = 1'b0;
+    packet.build(env.node_x, env.node_y);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+
+    // Find another input with a strict route to the Y output
+    parked = null;
+    for (int p = 1; p < `MAR_PORTS && parked == null; p++)
+      if (p != y_port) begin
+        parked = route_between(p, y_port, `MAR_CLASS_RSP, 0, `MAR_PKT_FLITS);
+        parked_port = p;
+      end
+    if (parked == null) begin
+      mar_log::error("fallback_parked: no input reaches the Y output");
+      return;
+    end
+
+    // Use up every credit of lane 0 at the Y output
+    for (int k = 0; k < `MAR_VC_DEPTH; k++) begin
+      filler = route_between(`MAR_PORT_LOCAL, y_port, `MAR_CLASS_RSP, 0, 0);
+      env.send(filler);
+    end
+    env.sinks[y_port].hold_class(`MAR_CLASS_RSP, 1'b1);
+    env.wait_done("fallback_parked");
+
+    // Park six flits of a lane-0 packet in the input buffer, allocated to the Y output
+    env.send(parked);
+    env.run(20);
+    if (parked.flits_sent != `MAR_VC_DEPTH || parked.flits_seen != 0)
+      mar_log::error($sformatf("fallback_parked: %0d flits parked, %0d left", parked.flits_sent,
+                               parked.flits_seen));
+
+    // Six free credits less six parked flits leave no room on Y
+    env.set_threshold(6);
+    env.run(5);
+    packet.expect_port = x_port;
+    env.send(packet);
+    env.wait_flits(packet, 1, "fallback_parked");
+    mar_log::info($sformatf("fallback_parked: parked from port %0d, loose packet took port %0d",
+                            parked_port, packet.out_port));
+    release_all();
+    env.drain("fallback_parked");
+  endtask
+
+  // Odd-even loose: more room wins, Y on a tie
+  task fallback_oe();
+    int descriptor;
+    descriptor = two_way(KIND_OE_LOOSE);
+    if (descriptor < 0) begin
+      mar_log::error("fallback_oe: no two-way route from this node");
+      return;
+    end
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 6, 0, 0, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 6, 0, 0, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 6, 3, 0, 0);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 6, 0, 3, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 12, 3, 3, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 0, 5, 4, 0);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 12, 4, 5, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 0, 1, 0, 0);
+  endtask
+
+  // A source in the destination's column never splits, even when congested
+  task same_column();
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int descriptor;
+    int only_port;
+    int sent;
+
+    env.set_threshold(12);
+    sent = 0;
+    for (int p = 0; p < `MAR_PORTS; p++)
+      for (int k = 0; k < ROUTE_KINDS; k++)
+        foreach (env.candidates[p][k][i]) begin
+          descriptor = env.candidates[p][k][i];
+          if (source_of(descriptor) % MESH_X != destination_of(descriptor) % MESH_X) continue;
+          if (source_of(descriptor) == destination_of(descriptor)) continue;
+          if ($urandom_range(2) != 0) continue;
+          packet = env.packet_of(p, k, descriptor, `MAR_CLASS_RSP,
+                                 $urandom_range(1), $urandom_range(`MAR_PKT_FLITS),
+                                 $urandom_range(1));
+          set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                            packet.dst_x, packet.dst_y);
+          only_port = mar_route_model::port_of(set);
+          if (only_port == `MAR_PORT_LOCAL) continue;
+
+          // Congest the only output so that a loose packet would rather fall back
+          hold_credits(only_port, 8);
+          packet.expect_port = only_port;
+          env.send(packet);
+          env.wait_flits(packet, 1, "same column");
+          release_all();
+          env.drain("same column");
+          sent++;
+        end
+    mar_log::info($sformatf("same column: %0d packets sent through a congested only output",
+                            sent));
+    if (sent == 0) mar_log::error("same column: no packet in a destination column passes here");
+  endtask
+
+  // Every route kind from every input, alone at zero load
+  task route_table();
+    mar_packet packet;
+    int descriptor;
+    int sent;
+    int cls;
+
+    env.set_threshold(6);
+    sent = 0;
+    for (int p = 0; p < `MAR_PORTS; p++)
+      for (int k = 0; k < ROUTE_KINDS; k++)
+        for (int n = 0; n < 12; n++) begin
+          descriptor = env.pick(p, k);
+          if (descriptor < 0) break;
+          cls = kind_strict(k) ? $urandom_range(1) : `MAR_CLASS_RSP;
+          packet = env.packet_of(p, k, descriptor, cls, $urandom_range(1),
+                                 $urandom_range(`MAR_PKT_FLITS), $urandom_range(1));
+          packet.expect_port = idle_choice(packet);
+          env.send(packet);
+          env.drain("route table");
+          env.run(3);
+          sent++;
+        end
+    mar_log::info($sformatf("route table: %0d packets checked", sent));
+  endtask
+
+  // Random traffic on every input with random backpressure
+  function void queue_random(int per_input, int max_idle);
+    mar_packet packet;
+    for (int p = 0; p < `MAR_PORTS; p++) begin
+      env.drivers[p].idle_percent = $urandom_range(max_idle);
+      env.sinks[p].min_delay = $urandom_range(2);
+      env.sinks[p].max_extra = $urandom_range(12);
+      env.sinks[p].stall_percent = $urandom_range(40);
+      for (int k = 0; k < per_input; k++) begin
+        packet = env.random_packet(p);
+        if (packet != null) env.send(packet);
+      end
+    end
+    env.set_threshold($urandom_range(12));
+    mar_log::info($sformatf("random: %0d packets queued", env.scoreboard.packets_added));
+  endfunction
+
+  task random_traffic(int stop_after = 0);
+    int sink_port;
+    int hold_vc;
+    longint hold_until[`MAR_PORTS][`MAR_NUM_VC];
+    longint last_change;
+    int last_out;
+
+    foreach (hold_until[p, v]) hold_until[p][v] = 0;
+
+    last_change = env.cycle;
+    last_out = env.scoreboard.flits_out;
+    while (!env.scoreboard.all_done()) begin
+      env.step();
+      if (stop_after > 0 && env.cycle >= stop_after) return;
+
+      // Congest a random output VC now and then
+      if ($urandom_range(99) < 2) begin
+        sink_port = $urandom_range(`MAR_PORTS - 1);
+        hold_vc = $urandom_range(`MAR_NUM_VC - 1);
+        env.sinks[sink_port].hold[hold_vc] = 1'b1;
+        hold_until[sink_port][hold_vc] = env.cycle + $urandom_range(200);
+      end
+      for (int p = 0; p < `MAR_PORTS; p++)
+        for (int v = 0; v < `MAR_NUM_VC; v++)
+          if (env.cycle >= hold_until[p][v]) env.sinks[p].hold[v] = 1'b0;
+      if ($urandom_range(999) == 0) env.set_threshold($urandom_range(12));
+
+      if (env.scoreboard.flits_out != last_out) begin
+        last_out = env.scoreboard.flits_out;
+        last_change = env.cycle;
+      end
+      if (env.cycle - last_change > env.hang_limit) begin
+        mar_log::error($sformatf("random: no flit left for %0d cycles", env.hang_limit));
+        env.report_stuck();
+        env.finish_test("hang");
+      end
+    end
+    release_all();
+    env.drain("random");
+    env.scoreboard.report_coverage();
+    mar_log::info($sformatf("random: %0d packets and %0d flits left", env.scoreboard.packets_done,
+                            env.scoreboard.flits_out));
+    mar_log::info($sformatf("random: %0d preferred and %0d fallback choices",
+                            env.scoreboard.preferred_taken, env.scoreboard.fallbacks));
+  endtask
+
+  // Reset under load, then a full load on the clean router
+  task reset_mid_traffic(int per_input);
+    queue_random(per_input, 70);
+    random_traffic(300 + $urandom_range(200));
+    mar_log::info($sformatf("reset: %0d of %0d packets out, %0d flits in flight",
+                            env.scoreboard.packets_done, env.scoreboard.packets_added,
+                            env.scoreboard.flits_in - env.scoreboard.flits_out));
+    env.reset_assert();
+
+    // Queue before the release so that the first cycle carries flits
+    queue_random(per_input, 0);
+    env.reset_release(16 + $urandom_range(8));
+    random_traffic();
+  endtask
+
+  // Credits back on every input equal the flits taken
+  function void check_credits();
+    for (int p = 0; p < `MAR_PORTS; p++)
+      for (int v = 0; v < `MAR_NUM_VC; v++)
+        if (env.drivers[p].credits_back[v] != env.drivers[p].flits_sent[v])
+          mar_log::error($sformatf("input %0d vc %0d: %0d credits returned for %0d flits", p, v,
+                                   env.drivers[p].credits_back[v],
+                                   env.drivers[p].flits_sent[v]));
+  endfunction
+
+  task run();
+    string name;
+    int x;
+    int y;
+    int seed;
+    int packets;
+    int max_idle;
+
+    // Read the test selection
+    name = "random";
+    x = 2;
+    y = 2;
+    seed = 1;
+    packets = 100;
+    max_idle = 70;
+    age_wait = 16;
+    void'($value$plusargs("TEST=%s", name));
+    void'($value$plusargs("X=%d", x));
+    void'($value$plusargs("Y=%d", y));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("PACKETS=%d", packets));
+    void'($value$plusargs("MAX_IDLE=%d", max_idle));
+    void'($value$plusargs("AGE_WAIT=%d", age_wait));
+    test_name = $sformatf("%s node (%0d,%0d) seed %0d", name, x, y, seed);
+    void'($urandom(seed));
+    mar_log::info($sformatf("start %s", test_name));
+
+    env.place(x, y);
+    env.set_threshold(6);
+    env.reset();
+
+    case (name)
+      "latency": latency();
+      "stream": stream(`MAR_PKT_FLITS);
+      "stream_single": stream(0);
+      "aging": aging(0);
+      "aging_long": aging(`MAR_PKT_FLITS);
+      "fallback_dp": fallback_dp();
+      "fallback_oe": fallback_oe();
+      "fallback_parked": fallback_parked();
+      "same_column": same_column();
+      "route_table": route_table();
+      "random": begin
+        queue_random(packets, max_idle);
+        random_traffic();
+      end
+      "reset_mid_traffic": reset_mid_traffic(packets);
+      default: mar_log::error($sformatf("unknown test %s", name));
+    endcase
+
+    // Final checks after the router is empty
+    release_all();
+    env.drain("final drain");
+    env.run(20);
+    env.scoreboard.final_check();
+    check_credits();
+
+    if (mar_log::errors == 0)
+      $display("RESULT PASS %s (%0d packets, %0d cycles)", test_name,
+               env.scoreboard.packets_done, env.cycle);
+    else $display("RESULT FAIL %s (%0d errors)", test_name, mar_log::errors);
+  endtask
+endclass

@@ -1,0 +1,95 @@
+#!/bin/bash
+# Router test runner
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${RTV_BUILD:-${BUILD:-$root/build}/rtv}
+binary=$build/obj/Vmar_router_tb
+mkdir -p "$build/logs"
+passed=0
+failed=0
+failures=()
+
+# Build the bench with the current RTL
+echo "building the router testbench in $build"
+if ! make -s -C "$root/dv/router" build RTV_BUILD="$build"; then
+  echo "FAIL build: see $build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Run one test and count its result
+run() {
+  local name=$1
+  shift
+  local log="$build/logs/$name.log"
+  local reason
+  echo "running $name"
+  timeout 600 "$binary" "$@" +verilator+rand+reset+2 > "$log" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^RESULT PASS" "$log"; then
+    passed=$((passed + 1))
+    echo "PASS $name: $(grep -m 1 '^RESULT' "$log" | cut -d' ' -f3-)"
+  else
+    failed=$((failed + 1))
+    failures+=("$name")
+    reason=$(grep -m 1 "ERROR\|Assertion\|%Error" "$log" | cut -c1-160)
+    echo "FAIL $name: ${reason:-exit status $status}"
+    grep -m 5 "ERROR\|Assertion\|%Error" "$log" | sed 's/^/  /'
+  fi
+}
+
+# Directed tests
+run latency_centre +TEST=latency +X=2 +Y=2 +SEED=1 +verilator+seed+1
+run latency_corner +TEST=latency +X=5 +Y=5 +SEED=2 +verilator+seed+2
+run stream_even +TEST=stream +X=2 +Y=3 +SEED=3 +verilator+seed+3
+run stream_odd +TEST=stream +X=3 +Y=0 +SEED=4 +verilator+seed+4
+run stream_single +TEST=stream_single +X=4 +Y=2 +SEED=22 +verilator+seed+22
+run aging +TEST=aging +X=2 +Y=2 +SEED=5 +verilator+seed+5
+run aging_long +TEST=aging_long +X=3 +Y=3 +SEED=17 +verilator+seed+17
+run fallback_dp_odd +TEST=fallback_dp +X=3 +Y=2 +SEED=6 +verilator+seed+6
+run fallback_dp_edge +TEST=fallback_dp +X=0 +Y=1 +SEED=7 +verilator+seed+7
+run fallback_parked_odd +TEST=fallback_parked +X=3 +Y=2 +SEED=20 +verilator+seed+20
+run fallback_parked_even +TEST=fallback_parked +X=2 +Y=1 +SEED=21 +verilator+seed+21
+run fallback_oe_even +TEST=fallback_oe +X=2 +Y=4 +SEED=8 +verilator+seed+8
+run fallback_oe_odd +TEST=fallback_oe +X=1 +Y=1 +SEED=9 +verilator+seed+9
+run same_column_centre +TEST=same_column +X=2 +Y=2 +SEED=10 +verilator+seed+10
+run same_column_edge +TEST=same_column +X=5 +Y=3 +SEED=11 +verilator+seed+11
+run route_table_corner_sw +TEST=route_table +X=0 +Y=0 +SEED=12 +verilator+seed+12
+run route_table_corner_ne +TEST=route_table +X=5 +Y=5 +SEED=13 +verilator+seed+13
+run route_table_edge +TEST=route_table +X=0 +Y=3 +SEED=14 +verilator+seed+14
+run route_table_even +TEST=route_table +X=2 +Y=3 +SEED=15 +verilator+seed+15
+run route_table_odd +TEST=route_table +X=3 +Y=2 +SEED=16 +verilator+seed+16
+
+# Reset under load
+run reset_mid_traffic_centre +TEST=reset_mid_traffic +X=2 +Y=3 +SEED=18 +PACKETS=100 \
+  +verilator+seed+18
+run reset_mid_traffic_edge +TEST=reset_mid_traffic +X=5 +Y=0 +SEED=19 +PACKETS=100 \
+  +verilator+seed+19
+
+# Random traffic at corner, edge, centre, odd and even columns
+seed=100
+for node in "0 0" "5 5" "0 3" "5 2" "2 2" "3 3" "1 4" "4 1"; do
+  set -- $node
+  for round in 1 2 3; do
+    seed=$((seed + 1))
+    run "random_${1}${2}_$seed" +TEST=random +X=$1 +Y=$2 +SEED=$seed +PACKETS=300 \
+      +verilator+seed+$seed
+  done
+done
+
+# Saturating random traffic with no idle cycles on the inputs
+for node in "0 5" "2 2" "3 4" "5 1"; do
+  set -- $node
+  seed=$((seed + 1))
+  run "random_full_${1}${2}_$seed" +TEST=random +X=$1 +Y=$2 +SEED=$seed +PACKETS=400 +MAX_IDLE=0 \
+    +verilator+seed+$seed
+done
+
+# One long run
+run random_long_23 +TEST=random +X=2 +Y=3 +SEED=200 +PACKETS=2000 +verilator+seed+200
+
+if [ $failed -gt 0 ]; then
+  echo "failed: ${failures[*]}"
+fi
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,147 @@
+// Router link and credit checker
+
+`include "mar_defs.vh"
+
+module mar_router_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [            `MAR_PORTS-1:0] s_flit_valid,
+    input logic [  `MAR_PORTS*`MAR_VC_W-1:0] s_flit_vc,
+    input logic [            `MAR_PORTS-1:0] s_flit_head,
+    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
+    input logic [            `MAR_PORTS-1:0] s_credit_valid,
+    input logic [  `MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc,
+    input logic [            `MAR_PORTS-1:0] m_flit_valid,
+    input logic [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
+    input logic [            `MAR_PORTS-1:0] m_flit_head,
+    input logic [            `MAR_PORTS-1:0] m_flit_tail,
+    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
+    input logic [            `MAR_PORTS-1:0] m_credit_valid,
+    input logic [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc,
+
+    input logic [                       `MAR_CREDIT_W-1:0] credit_reg  [`MAR_PORTS*`MAR_NUM_VC],
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] sent_vc,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] sa_grant,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_grant,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_routing,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] cand_lane,
+    input logic [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
+    input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count
+);
+
+  localparam int VCS = `MAR_PORTS * `MAR_NUM_VC;
+  localparam int DEPTH = `MAR_VC_DEPTH;
+
+  // Shadow counts kept from the ports alone
+  int   link_credit[VCS];
+  int   input_held [VCS];
+  logic packet_open[VCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < VCS; j++) begin
+        link_credit[j] <= DEPTH;
+        input_held[j]  <= 0;
+        packet_open[j] <= 1'b0;
+      end
+    end else begin
+      for (int j = 0; j < VCS; j++) begin
+        automatic int port = j / `MAR_NUM_VC;
+        automatic int vc = j % `MAR_NUM_VC;
+        automatic bit out_flit = m_flit_valid[port] && (m_flit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
+        automatic
+        bit
+        out_credit = m_credit_valid[port] && (m_credit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
+        automatic bit in_flit = s_flit_valid[port] && (s_flit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
+        automatic
+        bit
+        in_credit = s_credit_valid[port] && (s_credit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
+
+        link_credit[j] <= link_credit[j] - int'(out_flit) + int'(out_credit);
+        input_held[j]  <= input_held[j] + int'(in_flit) - int'(in_credit);
+        if (out_flit && m_flit_tail[port]) begin
+          packet_open[j] <= 1'b0;
+        end else if (out_flit && m_flit_head[port]) begin
+          packet_open[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < VCS; g = g + 1) begin : g_vc
+      localparam int PORT = g / `MAR_NUM_VC;
+      localparam int VC = g % `MAR_NUM_VC;
+
+      wire out_flit = m_flit_valid[PORT] && (m_flit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+      wire out_credit = m_credit_valid[PORT] && (m_credit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+      wire in_flit = s_flit_valid[PORT] && (s_flit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+      wire in_credit = s_credit_valid[PORT] && (s_credit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+
+      // Check credit counters
+      a_credit_range :
+      assert property (@(posedge clk) disable iff (!rst_n) credit_reg[g] <= DEPTH);
+      a_send_with_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) sent_vc[g] |-> credit_reg[g] != 0);
+      a_credit_return_room :
+      assert property (@(posedge clk) disable iff (!rst_n) out_credit |-> (credit_reg[g] < DEPTH) || sent_vc[g]);
+      a_link_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) out_flit |-> link_credit[g] > 0);
+
+      // Check input buffers and returned credits
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) in_flit |-> vc_count[g*`MAR_CREDIT_W+:`MAR_CREDIT_W] != DEPTH);
+      a_credit_for_flit :
+      assert property (@(posedge clk) disable iff (!rst_n) in_credit |-> input_held[g] > 0);
+      a_held_range :
+      assert property (@(posedge clk) disable iff (!rst_n) input_held[g] <= DEPTH);
+
+      // Check wormhole order on every output VC
+      a_head_on_free_vc :
+      assert property (@(posedge clk) disable iff (!rst_n) out_flit && m_flit_head[PORT] |-> !packet_open[g]);
+      a_body_on_open_vc :
+      assert property (@(posedge clk) disable iff (!rst_n) out_flit && !m_flit_head[PORT] |-> packet_open[g]);
+
+      // Check route and lane of every waiting head
+      a_route_one_port :
+      assert property (@(posedge clk) disable iff (!rst_n) vc_routing[g] |-> $onehot(
+          route_port[g*`MAR_PORTS+:`MAR_PORTS]
+      ));
+      if (PORT != `MAR_PORT_LOCAL) begin : g_no_u_turn
+        a_no_u_turn :
+        assert property (@(posedge clk) disable iff (!rst_n) vc_routing[g] |-> !route_port[g*`MAR_PORTS+PORT]);
+      end
+      a_strict_lane :
+      assert property (@(posedge clk) disable iff (!rst_n) vca_grant[g] && front_strict[g] |-> cand_lane[g] == VC[`MAR_VC_LANE]);
+    end
+
+    // Check one grant per input and one flit per output
+    for (g = 0; g < `MAR_PORTS; g = g + 1) begin : g_port
+      wire [`MAR_FLIT_W-1:0] in_data = s_flit_data[g*`MAR_FLIT_W+:`MAR_FLIT_W];
+      wire [`MAR_FLIT_W-1:0] out_data = m_flit_data[g*`MAR_FLIT_W+:`MAR_FLIT_W];
+
+      // Check strict packets on their lane at both ends
+      a_strict_lane_in :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_flit_valid[g] && s_flit_head[g] && in_data[`MAR_H_STRICT] |-> s_flit_vc[g*`MAR_VC_W+`MAR_VC_LANE] == in_data[`MAR_H_LANE]);
+      a_strict_lane_out :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_flit_valid[g] && m_flit_head[g] && out_data[`MAR_H_STRICT] |-> m_flit_vc[g*`MAR_VC_W+`MAR_VC_LANE] == out_data[`MAR_H_LANE]);
+
+      a_input_grant_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          sa_grant[g*`MAR_NUM_VC+:`MAR_NUM_VC]
+      ));
+      a_output_send_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          sent_vc[g*`MAR_NUM_VC+:`MAR_NUM_VC]
+      ));
+    end
+  endgenerate
+
+endmodule
+
+bind mar_router mar_router_checker u_router_checker (.*);

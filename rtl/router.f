@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/mar_route_set.v
+rtl/router/mar_rt_rr.v
+rtl/router/mar_rt_arb.v
+rtl/router/mar_rt_in.v
+rtl/router/mar_rt_route.v
+rtl/router/mar_rt_vca.v
+rtl/router/mar_rt_swa.v
+rtl/router/mar_router.v

@@ -1,0 +1,197 @@
+// Mesh router
+
+`include "mar_defs.vh"
+
+module mar_router (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [ `MAR_COORD_W-1:0] node_x,
+    input wire [ `MAR_COORD_W-1:0] node_y,
+    input wire [`MAR_THRESH_W-1:0] cfg_threshold,
+
+    input  wire [            `MAR_PORTS-1:0] s_flit_valid,
+    input  wire [  `MAR_PORTS*`MAR_VC_W-1:0] s_flit_vc,
+    input  wire [            `MAR_PORTS-1:0] s_flit_head,
+    input  wire [            `MAR_PORTS-1:0] s_flit_tail,
+    input  wire [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
+    output wire [            `MAR_PORTS-1:0] s_credit_valid,
+    output wire [  `MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc,
+
+    output wire [            `MAR_PORTS-1:0] m_flit_valid,
+    output wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
+    output wire [            `MAR_PORTS-1:0] m_flit_head,
+    output wire [            `MAR_PORTS-1:0] m_flit_tail,
+    output wire [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
+    input  wire [            `MAR_PORTS-1:0] m_credit_valid,
+    input  wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
+);
+
+  localparam RANK_W = 3;
+  localparam VCS = `MAR_PORTS * `MAR_NUM_VC;
+  localparam [`MAR_CREDIT_W-1:0] FULL_CREDIT = `MAR_VC_DEPTH;
+
+  // Input VC state, indexed port * 4 + vc
+  wire [                                VCS-1:0] vc_routing;
+  wire [                                VCS-1:0] vc_active;
+  wire [                  VCS*`MAR_CREDIT_W-1:0] vc_count;
+  wire [                     VCS*`MAR_PORTS-1:0] vc_out_port;
+  wire [                     VCS*`MAR_SET_W-1:0] front_set;
+  wire [                    VCS*`MAR_MODE_W-1:0] front_mode;
+  wire [                                VCS-1:0] front_strict;
+  wire [                                VCS-1:0] front_path;
+  wire [                                VCS-1:0] front_head;
+  wire [                                VCS-1:0] front_tail;
+
+  // Stage 1 requests and grants
+  wire [                     VCS*`MAR_PORTS-1:0] route_port;
+  wire [                                VCS-1:0] cand_lane;
+  wire [                                VCS-1:0] spec_ready;
+  wire [                                VCS-1:0] vca_grant;
+  wire [                                VCS-1:0] sa_request;
+  wire [                         VCS*RANK_W-1:0] sa_rank;
+  wire [                     VCS*`MAR_PORTS-1:0] sa_port;
+  wire [                                VCS-1:0] sa_lane;
+  wire [                                VCS-1:0] sa_grant;
+
+  // Output VC state, indexed port * 4 + vc
+  wire [                                VCS-1:0] sent_vc;
+  wire [                                VCS-1:0] release_vc;
+  wire [                                VCS-1:0] credit_ok;
+  wire [`MAR_DIRS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] mesh_credit_count;
+  reg  [                      `MAR_CREDIT_W-1:0] credit_reg        [0:VCS-1];
+
+  // Stage 2 datapath
+  wire [             `MAR_PORTS*`MAR_FLIT_W-1:0] read_data;
+  wire [           `MAR_PORTS*`MAR_H_USED_W-1:0] out_head;
+  wire [              `MAR_PORTS*`MAR_SET_W-1:0] next_set;
+
+  genvar p;
+  genvar j;
+  generate
+
+    // Input ports
+    for (p = 0; p < `MAR_PORTS; p = p + 1) begin : g_in
+      mar_rt_in #(
+          .RANK_W(RANK_W)
+      ) u_in (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_flit_valid(s_flit_valid[p]),
+          .s_flit_vc(s_flit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
+          .s_flit_head(s_flit_head[p]),
+          .s_flit_tail(s_flit_tail[p]),
+          .s_flit_data(s_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
+          .s_credit_valid(s_credit_valid[p]),
+          .s_credit_vc(s_credit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
+          .credit_ok(credit_ok),
+          .route_port(route_port[p*`MAR_NUM_VC*`MAR_PORTS+:`MAR_NUM_VC*`MAR_PORTS]),
+          .cand_lane(cand_lane[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .spec_ready(spec_ready[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .vca_grant(vca_grant[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .sa_grant(sa_grant[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .vc_routing(vc_routing[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .vc_active(vc_active[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .vc_count(vc_count[p*`MAR_NUM_VC*`MAR_CREDIT_W+:`MAR_NUM_VC*`MAR_CREDIT_W]),
+          .vc_out_port(vc_out_port[p*`MAR_NUM_VC*`MAR_PORTS+:`MAR_NUM_VC*`MAR_PORTS]),
+          .front_set(front_set[p*`MAR_NUM_VC*`MAR_SET_W+:`MAR_NUM_VC*`MAR_SET_W]),
+          .front_mode(front_mode[p*`MAR_NUM_VC*`MAR_MODE_W+:`MAR_NUM_VC*`MAR_MODE_W]),
+          .front_strict(front_strict[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .front_path(front_path[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .front_head(front_head[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .front_tail(front_tail[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .sa_request(sa_request[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .sa_rank(sa_rank[p*`MAR_NUM_VC*RANK_W+:`MAR_NUM_VC*RANK_W]),
+          .sa_port(sa_port[p*`MAR_NUM_VC*`MAR_PORTS+:`MAR_NUM_VC*`MAR_PORTS]),
+          .sa_lane(sa_lane[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .read_data(read_data[p*`MAR_FLIT_W+:`MAR_FLIT_W])
+      );
+    end
+
+    // Output credit counters
+    for (j = 0; j < VCS; j = j + 1) begin : g_credit
+      localparam OUT_PORT = j >> 2;
+      localparam integer OUT_VC = j % `MAR_NUM_VC;
+
+      wire returned;
+
+      assign returned = m_credit_valid[OUT_PORT] && (m_credit_vc[OUT_PORT*`MAR_VC_W+:`MAR_VC_W] == OUT_VC[`MAR_VC_W-1:0]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          credit_reg[j] <= FULL_CREDIT;
+        end else if (returned && !sent_vc[j]) begin
+          credit_reg[j] <= credit_reg[j] + 1'b1;
+        end else if (sent_vc[j] && !returned) begin
+          credit_reg[j] <= credit_reg[j] - 1'b1;
+        end
+      end
+
+      assign credit_ok[j] = credit_reg[j] != {`MAR_CREDIT_W{1'b0}};
+      if (OUT_PORT != `MAR_PORT_LOCAL) begin : g_mesh
+        assign mesh_credit_count[(j-`MAR_NUM_VC)*`MAR_CREDIT_W+:`MAR_CREDIT_W] = credit_reg[j];
+      end
+    end
+  endgenerate
+
+  // Route selection and lookahead
+  mar_rt_route u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_x(node_x),
+      .node_y(node_y),
+      .cfg_threshold(cfg_threshold),
+      .credit_count(mesh_credit_count),
+      .vc_active(vc_active),
+      .vc_out_port(vc_out_port),
+      .vc_count(vc_count),
+      .front_set(front_set),
+      .front_mode(front_mode),
+      .front_strict(front_strict),
+      .front_path(front_path),
+      .route_port(route_port),
+      .out_head(out_head),
+      .next_set(next_set)
+  );
+
+  // VC allocation
+  mar_rt_vca u_vca (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vc_routing(vc_routing),
+      .route_port(route_port),
+      .front_strict(front_strict),
+      .credit_ok(credit_ok),
+      .release_vc(release_vc),
+      .cand_lane(cand_lane),
+      .spec_ready(spec_ready),
+      .vca_grant(vca_grant)
+  );
+
+  // Switch allocation and crossbar
+  mar_rt_swa #(
+      .RANK_W(RANK_W)
+  ) u_swa (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sa_request(sa_request),
+      .sa_rank(sa_rank),
+      .sa_port(sa_port),
+      .sa_lane(sa_lane),
+      .vc_active(vc_active),
+      .vca_grant(vca_grant),
+      .front_head(front_head),
+      .front_tail(front_tail),
+      .sa_grant(sa_grant),
+      .sent_vc(sent_vc),
+      .release_vc(release_vc),
+      .read_data(read_data),
+      .next_set(next_set),
+      .out_head(out_head),
+      .m_flit_valid(m_flit_valid),
+      .m_flit_vc(m_flit_vc),
+      .m_flit_head(m_flit_head),
+      .m_flit_tail(m_flit_tail),
+      .m_flit_data(m_flit_data)
+  );
+
+endmodule

@@ -1,0 +1,315 @@
+// Router input port
+
+`include "mar_defs.vh"
+
+module mar_rt_in #(
+    parameter RANK_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                   s_flit_valid,
+    input  wire [  `MAR_VC_W-1:0] s_flit_vc,
+    input  wire                   s_flit_head,
+    input  wire                   s_flit_tail,
+    input  wire [`MAR_FLIT_W-1:0] s_flit_data,
+    output wire                   s_credit_valid,
+    output wire [  `MAR_VC_W-1:0] s_credit_vc,
+
+    input wire [`MAR_PORTS*`MAR_NUM_VC-1:0] credit_ok,
+    input wire [`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
+    input wire [           `MAR_NUM_VC-1:0] cand_lane,
+    input wire [           `MAR_NUM_VC-1:0] spec_ready,
+    input wire [           `MAR_NUM_VC-1:0] vca_grant,
+    input wire [           `MAR_NUM_VC-1:0] sa_grant,
+
+    output wire [              `MAR_NUM_VC-1:0] vc_routing,
+    output wire [              `MAR_NUM_VC-1:0] vc_active,
+    output wire [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+    output wire [   `MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
+    output wire [   `MAR_NUM_VC*`MAR_SET_W-1:0] front_set,
+    output wire [  `MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
+    output wire [              `MAR_NUM_VC-1:0] front_strict,
+    output wire [              `MAR_NUM_VC-1:0] front_path,
+    output wire [              `MAR_NUM_VC-1:0] front_head,
+    output wire [              `MAR_NUM_VC-1:0] front_tail,
+
+    output wire [           `MAR_NUM_VC-1:0] sa_request,
+    output wire [    `MAR_NUM_VC*RANK_W-1:0] sa_rank,
+    output wire [`MAR_NUM_VC*`MAR_PORTS-1:0] sa_port,
+    output wire [           `MAR_NUM_VC-1:0] sa_lane,
+
+    output wire [`MAR_FLIT_W-1:0] read_data
+);
+
+  localparam AGE_W = 5;
+
+  // A flit that has waited this many cycles at the input outranks QoS priority.
+  localparam [AGE_W-1:0] AGE_LIMIT = 5'd16;
+
+  localparam [`MAR_CREDIT_W-1:0] LAST_SLOT = `MAR_VC_DEPTH - 1;
+
+  localparam [1:0] VC_IDLE = 2'd0;
+  localparam [1:0] VC_ROUTING = 2'd1;
+  localparam [1:0] VC_ACTIVE = 2'd2;
+
+  reg                      credit_valid_reg;
+  reg  [    `MAR_VC_W-1:0] credit_vc_reg;
+  reg  [    `MAR_VC_W-1:0] read_vc_reg;
+  reg  [`MAR_CREDIT_W-1:0] read_slot_reg;
+
+  wire [  `MAR_FLIT_W-1:0] slot_data        [0:`MAR_NUM_VC-1];
+  wire [`MAR_CREDIT_W-1:0] read_pointer     [0:`MAR_NUM_VC-1];
+
+  genvar v;
+  genvar o;
+  genvar slot;
+  generate
+    for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
+      localparam [`MAR_VC_W-1:0] VC_ID = v;
+
+      reg  [  `MAR_FLIT_W-1:0] store_reg         [0:`MAR_VC_DEPTH-1];
+      reg  [`MAR_VC_DEPTH-1:0] head_bits_reg;
+      reg  [`MAR_VC_DEPTH-1:0] tail_bits_reg;
+      reg  [`MAR_CREDIT_W-1:0] write_pointer_reg;
+      reg  [`MAR_CREDIT_W-1:0] read_pointer_reg;
+      reg  [`MAR_CREDIT_W-1:0] count_reg;
+      reg  [`MAR_CREDIT_W-1:0] count_next;
+      reg  [              1:0] state_reg;
+      reg  [              1:0] state_next;
+      reg  [   `MAR_PORTS-1:0] out_port_reg;
+      reg                      out_lane_reg;
+      reg                      prio_reg;
+      reg  [        AGE_W-1:0] wait_reg          [0:`MAR_VC_DEPTH-1];
+      wire [`MAR_VC_DEPTH-1:0] slot_aged;
+      reg  [   `MAR_SET_W-1:0] front_set_reg;
+      reg  [  `MAR_MODE_W-1:0] front_mode_reg;
+      reg                      front_strict_reg;
+      reg                      front_path_reg;
+      reg                      front_prio_reg;
+      reg                      front_head_reg;
+      reg                      front_tail_reg;
+      wire [`MAR_CREDIT_W-1:0] next_pointer;
+      wire                     take_next;
+      wire                     take_incoming;
+
+      wire                     write;
+      wire                     read;
+      wire                     leaving_tail;
+      wire [   `MAR_PORTS-1:0] credit_of_lane;
+      wire                     out_credit;
+      wire                     aged;
+
+      assign write = s_flit_valid && (s_flit_vc == VC_ID);
+      assign read = sa_grant[v];
+      assign leaving_tail = read && front_tail_reg;
+      assign aged = slot_aged[read_pointer_reg];
+
+      // Store incoming flit
+      always @(posedge clk) begin
+        if (write) begin
+          store_reg[write_pointer_reg] <= s_flit_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_bits_reg <= {`MAR_VC_DEPTH{1'b0}};
+          tail_bits_reg <= {`MAR_VC_DEPTH{1'b0}};
+        end else if (write) begin
+          head_bits_reg[write_pointer_reg] <= s_flit_head;
+          tail_bits_reg[write_pointer_reg] <= s_flit_tail;
+        end
+      end
+
+      // Track occupancy
+      always @(*) begin
+        count_next = count_reg;
+        if (write && !read) begin
+          count_next = count_reg + 1'b1;
+        end else if (read && !write) begin
+          count_next = count_reg - 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_pointer_reg <= {`MAR_CREDIT_W{1'b0}};
+          read_pointer_reg <= {`MAR_CREDIT_W{1'b0}};
+          count_reg <= {`MAR_CREDIT_W{1'b0}};
+        end else begin
+          if (write) begin
+            write_pointer_reg <= (write_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : write_pointer_reg + 1'b1;
+          end
+          if (read) begin
+            read_pointer_reg <= next_pointer;
+          end
+          count_reg <= count_next;
+        end
+      end
+
+      // Keep the front flit fields in flops to take the buffer read out of stage 1
+      assign next_pointer = (read_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : read_pointer_reg + 1'b1;
+      assign take_next = read && (count_reg > 3'd1);
+      assign take_incoming = read ? (count_reg <= 3'd1) : (count_reg == {`MAR_CREDIT_W{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          front_set_reg <= {`MAR_SET_W{1'b0}};
+          front_mode_reg <= {`MAR_MODE_W{1'b0}};
+          front_strict_reg <= 1'b0;
+          front_path_reg <= 1'b0;
+          front_prio_reg <= 1'b0;
+          front_head_reg <= 1'b0;
+          front_tail_reg <= 1'b0;
+        end else if (take_next) begin
+          front_set_reg <= store_reg[next_pointer][`MAR_H_SET];
+          front_mode_reg <= store_reg[next_pointer][`MAR_H_MODE];
+          front_strict_reg <= store_reg[next_pointer][`MAR_H_STRICT];
+          front_path_reg <= store_reg[next_pointer][`MAR_H_PATH];
+          front_prio_reg <= store_reg[next_pointer][`MAR_H_PRIO];
+          front_head_reg <= head_bits_reg[next_pointer];
+          front_tail_reg <= tail_bits_reg[next_pointer];
+        end else if (take_incoming) begin
+          front_set_reg <= s_flit_data[`MAR_H_SET];
+          front_mode_reg <= s_flit_data[`MAR_H_MODE];
+          front_strict_reg <= s_flit_data[`MAR_H_STRICT];
+          front_path_reg <= s_flit_data[`MAR_H_PATH];
+          front_prio_reg <= s_flit_data[`MAR_H_PRIO];
+          front_head_reg <= s_flit_head;
+          front_tail_reg <= s_flit_tail;
+        end
+      end
+
+      // Step packet state
+      always @(*) begin
+        state_next = state_reg;
+        case (state_reg)
+          VC_IDLE: begin
+            if (write) begin
+              state_next = VC_ROUTING;
+            end
+          end
+          VC_ROUTING: begin
+            if (leaving_tail) begin
+              state_next = (count_next != {`MAR_CREDIT_W{1'b0}}) ? VC_ROUTING : VC_IDLE;
+            end else if (vca_grant[v]) begin
+              state_next = VC_ACTIVE;
+            end
+          end
+          VC_ACTIVE: begin
+            if (leaving_tail) begin
+              state_next = (count_next != {`MAR_CREDIT_W{1'b0}}) ? VC_ROUTING : VC_IDLE;
+            end
+          end
+          default: begin
+            state_next = VC_IDLE;
+          end
+        endcase
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          state_reg <= VC_IDLE;
+          out_port_reg <= {`MAR_PORTS{1'b0}};
+          out_lane_reg <= 1'b0;
+          prio_reg <= 1'b0;
+        end else begin
+          state_reg <= state_next;
+          if (vca_grant[v]) begin
+            out_port_reg <= route_port[v*`MAR_PORTS+:`MAR_PORTS];
+            out_lane_reg <= cand_lane[v];
+            prio_reg <= front_prio_reg;
+          end
+        end
+      end
+
+      // Age every flit from the cycle it was written
+      for (slot = 0; slot < `MAR_VC_DEPTH; slot = slot + 1) begin : g_slot
+        assign slot_aged[slot] = wait_reg[slot] == AGE_LIMIT;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            wait_reg[slot] <= {AGE_W{1'b0}};
+          end else if (write && (write_pointer_reg == slot)) begin
+            wait_reg[slot] <= {AGE_W{1'b0}};
+          end else if (!slot_aged[slot]) begin
+            wait_reg[slot] <= wait_reg[slot] + 1'b1;
+          end
+        end
+      end
+
+      // Check credit of the allocated output VC
+      for (o = 0; o < `MAR_PORTS; o = o + 1) begin : g_credit
+        assign credit_of_lane[o] = credit_ok[o*`MAR_NUM_VC+{VC_ID[`MAR_VC_CLASS], out_lane_reg}];
+      end
+      assign out_credit = |(out_port_reg & credit_of_lane);
+
+      // Request the switch
+      assign sa_request[v] = (state_reg == VC_ACTIVE) ? ((count_reg != {`MAR_CREDIT_W{1'b0}}) && out_credit) : ((state_reg == VC_ROUTING) && spec_ready[v]);
+      assign sa_rank[v*RANK_W+:RANK_W] = {
+        state_reg == VC_ACTIVE, aged, (state_reg == VC_ACTIVE) ? prio_reg : front_prio_reg
+      };
+      assign sa_port[v*`MAR_PORTS+:`MAR_PORTS] = (state_reg == VC_ACTIVE) ? out_port_reg : route_port[v*`MAR_PORTS+:`MAR_PORTS];
+      assign sa_lane[v] = (state_reg == VC_ACTIVE) ? out_lane_reg : cand_lane[v];
+
+      // Expose state and front flit
+      assign vc_routing[v] = state_reg == VC_ROUTING;
+      assign vc_active[v] = state_reg == VC_ACTIVE;
+      assign vc_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W] = count_reg;
+      assign vc_out_port[v*`MAR_PORTS+:`MAR_PORTS] = out_port_reg;
+      assign front_set[v*`MAR_SET_W+:`MAR_SET_W] = front_set_reg;
+      assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_reg;
+      assign front_strict[v] = front_strict_reg;
+      assign front_path[v] = front_path_reg;
+      assign front_head[v] = front_head_reg;
+      assign front_tail[v] = front_tail_reg;
+
+      assign slot_data[v] = store_reg[read_slot_reg];
+      assign read_pointer[v] = read_pointer_reg;
+    end
+  endgenerate
+
+  // Return credit and latch read slot
+  reg                         grant_any;
+  reg     [    `MAR_VC_W-1:0] grant_vc;
+  reg     [`MAR_CREDIT_W-1:0] grant_slot;
+  integer                     k;
+
+  always @(*) begin
+    grant_any  = 1'b0;
+    grant_vc   = {`MAR_VC_W{1'b0}};
+    grant_slot = {`MAR_CREDIT_W{1'b0}};
+    for (k = 0; k < `MAR_NUM_VC; k = k + 1) begin
+      if (sa_grant[k]) begin
+        grant_any  = 1'b1;
+        grant_vc   = k[`MAR_VC_W-1:0];
+        grant_slot = read_pointer[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_valid_reg <= 1'b0;
+      credit_vc_reg <= {`MAR_VC_W{1'b0}};
+      read_vc_reg <= {`MAR_VC_W{1'b0}};
+      read_slot_reg <= {`MAR_CREDIT_W{1'b0}};
+    end else begin
+      credit_valid_reg <= grant_any;
+      credit_vc_reg <= grant_vc;
+      if (grant_any) begin
+        read_vc_reg   <= grant_vc;
+        read_slot_reg <= grant_slot;
+      end
+    end
+  end
+
+  assign s_credit_valid = credit_valid_reg;
+  assign s_credit_vc = credit_vc_reg;
+
+  // Read the granted flit in stage 2. Its credit is already on the way back, but the
+  // upstream router cannot refill the slot before the credit loop closes.
+  assign read_data = slot_data[read_vc_reg];
+
+endmodule

@@ -1,0 +1,159 @@
+// Router route selection
+
+`include "mar_defs.vh"
+
+module mar_rt_route (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [ `MAR_COORD_W-1:0] node_x,
+    input wire [ `MAR_COORD_W-1:0] node_y,
+    input wire [`MAR_THRESH_W-1:0] cfg_threshold,
+
+    input wire [ `MAR_DIRS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] credit_count,
+    input wire [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_active,
+    input wire [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
+    input wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+
+    input  wire [ `MAR_PORTS*`MAR_NUM_VC*`MAR_SET_W-1:0] front_set,
+    input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
+    input  wire [            `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
+    input  wire [            `MAR_PORTS*`MAR_NUM_VC-1:0] front_path,
+    output wire [ `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
+
+    input  wire [`MAR_PORTS*`MAR_H_USED_W-1:0] out_head,
+    output wire [   `MAR_PORTS*`MAR_SET_W-1:0] next_set
+);
+
+  localparam INPUT_VCS = `MAR_PORTS * `MAR_NUM_VC;
+  localparam HELD_W = 6;
+  localparam PAIRS = 4;
+  localparam [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
+  localparam [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
+
+  wire [`MAR_CLASS_CREDIT_W-1:0] measure        [2:`MAR_PORTS*2-1];
+  wire [       `MAR_PORTS*2-1:2] congested;
+
+  reg  [            PAIRS*2-1:0] oe_x_reg;
+  reg  [            PAIRS*2-1:0] dp_x_path0_reg;
+  reg  [            PAIRS*2-1:0] dp_x_path1_reg;
+
+  genvar o;
+  genvar c;
+  genvar k;
+  genvar i;
+  generate
+
+    // Measure room per mesh output and class
+    for (o = 1; o < `MAR_PORTS; o = o + 1) begin : g_out
+      for (c = 0; c < 2; c = c + 1) begin : g_class
+        wire [`MAR_CREDIT_W-1:0] credit_lane0;
+        wire [`MAR_CREDIT_W-1:0] credit_lane1;
+        wire [`MAR_CLASS_CREDIT_W-1:0] free_credits;
+        reg [HELD_W-1:0] held;
+        integer p;
+        integer lane;
+        integer index;
+
+        assign credit_lane0 = credit_count[((o-1)*`MAR_NUM_VC+c*2)*`MAR_CREDIT_W+:`MAR_CREDIT_W];
+        assign credit_lane1 = credit_count[((o-1)*`MAR_NUM_VC+c*2+1)*`MAR_CREDIT_W+:`MAR_CREDIT_W];
+        assign free_credits = {1'b0, credit_lane0} + {1'b0, credit_lane1};
+
+        always @(*) begin
+          held = {HELD_W{1'b0}};
+          for (p = 0; p < `MAR_PORTS; p = p + 1) begin
+            for (lane = 0; lane < 2; lane = lane + 1) begin
+              index = p * `MAR_NUM_VC + c * 2 + lane;
+              if (vc_active[index] && vc_out_port[index*`MAR_PORTS+o]) begin
+                held = held + {{(HELD_W - `MAR_CREDIT_W) {1'b0}}, vc_count[index*`MAR_CREDIT_W+:`MAR_CREDIT_W]};
+              end
+            end
+          end
+        end
+
+        assign measure[o*2+c] = ({2'b00, free_credits} > held) ? free_credits - held[`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
+        assign congested[o*2+c] = measure[o*2+c] < cfg_threshold;
+      end
+    end
+
+    // Register the choice for every output pair
+    for (k = 0; k < PAIRS; k = k + 1) begin : g_pair
+      localparam Y_PORT = (k >= 2) ? `MAR_PORT_SOUTH : `MAR_PORT_NORTH;
+      localparam X_PORT = (k % 2 == 1) ? `MAR_PORT_WEST : `MAR_PORT_EAST;
+
+      for (c = 0; c < 2; c = c + 1) begin : g_class
+        wire x_more;
+        wire y_more;
+
+        assign x_more = measure[X_PORT*2+c] > measure[Y_PORT*2+c];
+        assign y_more = measure[Y_PORT*2+c] > measure[X_PORT*2+c];
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            oe_x_reg[k*2+c] <= 1'b0;
+            dp_x_path0_reg[k*2+c] <= 1'b0;
+            dp_x_path1_reg[k*2+c] <= 1'b1;
+          end else begin
+            oe_x_reg[k*2+c] <= x_more;
+            dp_x_path0_reg[k*2+c] <= congested[Y_PORT*2+c] && x_more;
+            dp_x_path1_reg[k*2+c] <= !(congested[X_PORT*2+c] && y_more);
+          end
+        end
+      end
+    end
+
+    // Select one output per head
+    for (i = 0; i < INPUT_VCS; i = i + 1) begin : g_select
+      localparam CLASS = (i >> 1) & 1;
+
+      wire [`MAR_SET_W-1:0] route_set;
+      wire [`MAR_MODE_W-1:0] mode;
+      wire two_way;
+      wire [1:0] pair;
+      reg pick_x;
+
+      assign route_set = front_set[i*`MAR_SET_W+:`MAR_SET_W];
+      assign mode = front_mode[i*`MAR_MODE_W+:`MAR_MODE_W];
+      assign two_way = (|(route_set & Y_MASK)) && (|(route_set & X_MASK));
+      assign pair = {route_set[`MAR_PORT_SOUTH], route_set[`MAR_PORT_WEST]};
+
+      always @(*) begin
+        if (front_strict[i] || (mode == `MAR_MODE_XY)) begin
+          pick_x = front_path[i];
+        end else if (mode == `MAR_MODE_OE) begin
+          pick_x = oe_x_reg[pair*2+CLASS];
+        end else if (front_path[i]) begin
+          pick_x = dp_x_path1_reg[pair*2+CLASS];
+        end else begin
+          pick_x = dp_x_path0_reg[pair*2+CLASS];
+        end
+      end
+
+      assign route_port[i*`MAR_PORTS+:`MAR_PORTS] = !two_way ? route_set : (pick_x ? (route_set & X_MASK) : (route_set & Y_MASK));
+    end
+
+    // Compute the next router's set
+    for (o = 0; o < `MAR_PORTS; o = o + 1) begin : g_next
+      wire [ `MAR_COORD_W-1:0] next_x;
+      wire [ `MAR_COORD_W-1:0] next_y;
+      // The lookahead needs only the routing fields of the head.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`MAR_H_USED_W-1:0] head;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign head = out_head[o*`MAR_H_USED_W+:`MAR_H_USED_W];
+      assign next_x = (o == `MAR_PORT_EAST) ? node_x + 1'b1 : ((o == `MAR_PORT_WEST) ? node_x - 1'b1 : node_x);
+      assign next_y = (o == `MAR_PORT_NORTH) ? node_y + 1'b1 : ((o == `MAR_PORT_SOUTH) ? node_y - 1'b1 : node_y);
+
+      mar_route_set u_set (
+          .mode(head[`MAR_H_MODE]),
+          .cur_x(next_x),
+          .cur_y(next_y),
+          .src_x(head[`MAR_H_SRC_X]),
+          .dst_x(head[`MAR_H_DST_X]),
+          .dst_y(head[`MAR_H_DST_Y]),
+          .route_set(next_set[o*`MAR_SET_W+:`MAR_SET_W])
+      );
+    end
+  endgenerate
+
+endmodule
