@@ -38,7 +38,7 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|state|count|credit|grant|full|empty|busy|pending|stall|alloc|free|last|idle")
-SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|endmodule|\.|\)|end\b|begin\b|else\s*begin|default)")
+SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|integer|genvar|localparam|parameter|module|endmodule|for\b|\.|\)|end\b|begin\b|else\s*begin|default)")
 
 
 def candidate_lines(path):
