@@ -12,6 +12,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "units_in_ci.txt")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -152,18 +153,32 @@ def run(arguments):
     enabled = set()
     if os.path.exists(ENABLED):
         enabled = {line.split()[0] for line in open(ENABLED) if line.strip() and not line.startswith("#")}
+    waived = {}
+    if os.path.exists(WAIVERS):
+        for line in open(WAIVERS):
+            if line.strip() and not line.startswith("#"):
+                number, _, reason = line.strip().partition(" ")
+                waived[number] = reason
+    if len(waived) > 2:
+        print("mutants: more than two waivers in %s" % WAIVERS)
+        return 1
     rows = [row for row in read_table() if row["unit"] in enabled]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0}
+    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0}
     for row in rows:
         print("mutants: running %s %s:%s against %s" % (row["id"], row["file"], row["line"], row["test"]), flush=True)
         outcome = run_one(row, work)
         counts[outcome] += 1
+        if outcome == "survived" and row["id"] in waived:
+            counts["waived"] += 1
+            print("PASS mutant-%s: survived, waived: %s" % (row["id"], waived[row["id"]]), flush=True)
+            continue
         print("%s mutant-%s: %s" % ("PASS" if outcome == "killed" else "FAIL", row["id"], outcome), flush=True)
     print("mutants: %d rows of units %s" % (len(rows), " ".join(sorted(enabled)) or "(none)"))
-    print("%d passed, %d failed" % (counts["killed"], len(rows) - counts["killed"]))
-    return 0 if counts["killed"] == len(rows) else 1
+    good = counts["killed"] + counts["waived"]
+    print("%d passed, %d failed" % (good, len(rows) - good))
+    return 0 if good == len(rows) else 1
 
 
 def main():
