@@ -339,6 +339,156 @@ class mar_router_tests;
     env.drain("fallback_parked");
   endtask
 
+  // Find an input with a strict route to an output, other than one input
+  function int input_toward(int out_port, int avoid);
+    for (int p = 1; p <= `MAR_PORTS; p++)
+      if (p % `MAR_PORTS != out_port && p % `MAR_PORTS != avoid &&
+          route_between(p % `MAR_PORTS, out_port, `MAR_CLASS_RSP, 0, 0) != null)
+        return p % `MAR_PORTS;
+    return -1;
+  endfunction
+
+  // Send one strict lane-0 packet toward an output and check that it stays parked
+  task park(int in_port, int out_port, int length, string what, output bit parked_ok);
+    mar_packet packet;
+    packet = route_between(in_port, out_port, `MAR_CLASS_RSP, 0, length - 1);
+    parked_ok = 1'b0;
+    if (packet == null) begin
+      mar_log::error($sformatf("%s: no strict route from port %0d to port %0d", what, in_port,
+                               out_port));
+      return;
+    end
+    env.send(packet);
+    env.run(20);
+    if (packet.flits_sent != length || packet.flits_seen != 0) begin
+      mar_log::error($sformatf("%s: %0d of %0d flits parked, %0d left", what, packet.flits_sent,
+                               length, packet.flits_seen));
+      return;
+    end
+    parked_ok = 1'b1;
+  endtask
+
+  // One case of flits parked for one output while a loose packet picks between X and Y.
+  // The parked packet owns lane 0 of park_port with no credits, so it is allocated there,
+  // and a second packet for the same lane waits behind it with no allocation.
+  task parked_case(string label, int descriptor, bit path, int threshold, int held_y,
+                   int held_x, int park_port, int allocated_flits, int waiting_flits,
+                   bit expect_y);
+    mar_packet packet;
+    mar_packet filler;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int x_port;
+    int filler_port;
+    int allocated_port;
+    int waiting_port;
+    bit parked_ok;
+
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 1,
+                           $urandom_range(`MAR_PKT_FLITS), $urandom_range(1));
+    packet.path = path;
+    packet.build(env.node_x, env.node_y);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+    if (park_port < 0) begin
+      mar_log::error($sformatf("%s: no third output to park on", label));
+      return;
+    end
+
+    // Pick the inputs that fill and park
+    filler_port = input_toward(park_port, -1);
+    allocated_port = input_toward(park_port, -1);
+    waiting_port = input_toward(park_port, allocated_port);
+    if (filler_port < 0 || (waiting_flits > 0 && waiting_port < 0)) begin
+      mar_log::error($sformatf("%s: too few inputs reach port %0d", label, park_port));
+      return;
+    end
+
+    // Withhold credits on the loose packet's outputs
+    env.set_threshold(threshold);
+    if (held_y > 0) hold_credits(y_port, held_y);
+    if (held_x > 0) hold_credits(x_port, held_x);
+
+    // Use up every credit of lane 0 at the parking output
+    for (int k = 0; k < `MAR_VC_DEPTH; k++) begin
+      filler = route_between(filler_port, park_port, `MAR_CLASS_RSP, 0, 0);
+      env.send(filler);
+    end
+    env.sinks[park_port].hold_class(`MAR_CLASS_RSP, 1'b1);
+    env.wait_done(label);
+
+    // Park an allocated packet, then one that waits for its VC
+    park(allocated_port, park_port, allocated_flits, label, parked_ok);
+    if (parked_ok && waiting_flits > 0)
+      park(waiting_port, park_port, waiting_flits, label, parked_ok);
+
+    // Send the loose packet once the measure has settled
+    env.run(10);
+    packet.expect_port = expect_y ? y_port : x_port;
+    env.send(packet);
+    env.wait_flits(packet, 1, label);
+    mar_log::info($sformatf("%s: path %0d threshold %0d, free credits %0d on Y and %0d on X",
+                            label, path, threshold,
+                            2 * `MAR_VC_DEPTH - held_y - (park_port == y_port) * `MAR_VC_DEPTH,
+                            2 * `MAR_VC_DEPTH - held_x - (park_port == x_port) * `MAR_VC_DEPTH));
+    mar_log::info($sformatf("%s: %0d flits allocated and %0d waiting for port %0d, took %0s",
+                            label, allocated_flits, waiting_flits, park_port,
+                            (packet.out_port == y_port) ? "Y" : "X"));
+    release_all();
+    env.drain(label);
+    env.run(10);
+  endtask
+
+  // Parked flits count only against the output their packet is allocated to
+  task fallback_parked_other();
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int descriptor;
+    int y_port;
+    int x_port;
+    int other_port;
+
+    descriptor = two_way(KIND_DP_LOOSE);
+    if (descriptor < 0) begin
+      mar_log::error("fallback_parked_other: no two-way route from this node");
+      return;
+    end
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 1, 0, 0);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+
+    // Find a third output that two inputs reach
+    other_port = -1;
+    for (int o = 0; o < `MAR_PORTS && other_port < 0; o++)
+      if (o != y_port && o != x_port && input_toward(o, -1) >= 0 &&
+          input_toward(o, input_toward(o, -1)) >= 0)
+        other_port = o;
+    mar_log::info($sformatf("fallback_parked_other: Y is port %0d, X is port %0d, third is %0d",
+                            y_port, x_port, other_port));
+
+    // Check that the parking is seen on its own output
+    parked_case("parked on Y", descriptor, 0, 4, 0, 0, y_port, 3, 0, 0);
+
+    // Flits allocated to X leave the room on Y alone
+    parked_case("parked on X", descriptor, 0, 4, 7, 0, x_port, 3, 0, 1);
+    parked_case("parked on X low", descriptor, 0, 2, 9, 0, x_port, 2, 0, 1);
+
+    // Flits allocated to Y leave the room on X alone
+    parked_case("parked on Y path 1", descriptor, 1, 4, 0, 7, y_port, 3, 0, 0);
+
+    // Flits for a third output, allocated or waiting, count against neither
+    parked_case("parked elsewhere", descriptor, 0, 7, 4, 0, other_port, 2, 2, 1);
+    parked_case("parked elsewhere path 1", descriptor, 1, 7, 0, 4, other_port, 2, 2, 0);
+
+    // Flits waiting for the X lane count against nothing
+    parked_case("waiting on X", descriptor, 1, 3, 0, 0, x_port, 2, 3, 0);
+    parked_case("waiting on Y", descriptor, 0, 3, 0, 0, y_port, 2, 3, 1);
+  endtask
+
   // Odd-even loose: more room wins, Y on a tie
   task fallback_oe();
     int descriptor;
@@ -550,6 +700,7 @@ class mar_router_tests;
       "fallback_dp": fallback_dp();
       "fallback_oe": fallback_oe();
       "fallback_parked": fallback_parked();
+      "fallback_parked_other": fallback_parked_other();
       "same_column": same_column();
       "route_table": route_table();
       "random": begin

@@ -50,6 +50,8 @@ run fallback_dp_odd +TEST=fallback_dp +X=3 +Y=2 +SEED=6 +verilator+seed+6
 run fallback_dp_edge +TEST=fallback_dp +X=0 +Y=1 +SEED=7 +verilator+seed+7
 run fallback_parked_odd +TEST=fallback_parked +X=3 +Y=2 +SEED=20 +verilator+seed+20
 run fallback_parked_even +TEST=fallback_parked +X=2 +Y=1 +SEED=21 +verilator+seed+21
+run fallback_parked_other_odd +TEST=fallback_parked_other +X=3 +Y=2 +SEED=23 +verilator+seed+23
+run fallback_parked_other_even +TEST=fallback_parked_other +X=2 +Y=3 +SEED=24 +verilator+seed+24
 run fallback_oe_even +TEST=fallback_oe +X=2 +Y=4 +SEED=8 +verilator+seed+8
 run fallback_oe_odd +TEST=fallback_oe +X=1 +Y=1 +SEED=9 +verilator+seed+9
 run same_column_centre +TEST=same_column +X=2 +Y=2 +SEED=10 +verilator+seed+10
