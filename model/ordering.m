@@ -4,17 +4,16 @@ const
   NUM_IDS: 2;
   NUM_TXNS: 3;
   NUM_SLOTS: 2;
-  FIFO_DEPTH: 2;
+  FIFO_DEPTH: 1;
   MAX_PKTS: 2;
   DEC: 2;
 
 type
   DirT: enum { RD, WR };
-  IdT: 0 .. NUM_IDS - 1;
+  IdT: scalarset(NUM_IDS);
   DestT: 0 .. 2;
   MemT: 0 .. 1;
-  PathT: 0 .. 1;
-  LaneT: 0 .. 1;
+  RouteT: scalarset(2);
   TxnT: 1 .. NUM_TXNS;
   TxnCountT: 0 .. NUM_TXNS;
   PktT: 0 .. MAX_PKTS - 1;
@@ -41,6 +40,7 @@ type
     answered: array [PktT] of boolean;
     executed: array [PktT] of boolean;
     failed: array [PktT] of boolean;
+    failed_any: boolean;
     seq: array [PktT] of SeqT;
     value: array [PktT] of ValueT;
     floor: array [PktT] of SeqT;
@@ -49,8 +49,7 @@ type
   GroupRec: record
     inflight: InflightT;
     dest: DestT;
-    path: PathT;
-    lane: LaneT;
+    route: RouteT;
   end;
 
   PacketRec: record
@@ -83,16 +82,34 @@ var
   txn: array [TxnT] of TxnRec;
   accepted: TxnCountT;
   group: array [DirT] of array [IdT] of GroupRec;
-  request: array [DestT] of array [PathT] of array [LaneT] of FifoRec;
-  write_response: array [DestT] of array [PathT] of array [LaneT] of FifoRec;
+  request: array [DestT] of array [RouteT] of FifoRec;
+  write_response: array [DestT] of array [RouteT] of FifoRec;
   read_response: array [BagIndexT] of PacketRec;
   read_response_count: BagCountT;
   slot: array [SlotT] of SlotRec;
   release_order: array [IdT] of OrderRec;
+  write_order: OrderRec;
   memory: array [MemT] of array [PktT] of ValueT;
   exec_count: SeqT;
 
 -- Queue helpers
+
+procedure order_push(var order: OrderRec; t: TxnT);
+begin
+  order.entry[order.count] := t;
+  order.count := order.count + 1;
+end;
+
+procedure order_pop(var order: OrderRec);
+begin
+  for j: 0 .. NUM_TXNS - 1 do
+    if j < order.count - 1 then
+      order.entry[j] := order.entry[j + 1];
+    end;
+  end;
+  order.count := order.count - 1;
+  undefine order.entry[order.count];
+end;
 
 procedure fifo_push(var fifo: FifoRec; packet: PacketRec);
 begin
@@ -120,7 +137,7 @@ function oldest_open(dir: DirT; id: IdT): TxnCountT;
 begin
   for t: TxnT do
     if t <= accepted then
-      if txn[t].dir = dir & txn[t].id = id & !txn[t].done then
+      if !txn[t].done & txn[t].dir = dir & txn[t].id = id then
         return t;
       end;
     end;
@@ -133,7 +150,7 @@ function channel_head(dir: DirT): TxnCountT;
 begin
   for t: TxnT do
     if t <= accepted then
-      if txn[t].dir = dir & txn[t].issued < txn[t].len then
+      if !txn[t].done & txn[t].dir = dir & txn[t].issued < txn[t].len then
         return t;
       end;
     end;
@@ -174,6 +191,9 @@ ruleset dir: DirT; id: IdT; dest: DestT; len: LenT do
     txn[t].len := len;
     txn[t].issued := 0;
     txn[t].released := 0;
+    if dir = WR then
+      txn[t].failed_any := false;
+    end;
     for k: PktT do
       if k < len then
         txn[t].answered[k] := false;
@@ -206,9 +226,9 @@ end;
 
 -- Request side issue
 
--- A group that is idle picks any path and lane, which covers the parity and
+-- A group that is idle picks any route, which covers the parity and
 -- lane-alternation policies. A busy group keeps its own.
-ruleset dir: DirT; path: PathT; lane: LaneT do
+ruleset dir: DirT; route: RouteT do
   rule "issue packet"
     channel_head(dir) != 0
   ==>
@@ -231,13 +251,13 @@ ruleset dir: DirT; path: PathT; lane: LaneT do
       if group[dir][id].dest != dest then
         return;
       end;
-      if group[dir][id].path != path | group[dir][id].lane != lane then
+      if group[dir][id].route != route then
         return;
       end;
     end;
 
     -- Wait for network credit
-    if request[dest][path][lane].count = FIFO_DEPTH then
+    if request[dest][route].count = FIFO_DEPTH then
       return;
     end;
 
@@ -258,16 +278,14 @@ ruleset dir: DirT; path: PathT; lane: LaneT do
       slot[s].txn := t;
       slot[s].pkt := k;
       if k = 0 then
-        release_order[id].entry[release_order[id].count] := t;
-        release_order[id].count := release_order[id].count + 1;
+        order_push(release_order[id], t);
       end;
     end;
 
     -- Open or extend the group
     if group[dir][id].inflight = 0 then
       group[dir][id].dest := dest;
-      group[dir][id].path := path;
-      group[dir][id].lane := lane;
+      group[dir][id].route := route;
     end;
     group[dir][id].inflight := group[dir][id].inflight + 1;
 
@@ -276,29 +294,29 @@ ruleset dir: DirT; path: PathT; lane: LaneT do
     packet.txn := t;
     packet.pkt := k;
     packet.failed := false;
-    fifo_push(request[dest][path][lane], packet);
+    fifo_push(request[dest][route], packet);
     txn[t].issued := k + 1;
   end;
 end;
 
 -- Target
 
-ruleset dest: DestT; path: PathT; lane: LaneT do
+ruleset dest: DestT; route: RouteT do
   rule "target executes request"
-    request[dest][path][lane].count > 0
+    request[dest][route].count > 0
   ==>
   var
     packet: PacketRec;
     t: TxnT;
     k: PktT;
   begin
-    packet := request[dest][path][lane].entry[0];
+    packet := request[dest][route].entry[0];
     t := packet.txn;
     k := packet.pkt;
 
     -- Hold back while the response side is full
     if txn[t].dir = WR then
-      if write_response[dest][path][lane].count = FIFO_DEPTH then
+      if write_response[dest][route].count = FIFO_DEPTH then
         return;
       end;
     else
@@ -307,7 +325,7 @@ ruleset dest: DestT; path: PathT; lane: LaneT do
       end;
     end;
 
-    fifo_pop(request[dest][path][lane]);
+    fifo_pop(request[dest][route]);
     assert !txn[t].executed[k] "request executed twice";
     txn[t].executed[k] := true;
     packet.failed := dest = DEC;
@@ -316,9 +334,9 @@ ruleset dest: DestT; path: PathT; lane: LaneT do
     if txn[t].dir = WR & dest != DEC then
       for w: TxnT do
         if w < t then
-          if txn[w].dir = WR & txn[w].id = txn[t].id & txn[w].dest = dest
-             & k < txn[w].len then
-            assert txn[w].done | txn[w].executed[k] "same-ID write overtaken at memory";
+          if !txn[w].done & txn[w].dir = WR & txn[w].id = txn[t].id
+             & txn[w].dest = dest & k < txn[w].len then
+            assert txn[w].executed[k] "same-ID write overtaken at memory";
           end;
         end;
       end;
@@ -336,7 +354,7 @@ ruleset dest: DestT; path: PathT; lane: LaneT do
       read_response[read_response_count] := packet;
       read_response_count := read_response_count + 1;
     else
-      fifo_push(write_response[dest][path][lane], packet);
+      fifo_push(write_response[dest][route], packet);
     end;
   end;
 end;
@@ -359,24 +377,30 @@ begin
   group[dir][id].inflight := group[dir][id].inflight - 1;
   if group[dir][id].inflight = 0 then
     undefine group[dir][id].dest;
-    undefine group[dir][id].path;
-    undefine group[dir][id].lane;
+    undefine group[dir][id].route;
   end;
 end;
 
-ruleset dest: DestT; path: PathT; lane: LaneT do
+ruleset dest: DestT; route: RouteT do
   rule "write response lands"
-    write_response[dest][path][lane].count > 0
+    write_response[dest][route].count > 0
   ==>
   var
     packet: PacketRec;
+    t: TxnT;
   begin
-    packet := write_response[dest][path][lane].entry[0];
-    fifo_pop(write_response[dest][path][lane]);
+    packet := write_response[dest][route].entry[0];
+    fifo_pop(write_response[dest][route]);
     assert group[WR][txn[packet.txn].id].inflight > 0 "write response for idle group";
-    assert group[WR][txn[packet.txn].id].path = path
-         & group[WR][txn[packet.txn].id].lane = lane "write response off its path";
+    assert group[WR][txn[packet.txn].id].route = route "write response off its path";
     land(WR, packet, dest);
+
+    -- Merge the burst into one B
+    t := packet.txn;
+    txn[t].failed_any := txn[t].failed_any | packet.failed;
+    if forall k: PktT do k >= txn[t].len | txn[t].answered[k] end then
+      order_push(write_order, t);
+    end;
   end;
 end;
 
@@ -433,6 +457,9 @@ ruleset id: IdT do
   begin
     t := release_order[id].entry[0];
     k := txn[t].released;
+    if k >= txn[t].issued then
+      return;
+    end;
     found := false;
     for i: SlotT do
       if slot[i].reserved then
@@ -467,47 +494,34 @@ ruleset id: IdT do
     -- Retire on RLAST
     if k + 1 = txn[t].len then
       txn[t].done := true;
-      for j: 0 .. NUM_TXNS - 1 do
-        if j < release_order[id].count - 1 then
-          release_order[id].entry[j] := release_order[id].entry[j + 1];
-        end;
-      end;
-      release_order[id].count := release_order[id].count - 1;
-      undefine release_order[id].entry[release_order[id].count];
-      undefine txn[t].answered;
-      undefine txn[t].executed;
-      undefine txn[t].value;
-      undefine txn[t].floor;
+      order_pop(release_order[id]);
+      undefine txn[t];
+      txn[t].used := true;
+      txn[t].done := true;
+      txn[t].dir := RD;
     end;
   end;
 end;
 
--- A B leaves as soon as every packet of its burst has answered, with no
--- reorder queue. The order check below is what proves this safe.
-ruleset t: TxnT do
-  rule "release write response"
-    t <= accepted & txn[t].dir = WR & !txn[t].done & txn[t].issued = txn[t].len
-  ==>
-  var
-    all_answered: boolean;
-  begin
-    all_answered := true;
-    for k: PktT do
-      if k < txn[t].len then
-        if !txn[t].answered[k] then
-          all_answered := false;
-        end;
-      end;
-    end;
-    if !all_answered then
-      return;
-    end;
-
-    assert oldest_open(WR, txn[t].id) = t "B out of order";
-    txn[t].done := true;
-    undefine txn[t].answered;
-    undefine txn[t].executed;
-  end;
+-- Release B in completion order
+rule "release write response"
+  write_order.count > 0
+==>
+var
+  t: TxnT;
+begin
+  t := write_order.entry[0];
+  assert oldest_open(WR, txn[t].id) = t "B out of order";
+  assert txn[t].failed_any = (exists k: PktT do k < txn[t].len & txn[t].failed[k] end)
+    "B response is not the most severe";
+  txn[t].done := true;
+  undefine txn[t].id;
+  undefine txn[t].issued;
+  undefine txn[t].released;
+  undefine txn[t].answered;
+  undefine txn[t].executed;
+  undefine txn[t].failed_any;
+  order_pop(write_order);
 end;
 
 procedure reset_all();
@@ -529,11 +543,9 @@ begin
   undefine request;
   undefine write_response;
   for dest: DestT do
-    for path: PathT do
-      for lane: LaneT do
-        request[dest][path][lane].count := 0;
-        write_response[dest][path][lane].count := 0;
-      end;
+    for route: RouteT do
+      request[dest][route].count := 0;
+      write_response[dest][route].count := 0;
     end;
   end;
 
@@ -549,6 +561,8 @@ begin
   for id: IdT do
     release_order[id].count := 0;
   end;
+  undefine write_order;
+  write_order.count := 0;
 
   for m: MemT do
     for k: PktT do

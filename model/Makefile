@@ -1,0 +1,38 @@
+# Ordering protocol models
+
+BUILD   ?= ../build/model
+RUMUR   ?= rumur
+CC      ?= cc
+THREADS ?= 2
+LIMIT   ?= 300
+MODELS  := ordering req_pipeline
+
+.PHONY: model clean FORCE
+.SECONDARY:
+
+model: $(addprefix $(BUILD)/,$(addsuffix .pass,$(MODELS)))
+
+$(BUILD)/%.c: %.m | $(BUILD)
+	$(RUMUR) --threads $(THREADS) $< -o $@
+
+$(BUILD)/%: $(BUILD)/%.c
+	$(CC) -O2 -mcx16 -o $@ $< -lpthread
+
+# Keep the log of a failing run, and count a run past the limit as a failure
+$(BUILD)/%.pass: $(BUILD)/% FORCE
+	@echo "model $*: checking, limit $(LIMIT) s"
+	@rm -f $@
+	@timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; status=$$?; \
+	  grep -E "error\(s\)|states, |cover " $(BUILD)/$*.log | grep -v "explored in"; \
+	  if [ $$status -eq 124 ]; then echo "model $*: FAILED, over $(LIMIT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then echo "model $*: FAILED, see $(BUILD)/$*.log"; exit 1; fi
+	@echo "model $*: passed"
+	@touch $@
+
+$(BUILD):
+	mkdir -p $@
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)
