@@ -27,7 +27,6 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # Elaborate the whole design in Yosys: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
-	@grep -v '^+incdir' rtl/mesh.f > $(BUILD)/elab/mesh.files
 	@echo "elab: mar_mesh (2x2) in yosys"
 	@yosys -q -l $(BUILD)/elab/elab.log -s scripts/elab.ys > /dev/null
 	@echo "elab: passed"

@@ -1,5 +1,5 @@
 # Elaboration checks on a 2x2 mesh: every module of the full mesh appears at least once
-read_slang -D MAR_ELAB -I rtl/include -F build/elab/mesh.files --top mar_mesh -G MESH_X=2 -G MESH_Y=2
+read_slang -f rtl/mesh.f --top mar_mesh -G MESH_X=2 -G MESH_Y=2
 hierarchy -check -top mar_mesh
 proc
 flatten

@@ -1,0 +1,29 @@
++incdir+rtl/include
+rtl/common/mar_fifo.v
+rtl/common/mar_rr_arb.v
+rtl/common/mar_sync_cell.v
+rtl/common/mar_rst_sync.v
+rtl/common/mar_ram_sp_model.v
+rtl/common/mar_ram_sp.v
+rtl/common/mar_route_set.v
+rtl/cdc/mar_cdc_side.v
+rtl/cdc/mar_cdc_fifo.v
+rtl/cdc/mar_cdc_mgr.v
+rtl/cdc/mar_cdc.v
+rtl/ni/mar_regs.v
+rtl/ni/mar_qos.v
+rtl/ni/mar_ni_req_decode.v
+rtl/ni/mar_ni_req_split.v
+rtl/ni/mar_ni_req_pack.v
+rtl/ni/mar_ni_req_table.v
+rtl/ni/mar_ni_req_group.v
+rtl/ni/mar_ni_req.v
+rtl/ni/mar_ni_rob_unpack.v
+rtl/ni/mar_ni_rob_order.v
+rtl/ni/mar_ni_rob.v
+rtl/ni/mar_ni_tgt_wdata.v
+rtl/ni/mar_ni_tgt_wtab.v
+rtl/ni/mar_ni_tgt_rtab.v
+rtl/ni/mar_ni_tgt.v
+rtl/ni/mar_ni_port.v
+rtl/ni/mar_ni.v
