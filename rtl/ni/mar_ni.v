@@ -513,6 +513,30 @@ module mar_ni #(
       .wr_allow(qos_wr_allow)
   );
 
+  // Between the request side and the reorder buffer
+  wire rd_issue_valid;
+  wire [`MAR_FLITS_W-1:0] rd_issue_slots;
+  wire [`MAR_RID_W-1:0] rd_issue_rid;
+  wire [`MAR_AXI_ID_W-1:0] rd_issue_id;
+  wire [`MAR_OST_W-1:0] rd_issue_entry;
+  wire [$clog2(`MAR_PKT_BYTES)-1:0] rd_issue_addr;
+  wire [`MAR_LEN_W-1:0] rd_issue_len;
+  wire [`MAR_SIZE_W-1:0] rd_issue_size;
+  wire rd_issue_fixed;
+  wire rd_issue_last;
+  wire [`MAR_ROB_SLOT_W:0] rob_free_slots;
+  wire [`MAR_ROB_SLOT_W-1:0] rob_next_slot;
+  wire rsp_land_valid;
+  wire rsp_land_write;
+  wire [`MAR_OST_W-1:0] rsp_land_entry;
+  wire [`MAR_RESP_W-1:0] rsp_land_resp;
+  wire rd_release_valid;
+  wire [`MAR_OST_W-1:0] rd_release_entry;
+  wire req_b_valid;
+  wire [`MAR_AXI_ID_W-1:0] req_b_id;
+  wire [`MAR_RESP_W-1:0] req_b_resp;
+  wire req_b_ready;
+
   // Request side
   mar_ni_req #(
       .MESH_X(MESH_X),
@@ -584,8 +608,29 @@ module mar_ni #(
       .err_resp(err_resp),
       .err_addr(err_addr),
       .err_id(err_id),
-      .err_node(err_node)
-      // REQ_ROB_PORTS
+      .err_node(err_node),
+      .rd_issue_valid(rd_issue_valid),
+      .rd_issue_slots(rd_issue_slots),
+      .rd_issue_rid(rd_issue_rid),
+      .rd_issue_id(rd_issue_id),
+      .rd_issue_entry(rd_issue_entry),
+      .rd_issue_addr(rd_issue_addr),
+      .rd_issue_len(rd_issue_len),
+      .rd_issue_size(rd_issue_size),
+      .rd_issue_fixed(rd_issue_fixed),
+      .rd_issue_last(rd_issue_last),
+      .rob_free_slots(rob_free_slots),
+      .rob_next_slot(rob_next_slot),
+      .rsp_land_valid(rsp_land_valid),
+      .rsp_land_write(rsp_land_write),
+      .rsp_land_entry(rsp_land_entry),
+      .rsp_land_resp(rsp_land_resp),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_entry(rd_release_entry),
+      .m_b_valid(req_b_valid),
+      .m_b_id(req_b_id),
+      .m_b_resp(req_b_resp),
+      .m_b_ready(req_b_ready)
   );
 
   // Response side and reorder buffer
@@ -609,8 +654,29 @@ module mar_ni #(
       .s_axi_rresp(req_axi_rresp),
       .s_axi_rlast(req_axi_rlast),
       .s_axi_rvalid(req_axi_rvalid),
-      .s_axi_rready(req_axi_rready)
-      // ROB_REQ_PORTS
+      .s_axi_rready(req_axi_rready),
+      .rd_issue_valid(rd_issue_valid),
+      .rd_issue_slots(rd_issue_slots),
+      .rd_issue_rid(rd_issue_rid),
+      .rd_issue_id(rd_issue_id),
+      .rd_issue_entry(rd_issue_entry),
+      .rd_issue_addr(rd_issue_addr),
+      .rd_issue_len(rd_issue_len),
+      .rd_issue_size(rd_issue_size),
+      .rd_issue_fixed(rd_issue_fixed),
+      .rd_issue_last(rd_issue_last),
+      .rob_free_slots(rob_free_slots),
+      .rob_next_slot(rob_next_slot),
+      .rsp_land_valid(rsp_land_valid),
+      .rsp_land_write(rsp_land_write),
+      .rsp_land_entry(rsp_land_entry),
+      .rsp_land_resp(rsp_land_resp),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_entry(rd_release_entry),
+      .s_b_valid(req_b_valid),
+      .s_b_id(req_b_id),
+      .s_b_resp(req_b_resp),
+      .s_b_ready(req_b_ready)
   );
 
   // Target side

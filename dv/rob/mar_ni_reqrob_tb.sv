@@ -1,0 +1,947 @@
+// Request side and reorder buffer loopback testbench
+
+`timescale 1ns / 1ps
+`include "mar_defs.vh"
+
+module mar_ni_reqrob_tb;
+
+  localparam int NODE_X = 2;
+  localparam int NODE_Y = 3;
+  localparam int OWN_NODE = 6 * NODE_Y + NODE_X;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  typedef logic [`MAR_FLIT_W-1:0] flit_t;
+  typedef flit_t packet_t[$];
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0] lanes;
+    logic [1:0] resp;
+    bit last;
+  } beat_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic tile_isolated = 1'b0;
+  logic cfg_pending = 1'b0;
+  logic [`MAR_MODE_W-1:0] cfg_mode = `MAR_MODE_DP;
+  logic req_idle;
+  logic qos_rd_allow = 1'b1;
+  logic qos_wr_allow = 1'b1;
+
+  logic [7:0] awid = '0;
+  logic [39:0] awaddr = '0;
+  logic [7:0] awlen = '0;
+  logic [2:0] awsize = '0;
+  logic [1:0] awburst = '0;
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [127:0] wdata = '0;
+  logic [15:0] wstrb = '0;
+  logic wlast = 1'b0;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [7:0] arid = '0;
+  logic [39:0] araddr = '0;
+  logic [7:0] arlen = '0;
+  logic [2:0] arsize = '0;
+  logic [1:0] arburst = '0;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [7:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready = 1'b1;
+  logic [7:0] rid;
+  logic [127:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready = 1'b1;
+
+  logic m_flit_valid;
+  logic m_flit_lane;
+  logic m_flit_head;
+  logic m_flit_tail;
+  flit_t m_flit_data;
+  logic m_flit_ready = 1'b1;
+  logic s_flit_valid = 1'b0;
+  logic s_flit_lane = 1'b0;
+  logic s_flit_head = 1'b0;
+  logic s_flit_tail = 1'b0;
+  flit_t s_flit_data = '0;
+  logic s_credit_valid;
+  logic s_credit_lane;
+  logic err_valid;
+  logic err_write;
+  logic [1:0] err_resp;
+  logic [39:0] err_addr;
+  logic [7:0] err_id;
+  logic [5:0] err_node;
+  logic [3:0] qos_ar_qos;
+  logic [3:0] qos_aw_qos;
+  logic qos_rd_charge_valid;
+  logic qos_wr_charge_valid;
+  logic [3:0] qos_rd_charge_flits;
+  logic [3:0] qos_wr_charge_flits;
+
+  wire rd_issue_valid;
+  wire [3:0] rd_issue_slots;
+  wire [3:0] rd_issue_rid;
+  wire [7:0] rd_issue_id;
+  wire [4:0] rd_issue_entry;
+  wire [7:0] rd_issue_addr;
+  wire [7:0] rd_issue_len;
+  wire [2:0] rd_issue_size;
+  wire rd_issue_fixed;
+  wire rd_issue_last;
+  wire [7:0] rob_free_slots;
+  wire [6:0] rob_next_slot;
+  wire rsp_land_valid;
+  wire rsp_land_write;
+  wire [4:0] rsp_land_entry;
+  wire [1:0] rsp_land_resp;
+  wire rd_release_valid;
+  wire [4:0] rd_release_entry;
+  wire b_valid;
+  wire [7:0] b_id;
+  wire [1:0] b_resp;
+  wire b_ready;
+
+  mar_ni_req #(
+      .MESH_X(6),
+      .MESH_Y(6)
+  ) u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_x(3'(NODE_X)),
+      .node_y(3'(NODE_Y)),
+      .cfg_mode(cfg_mode),
+      .cfg_tile_win_en(1'b1),
+      .cfg_tile_base(40'h0),
+      .cfg_tile_shift(6'd28),
+      .cfg_ilv_en(1'b1),
+      .cfg_ilv_base(40'h80_0000_0000),
+      .cfg_ilv_shift(6'd32),
+      .cfg_ilv_tiles({6'd35, 6'd30, 6'd5, 6'd0}),
+      .cfg_ilv_count(2'd2),
+      .cfg_pending(cfg_pending),
+      .req_idle(req_idle),
+      .tile_isolated(tile_isolated),
+      .s_axi_awid(awid),
+      .s_axi_awaddr(awaddr),
+      .s_axi_awlen(awlen),
+      .s_axi_awsize(awsize),
+      .s_axi_awburst(awburst),
+      .s_axi_awlock(1'b0),
+      .s_axi_awcache(4'd0),
+      .s_axi_awprot(3'd0),
+      .s_axi_awqos(4'd0),
+      .s_axi_awregion(4'd0),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_wdata(wdata),
+      .s_axi_wstrb(wstrb),
+      .s_axi_wlast(wlast),
+      .s_axi_wvalid(wvalid),
+      .s_axi_wready(wready),
+      .s_axi_arid(arid),
+      .s_axi_araddr(araddr),
+      .s_axi_arlen(arlen),
+      .s_axi_arsize(arsize),
+      .s_axi_arburst(arburst),
+      .s_axi_arlock(1'b0),
+      .s_axi_arcache(4'd0),
+      .s_axi_arprot(3'd0),
+      .s_axi_arqos(4'd9),
+      .s_axi_arregion(4'd0),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .qos_ar_qos(qos_ar_qos),
+      .qos_ar_prio(1'b1),
+      .qos_aw_qos(qos_aw_qos),
+      .qos_aw_prio(1'b0),
+      .qos_rd_charge_valid(qos_rd_charge_valid),
+      .qos_rd_charge_flits(qos_rd_charge_flits),
+      .qos_wr_charge_valid(qos_wr_charge_valid),
+      .qos_wr_charge_flits(qos_wr_charge_flits),
+      .qos_rd_allow(qos_rd_allow),
+      .qos_wr_allow(qos_wr_allow),
+      .m_flit_valid(m_flit_valid),
+      .m_flit_lane(m_flit_lane),
+      .m_flit_head(m_flit_head),
+      .m_flit_tail(m_flit_tail),
+      .m_flit_data(m_flit_data),
+      .m_flit_ready(m_flit_ready),
+      .err_valid(err_valid),
+      .err_write(err_write),
+      .err_resp(err_resp),
+      .err_addr(err_addr),
+      .err_id(err_id),
+      .err_node(err_node),
+      .rd_issue_valid(rd_issue_valid),
+      .rd_issue_slots(rd_issue_slots),
+      .rd_issue_rid(rd_issue_rid),
+      .rd_issue_id(rd_issue_id),
+      .rd_issue_entry(rd_issue_entry),
+      .rd_issue_addr(rd_issue_addr),
+      .rd_issue_len(rd_issue_len),
+      .rd_issue_size(rd_issue_size),
+      .rd_issue_fixed(rd_issue_fixed),
+      .rd_issue_last(rd_issue_last),
+      .rob_free_slots(rob_free_slots),
+      .rob_next_slot(rob_next_slot),
+      .rsp_land_valid(rsp_land_valid),
+      .rsp_land_write(rsp_land_write),
+      .rsp_land_entry(rsp_land_entry),
+      .rsp_land_resp(rsp_land_resp),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_entry(rd_release_entry),
+      .m_b_valid(b_valid),
+      .m_b_id(b_id),
+      .m_b_resp(b_resp),
+      .m_b_ready(b_ready)
+  );
+
+  mar_ni_rob u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_isolated(tile_isolated),
+      .s_flit_valid(s_flit_valid),
+      .s_flit_lane(s_flit_lane),
+      .s_flit_head(s_flit_head),
+      .s_flit_tail(s_flit_tail),
+      .s_flit_data(s_flit_data),
+      .s_credit_valid(s_credit_valid),
+      .s_credit_lane(s_credit_lane),
+      .s_axi_bid(bid),
+      .s_axi_bresp(bresp),
+      .s_axi_bvalid(bvalid),
+      .s_axi_bready(bready),
+      .s_axi_rid(rid),
+      .s_axi_rdata(rdata),
+      .s_axi_rresp(rresp),
+      .s_axi_rlast(rlast),
+      .s_axi_rvalid(rvalid),
+      .s_axi_rready(rready),
+      .rd_issue_valid(rd_issue_valid),
+      .rd_issue_slots(rd_issue_slots),
+      .rd_issue_rid(rd_issue_rid),
+      .rd_issue_id(rd_issue_id),
+      .rd_issue_entry(rd_issue_entry),
+      .rd_issue_addr(rd_issue_addr),
+      .rd_issue_len(rd_issue_len),
+      .rd_issue_size(rd_issue_size),
+      .rd_issue_fixed(rd_issue_fixed),
+      .rd_issue_last(rd_issue_last),
+      .rob_free_slots(rob_free_slots),
+      .rob_next_slot(rob_next_slot),
+      .rsp_land_valid(rsp_land_valid),
+      .rsp_land_write(rsp_land_write),
+      .rsp_land_entry(rsp_land_entry),
+      .rsp_land_resp(rsp_land_resp),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_entry(rd_release_entry),
+      .s_b_valid(b_valid),
+      .s_b_id(b_id),
+      .s_b_resp(b_resp),
+      .s_b_ready(b_ready)
+  );
+
+  always #1.176 clk = ~clk;
+
+  // Target model state
+  byte unsigned memory[longint];
+  packet_t incoming;
+  packet_t write_queue[256][$];
+  packet_t read_pool[$];
+  packet_t request_queue[256][$];
+  packet_t lane_packet[2];
+  int lane_position[2];
+  int credits[2];
+  int expected_pkt_num[64];
+  int write_hold;
+  bit request_hold;
+  int request_ready_percent;
+  int rready_percent;
+  int bready_percent;
+  int read_charge;
+  int read_flits_seen;
+  int isolated_requests;
+
+  // Port model state
+  beat_t expected_r[256][$];
+  logic [1:0] expected_b[256][$];
+  byte unsigned reference[longint];
+  int outstanding_b;
+  int error_events;
+  longint cycle;
+  int errors;
+  int test_errors;
+  int passed;
+  int failed;
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: no progress after %0d cycles", cycle);
+      $display("  aw %b/%b w %b/%b ar %b/%b idle %b ob %0d pool %0d lanes %0d %0d credits %0d %0d",
+               awvalid, awready, wvalid, wready, arvalid, arready, req_idle, outstanding_b,
+               read_pool.size(), lane_packet[0].size(), lane_packet[1].size(), credits[0],
+               credits[1]);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  function automatic void report_error(string text);
+    errors++;
+    test_errors++;
+    if (test_errors <= 10) $display("  error at cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic byte unsigned initial_byte(longint address);
+    return 8'(address * 7 + 3);
+  endfunction
+
+  // Address of beat n of a burst, by the AXI rules
+  function automatic longint beat_address(longint start, int size, int len, int burst, int n);
+    longint bytes = 1 << size;
+    longint aligned = (start / bytes) * bytes;
+    longint total = bytes * (len + 1);
+    longint lower;
+    longint address;
+    if (burst == 0 || n == 0) return start;
+    address = aligned + n * bytes;
+    if (burst == 2) begin
+      lower = (start / total) * total;
+      if (address >= lower + total) address = address - total;
+    end
+    return address;
+  endfunction
+
+  function automatic logic [15:0] beat_lanes(longint start, int size, int n, longint address);
+    longint bytes = 1 << size;
+    int low;
+    int high;
+    logic [15:0] lanes = '0;
+    if (n == 0) begin
+      low  = int'(start % 16);
+      high = int'(((start / bytes) * bytes + bytes - 1) % 16);
+    end else begin
+      low  = int'(address % 16);
+      high = low + int'(bytes) - 1;
+    end
+    for (int k = low; k <= high; k++) lanes[k] = 1'b1;
+    return lanes;
+  endfunction
+
+  // Data flits of a piece: one per FIXED beat, else one per word touched
+  function automatic int rule_flits(longint start, int size, int len, int burst);
+    longint words[$];
+    if (burst == 0) return len + 1;
+    for (int n = 0; n <= len; n++) begin
+      longint address = beat_address(start, size, len, burst, n);
+      if (words.size() == 0 || words[$] != address / 32) words.push_back(address / 32);
+    end
+    return words.size();
+  endfunction
+
+  // Destination by the programmed map, -1 for a decode error
+  function automatic int destination(longint address);
+    int tiles[4] = '{0, 5, 30, 35};
+    if (address[39:32] == 8'h80) return tiles[address[13:12]];
+    if (address[39:34] != 0) return -1;
+    if (((address >> 28) & 63) >= 36) return -1;
+    return int'((address >> 28) & 63);
+  endfunction
+
+  // Target: execute a request packet and queue its response
+  task automatic execute(packet_t packet);
+    flit_t head = packet[0];
+    longint address = head[`MAR_H_ADDR];
+    int len = head[`MAR_H_LEN];
+    int size = head[`MAR_H_SIZE];
+    int burst = head[`MAR_H_BURST];
+    int resp = head[`MAR_H_RESP];
+    int flits = head[`MAR_H_FLITS];
+    int dst = 6 * head[`MAR_H_DST_Y] + head[`MAR_H_DST_X];
+    int expected_dst = destination(address);
+    packet_t response;
+    flit_t answer = '0;
+
+    // Check the head
+    if (head[`MAR_FLIT_W-1:`MAR_H_USED_W] != 0) report_error("head bits above the used fields");
+    if (!head[`MAR_H_STRICT]) report_error("request not strict");
+    if (head[`MAR_H_SRC_X] != NODE_X || head[`MAR_H_SRC_Y] != NODE_Y) report_error("wrong source");
+    if (head[`MAR_H_MODE] != cfg_mode) report_error("wrong mode in head");
+    if (expected_dst < 0 && (resp != 3 || dst != OWN_NODE))
+      report_error("decode error not sent to the own node with DECERR");
+    if (expected_dst >= 0 && (resp != 0 || dst != expected_dst))
+      report_error($sformatf("address %h sent to node %0d", address, dst));
+    if (cfg_mode != `MAR_MODE_DP && head[`MAR_H_PATH])
+      report_error("path 1 outside dual-path mode");
+
+    // Echo the fields of the response head
+    answer[`MAR_H_TYPE] = (head[`MAR_H_TYPE] == `MAR_PKT_RD_REQ) ? `MAR_PKT_RD_RSP : `MAR_PKT_WR_RSP;
+    answer[`MAR_H_TAG] = head[`MAR_H_TAG];
+    answer[`MAR_H_AXI_ID] = head[`MAR_H_AXI_ID];
+    answer[`MAR_H_RID] = head[`MAR_H_RID];
+    answer[`MAR_H_PKT_NUM] = head[`MAR_H_PKT_NUM];
+    answer[`MAR_H_RESP] = resp;
+
+    if (head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ) begin
+      if (packet.size() - 1 != flits) report_error("write data flits differ from FLITS");
+      if (resp == 0 && flits != rule_flits(address, size, len, burst))
+        report_error(
+            $sformatf(
+            "write of %0d flits, the rule gives %0d", flits, rule_flits(address, size, len, burst)
+            ));
+      if (resp == 0) begin
+        for (int k = 1; k < packet.size(); k++) begin
+          longint word = (burst == 0) ? (address >> 5) : (address >> 5) + k - 1;
+          for (int b = 0; b < 32; b++) begin
+            if (packet[k][`MAR_DATA_W+b]) memory[word*32+b] = packet[k][8*b+:8];
+          end
+        end
+      end
+      response.push_back(answer);
+      write_queue[queue_index(head)].push_back(response);
+    end else begin
+      longint word = -1;
+      flit_t  data = '0;
+      read_flits_seen += flits;
+      answer[`MAR_H_FLITS] = flits;
+      response.push_back(answer);
+      if (resp == 0) begin
+        for (int n = 0; n <= len; n++) begin
+          longint beat = beat_address(address, size, len, burst, n);
+          longint bytes = 1 << size;
+          longint aligned = (beat / bytes) * bytes;
+          if (n > 0 && (burst == 0 || (beat >> 5) != word)) begin
+            response.push_back(data);
+            data = '0;
+          end
+          word = beat >> 5;
+          for (longint b = beat; b < aligned + bytes; b++) begin
+            data[8*(b%32)+:8] = memory.exists(b) ? memory[b] : initial_byte(b);
+            data[`MAR_DATA_W+b%32] = 1'b1;
+          end
+        end
+        response.push_back(data);
+        if (response.size() - 1 != flits)
+          report_error($sformatf("read of %0d flits announced as %0d", response.size() - 1, flits));
+      end
+      read_pool.push_back(response);
+    end
+  endtask
+
+  // Strict traffic keeps its order per destination, path and lane
+  function automatic int queue_index(flit_t head);
+    return 4 * (6 * int'(head[`MAR_H_DST_Y]) + int'(head[`MAR_H_DST_X])) + 2 * int'(head[`MAR_H_PATH]) +
+        int'(head[`MAR_H_LANE]);
+  endfunction
+
+  // Check packet numbering in injection order
+  function automatic void injected(flit_t head);
+    int dst = 6 * head[`MAR_H_DST_Y] + head[`MAR_H_DST_X];
+    if (head[`MAR_H_PKT_NUM] != 8'(expected_pkt_num[dst])) begin
+      report_error($sformatf(
+                   "packet number %0d toward node %0d, expected %0d",
+                   head[`MAR_H_PKT_NUM],
+                   dst,
+                   expected_pkt_num[dst]
+                   ));
+    end
+    expected_pkt_num[dst]++;
+    if (tile_isolated) isolated_requests++;
+  endfunction
+
+  // Requests keep their order per destination, path and lane only
+  always @(negedge clk) begin
+    int ready_queues[$];
+    ready_queues.delete();
+    if (rst_n && !request_hold && ($urandom % 2) == 0) begin
+      for (int q = 0; q < 256; q++) if (request_queue[q].size() > 0) ready_queues.push_back(q);
+      if (ready_queues.size() > 0) begin
+        int pick;
+        pick = ready_queues[$urandom%ready_queues.size()];
+        execute(request_queue[pick].pop_front());
+      end
+    end
+  end
+
+  // Take request flits
+  always @(negedge clk) m_flit_ready = ($urandom % 100) < request_ready_percent;
+
+  always @(posedge clk) begin
+    if (rst_n && m_flit_valid && m_flit_ready) begin
+      incoming.push_back(m_flit_data);
+      if (m_flit_head != (incoming.size() == 1)) report_error("head flag out of place");
+      if (m_flit_head) injected(m_flit_data);
+      if (m_flit_tail) begin
+        request_queue[queue_index(incoming[0])].push_back(incoming);
+        incoming.delete();
+      end
+    end
+    if (rst_n && qos_rd_charge_valid) read_charge += qos_rd_charge_flits;
+    if (rst_n && m_flit_valid && m_flit_head && !m_flit_data[`MAR_H_TYPE] && !qos_rd_allow)
+      report_error("read issued while the regulator holds it");
+  end
+
+  // Return responses: writes in order per destination, path and lane, everything else in any order
+  always @(negedge clk) begin
+    int lane;
+    s_flit_valid = 1'b0;
+    if (rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        if (lane_packet[l].size() == 0) begin
+          lane_position[l] = 0;
+          if (l == 0 && ($urandom % 3) == 0 && write_hold == 0) begin
+            int ready_queues[$];
+            ready_queues.delete();
+            for (int q = 0; q < 256; q++) if (write_queue[q].size() > 0) ready_queues.push_back(q);
+            if (ready_queues.size() > 0) begin
+              int pick;
+              pick = ready_queues[$urandom%ready_queues.size()];
+              lane_packet[0] = write_queue[pick].pop_front();
+            end
+          end else if (l == 1 && read_pool.size() > 0 && ($urandom % 2) == 0) begin
+            int pick;
+            pick = int'($urandom % read_pool.size());
+            lane_packet[1] = read_pool[pick];
+            read_pool.delete(pick);
+          end
+        end
+      end
+      lane = int'($urandom % 2);
+      if (lane_packet[lane].size() == 0 || credits[lane] == 0) lane = 1 - lane;
+      if (lane_packet[lane].size() > 0 && credits[lane] > 0) begin
+        s_flit_valid = 1'b1;
+        s_flit_lane  = lane[0];
+        s_flit_data  = lane_packet[lane].pop_front();
+        s_flit_head  = lane_position[lane] == 0;
+        s_flit_tail  = lane_packet[lane].size() == 0;
+        lane_position[lane]++;
+        credits[lane]--;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_credit_valid) credits[s_credit_lane]++;
+  end
+
+  // Check R and B at the port
+  always @(negedge clk) begin
+    rready = ($urandom % 100) < rready_percent;
+    bready = ($urandom % 100) < bready_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tile_isolated && (rvalid || bvalid)) report_error("R or B valid while isolated");
+    if (rst_n && rvalid && rready) check_r(int'(rid), rdata, rresp, rlast);
+    if (rst_n && bvalid && bready) check_b(int'(bid), bresp);
+    if (rst_n && err_valid) error_events++;
+  end
+
+  function automatic void check_r(int id, logic [127:0] data, logic [1:0] resp, logic last);
+    beat_t beat;
+    if (expected_r[id].size() == 0) begin
+      report_error($sformatf("unexpected R for ID %0d", id));
+      return;
+    end
+    beat = expected_r[id].pop_front();
+    for (int k = 0; k < 16; k++) begin
+      if (beat.lanes[k] && data[8*k+:8] !== beat.data[8*k+:8]) begin
+        report_error(
+            $sformatf(
+            "R ID %0d lane %0d data %h, expected %h", id, k, data[8*k+:8], beat.data[8*k+:8]));
+        break;
+      end
+    end
+    if (resp !== beat.resp)
+      report_error($sformatf("R ID %0d RRESP %0d, expected %0d", id, resp, beat.resp));
+    if (last !== beat.last)
+      report_error($sformatf("R ID %0d RLAST %0b, expected %0b", id, last, beat.last));
+  endfunction
+
+  function automatic void check_b(int id, logic [1:0] resp);
+    logic [1:0] expected;
+    outstanding_b--;
+    if (expected_b[id].size() == 0) begin
+      report_error($sformatf("unexpected B for ID %0d", id));
+      return;
+    end
+    expected = expected_b[id].pop_front();
+    if (resp !== expected)
+      report_error($sformatf("B ID %0d BRESP %0d, expected %0d", id, resp, expected));
+  endfunction
+
+  // AXI manager
+  task automatic send_aw(int id, longint start, int size, int len, int burst);
+    awid = id[7:0];
+    awaddr = start[39:0];
+    awlen = len[7:0];
+    awsize = size[2:0];
+    awburst = burst[1:0];
+    awvalid = 1'b1;
+    @(posedge clk);
+    while (!awready) @(posedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    expected_b[id].push_back((destination(start) < 0) ? 2'b11 : 2'b00);
+    outstanding_b++;
+  endtask
+
+  task automatic send_w(longint start, int size, int len, int burst);
+    bit decode_error = destination(start) < 0;
+    for (int n = 0; n <= len; n++) begin
+      longint address = beat_address(start, size, len, burst, n);
+      logic [15:0] lanes = beat_lanes(start, size, n, address);
+      wdata  = {$urandom, $urandom, $urandom, $urandom};
+      wstrb  = lanes & 16'($urandom | $urandom);
+      wlast  = n == len;
+      wvalid = 1'b1;
+      @(posedge clk);
+      while (!wready) @(posedge clk);
+      if (!decode_error) begin
+        for (int k = 0; k < 16; k++) begin
+          if (wstrb[k]) reference[(address&~64'hF)+k] = wdata[8*k+:8];
+        end
+      end
+      @(negedge clk);
+      wvalid = 1'b0;
+    end
+  endtask
+
+  task automatic write(int id, longint start, int size, int len, int burst);
+    send_aw(id, start, size, len, burst);
+    send_w(start, size, len, burst);
+  endtask
+
+  task automatic read(int id, longint start, int size, int len, int burst);
+    bit decode_error = destination(start) < 0;
+    for (int n = 0; n <= len; n++) begin
+      beat_t  beat;
+      longint address = beat_address(start, size, len, burst, n);
+      beat.lanes = beat_lanes(start, size, n, address);
+      beat.resp  = decode_error ? 2'b11 : 2'b00;
+      beat.last  = n == len;
+      for (int k = 0; k < 16; k++) begin
+        longint b = (address & ~64'hF) + k;
+        beat.data[8*k+:8] = decode_error ?
+            8'h00 : (reference.exists(b) ? reference[b] : initial_byte(b));
+      end
+      expected_r[id].push_back(beat);
+    end
+    arid = id[7:0];
+    araddr = start[39:0];
+    arlen = len[7:0];
+    arsize = size[2:0];
+    arburst = burst[1:0];
+    arvalid = 1'b1;
+    @(posedge clk);
+    while (!arready) @(posedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+  endtask
+
+  // Random legal burst inside one 4 KB page of a random tile
+  task automatic random_burst(output longint start, output int size, output int len,
+                              output int burst);
+    longint base;
+    int tile;
+    tile = int'($urandom % 40);
+    base = (longint'(tile) << 28) + (longint'($urandom % 4) << 12);
+    if (($urandom % 10) == 0) base = 40'h80_0000_0000 + (longint'($urandom % 4) << 12);
+    burst = int'($urandom % 3);
+    size  = int'($urandom % 5);
+    if (burst == 2) begin
+      len   = (1 << (1 + $urandom % 4)) - 1;
+      start = base + ((longint'($urandom) & 64'hFFF) & ~((64'd1 << size) - 1));
+    end else begin
+      len   = (burst == 0) ? int'($urandom % 16) : int'($urandom % 64);
+      start = longint'($urandom) & 64'hFFF;
+      if (burst == 0) start = start & ~((64'd1 << size) - 1);
+      if (start + ((len + 1) << size) > 4096) start = 4096 - ((len + 1) << size);
+      if (start < 0) start = 0;
+      start = base + start;
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited = 0;
+    bit busy = 1;
+    while (busy && waited < limit) begin
+      @(negedge clk);
+      waited++;
+      busy = outstanding_b != 0 || !req_idle || read_pool.size() != 0 || lane_packet[0].size() != 0 ||
+          lane_packet[1].size() != 0;
+      for (int i = 0; i < 256; i++)
+      if (write_queue[i].size() != 0 || request_queue[i].size() != 0) busy = 1;
+      for (int i = 0; i < 256; i++) if (expected_r[i].size() != 0) busy = 1;
+    end
+    repeat (20) @(negedge clk);
+    if (busy) report_error("traffic did not drain");
+    if (!req_idle) report_error("request side not idle");
+    if (rob_free_slots != `MAR_ROB_SLOTS) report_error("reorder slots still held");
+  endtask
+
+  task automatic start_test(string name);
+    $display("RUN  %s", name);
+    test_errors = 0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    credits[0] = `MAR_VC_DEPTH;
+    credits[1] = `MAR_VC_DEPTH;
+    lane_packet[0].delete();
+    lane_packet[1].delete();
+    read_pool.delete();
+    incoming.delete();
+    for (int i = 0; i < 256; i++) begin
+      write_queue[i].delete();
+      request_queue[i].delete();
+    end
+    for (int i = 0; i < 64; i++) expected_pkt_num[i] = 0;
+    for (int i = 0; i < 256; i++) begin
+      expected_r[i].delete();
+      expected_b[i].delete();
+    end
+    outstanding_b = 0;
+    error_events = 0;
+    write_hold = 0;
+    request_hold = 0;
+    request_ready_percent = 75;
+    rready_percent = 70;
+    bready_percent = 70;
+    read_charge = 0;
+    read_flits_seen = 0;
+    isolated_requests = 0;
+  endtask
+
+  task automatic end_test(string name);
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d errors", name, test_errors);
+    end
+  endtask
+
+  initial begin
+    cycle  = 0;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+
+    // Random writes, then reads of what was written
+    start_test("random_write_read");
+    for (int t = 0; t < 150; t++) begin
+      longint start;
+      int size;
+      int len;
+      int burst;
+      random_burst(start, size, len, burst);
+      write(int'($urandom % 4), start, size, len, burst);
+    end
+    wait_idle(100000);
+    $display("  %0d error events after the writes", error_events);
+    for (int t = 0; t < 300; t++) begin
+      longint start;
+      int size;
+      int len;
+      int burst;
+      random_burst(start, size, len, burst);
+      read(int'($urandom % 6) * 3, start, size, len, burst);
+    end
+    wait_idle(100000);
+    if (read_charge != read_flits_seen)
+      report_error($sformatf(
+                   "read charge %0d flits, requests carried %0d", read_charge, read_flits_seen));
+    end_test("random_write_read");
+
+    // Same ID toward three destinations, with the first destination's responses held back
+    start_test("same_id_other_destination");
+    write_hold = 1;
+    write(7, 64'h01_0000_0000, 4, 31, 1);
+    fork
+      write(7, 64'h02_0000_0040, 4, 3, 1);
+      begin
+        repeat (200) @(negedge clk);
+        write_hold = 0;
+      end
+    join
+    write(7, 64'h03_F000_0000, 4, 3, 1);
+    write(7, 64'h02_0000_0080, 2, 0, 1);
+    wait_idle(20000);
+    end_test("same_id_other_destination");
+
+    // Two single-beat writes of one ID, both Bs landed before BREADY
+    start_test("c1_write_order");
+    bready_percent = 0;
+    write(4, 64'h00_7000_0000, 4, 0, 1);
+    write(4, 64'h00_7000_0010, 4, 0, 1);
+    repeat (200) @(negedge clk);
+    bready_percent = 100;
+    wait_idle(20000);
+    end_test("c1_write_order");
+
+    // Reads of one ID back to back to one tile, with varying gaps
+    start_test("c2_read_reuse");
+    rready_percent = 100;
+    for (int gap = 0; gap < 40; gap++) begin
+      read(9, 64'h00_4000_0100, 4, 1, 1);
+      repeat (gap) @(negedge clk);
+      read(9, 64'h00_4000_0200, 4, 0, 1);
+      read(10, 64'h00_4000_0300, 3, 3, 1);
+    end
+    wait_idle(40000);
+    end_test("c2_read_reuse");
+
+    // Writes of one ID to one tile, with other groups opening between them
+    start_test("c4_same_id_same_tile");
+    for (int round = 0; round < 20; round++) begin
+      write_hold   = 1;
+      request_hold = 1;
+      for (int t = 0; t < 6; t++) begin
+        write(8, 64'h00_9000_0000 + 64 * ((t / 2) % 2), 4, 1 + (t % 3), 1);
+        for (int other = 0; other <= (t + round) % 2; other++) begin
+          write(20 + 2 * t + other, 64'h01_1000_0000 + 4096 * (t % 7), 3, 2, 1);
+        end
+      end
+      repeat (100) @(negedge clk);
+      request_hold = 0;
+      write_hold   = 0;
+      wait_idle(40000);
+    end
+    read(8, 64'h00_9000_0000, 4, 15, 1);
+    wait_idle(20000);
+    end_test("c4_same_id_same_tile");
+
+    // A 512-byte read held at R until both packets landed, then the same ID to another tile
+    start_test("c3_split_read");
+    rready_percent = 0;
+    read(11, 64'h00_5000_0000, 4, 31, 1);
+    repeat (300) @(negedge clk);
+    rready_percent = 100;
+    read(11, 64'h00_6000_0000, 4, 15, 1);
+    wait_idle(20000);
+    end_test("c3_split_read");
+
+    // A decode error burst over two windows, then the same ID to the own tile
+    start_test("c5_decode_error_order");
+    write(12, 64'h10_0000_00C0, 4, 15, 1);
+    write(12, longint'(OWN_NODE) << 28, 4, 1, 1);
+    wait_idle(20000);
+    if (error_events != 1) report_error($sformatf("%0d error events, expected 1", error_events));
+    end_test("c5_decode_error_order");
+
+    // A pending change stops acceptance but lets accepted bursts finish
+    start_test("pending_change");
+    fork
+      write(1, 64'h00_1000_0000, 4, 63, 1);
+      begin
+        repeat (10) @(negedge clk);
+        cfg_pending = 1'b1;
+      end
+    join
+    begin
+      int waited;
+      waited = 0;
+      while (!req_idle && waited < 20000) begin
+        @(negedge clk);
+        if (awready || arready) report_error("request accepted while a change is pending");
+        waited++;
+      end
+    end
+    cfg_pending = 1'b0;
+    write(1, 64'h00_1000_1000, 4, 3, 1);
+    wait_idle(20000);
+    end_test("pending_change");
+
+    // The regulator holds reads back and is charged what they carry
+    start_test("regulator_hold");
+    qos_rd_allow = 1'b0;
+    fork
+      for (int t = 0; t < 10; t++) read(t, 64'h00_2000_0000 + 64 * t, 4, 3, 1);
+      begin
+        repeat (100) @(negedge clk);
+        if (expected_r[0].size() == 0) report_error("read not accepted");
+        qos_rd_allow = 1'b1;
+      end
+    join
+    wait_idle(20000);
+    if (read_charge != read_flits_seen)
+      report_error("read charge differs from the flits requested");
+    end_test("regulator_hold");
+
+    // Isolation in the middle of a write burst drops what was not injected
+    start_test("isolation_mid_write");
+    request_ready_percent = 0;
+    fork
+      begin
+        fork
+          write(2, 64'h00_3000_0000, 4, 255, 1);
+          read(3, 64'h00_3000_1000, 4, 63, 1);
+        join
+      end
+      begin
+        repeat (80) @(negedge clk);
+        tile_isolated = 1'b1;
+      end
+    join_any
+    disable fork;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    request_ready_percent = 75;
+    wvalid = 1'b0;
+    for (int i = 0; i < 256; i++) begin
+      expected_r[i].delete();
+      expected_b[i].delete();
+    end
+    outstanding_b = 0;
+    begin
+      int waited;
+      waited = 0;
+      while ((!req_idle || rob_free_slots != `MAR_ROB_SLOTS) && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (!req_idle) report_error("request side not idle after isolation");
+    repeat (50) @(negedge clk);
+    if (isolated_requests > 2)
+      report_error($sformatf("%0d packets injected while isolated", isolated_requests));
+    tile_isolated = 1'b0;
+    write(6, 64'h00_3000_3000, 4, 3, 1);
+    wait_idle(20000);
+    read(6, 64'h00_3000_3000, 4, 3, 1);
+    wait_idle(20000);
+    end_test("isolation_mid_write");
+
+    // Odd-even mode keeps every path bit at zero
+    start_test("odd_even_mode");
+    cfg_mode = `MAR_MODE_OE;
+    for (int t = 0; t < 60; t++) begin
+      longint start;
+      int size;
+      int len;
+      int burst;
+      random_burst(start, size, len, burst);
+      if ((t % 2) == 0) write(int'($urandom % 4), start, size, len, burst);
+      else read(int'($urandom % 4), start, size, len, burst);
+    end
+    wait_idle(40000);
+    cfg_mode = `MAR_MODE_DP;
+    end_test("odd_even_mode");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

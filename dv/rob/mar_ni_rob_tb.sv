@@ -1,0 +1,650 @@
+// Reorder buffer testbench
+
+`timescale 1ns / 1ps
+`include "mar_defs.vh"
+
+module mar_ni_rob_tb;
+
+  localparam int SLOTS = `MAR_ROB_SLOTS;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  // Beat the AXI port must show, in issue order per ID
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0] lanes;
+    logic [1:0] resp;
+    bit last;
+    bit packet_end;
+    int entry;
+  } beat_t;
+
+  // Packet as the network returns it
+  class Packet;
+    int id;
+    int rid;
+    int entry;
+    int slot;
+    int flits;
+    int beats;
+    bit write;
+    logic [1:0] resp;
+    logic [255:0] word[8];
+    int sent;
+    int hold;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic tile_isolated = 1'b0;
+  logic s_flit_valid = 1'b0;
+  logic s_flit_lane = 1'b0;
+  logic s_flit_head = 1'b0;
+  logic s_flit_tail = 1'b0;
+  logic [`MAR_FLIT_W-1:0] s_flit_data = '0;
+  logic s_credit_valid;
+  logic s_credit_lane;
+  logic [`MAR_AXI_ID_W-1:0] s_axi_bid;
+  logic [`MAR_RESP_W-1:0] s_axi_bresp;
+  logic s_axi_bvalid;
+  logic s_axi_bready = 1'b1;
+  logic [`MAR_AXI_ID_W-1:0] s_axi_rid;
+  logic [`MAR_AXI_DATA_W-1:0] s_axi_rdata;
+  logic [`MAR_RESP_W-1:0] s_axi_rresp;
+  logic s_axi_rlast;
+  logic s_axi_rvalid;
+  logic s_axi_rready = 1'b1;
+  logic rd_issue_valid = 1'b0;
+  logic [`MAR_FLITS_W-1:0] rd_issue_slots = '0;
+  logic [`MAR_RID_W-1:0] rd_issue_rid = '0;
+  logic [`MAR_AXI_ID_W-1:0] rd_issue_id = '0;
+  logic [`MAR_OST_W-1:0] rd_issue_entry = '0;
+  logic [7:0] rd_issue_addr = '0;
+  logic [`MAR_LEN_W-1:0] rd_issue_len = '0;
+  logic [`MAR_SIZE_W-1:0] rd_issue_size = '0;
+  logic rd_issue_fixed = 1'b0;
+  logic rd_issue_last = 1'b0;
+  logic [`MAR_ROB_SLOT_W:0] rob_free_slots;
+  logic [`MAR_ROB_SLOT_W-1:0] rob_next_slot;
+  logic rsp_land_valid;
+  logic rsp_land_write;
+  logic [`MAR_OST_W-1:0] rsp_land_entry;
+  logic [`MAR_RESP_W-1:0] rsp_land_resp;
+  logic rd_release_valid;
+  logic [`MAR_OST_W-1:0] rd_release_entry;
+  logic s_b_valid = 1'b0;
+  logic [`MAR_AXI_ID_W-1:0] s_b_id = '0;
+  logic [`MAR_RESP_W-1:0] s_b_resp = '0;
+  logic s_b_ready;
+
+  mar_ni_rob dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_isolated(tile_isolated),
+      .s_flit_valid(s_flit_valid),
+      .s_flit_lane(s_flit_lane),
+      .s_flit_head(s_flit_head),
+      .s_flit_tail(s_flit_tail),
+      .s_flit_data(s_flit_data),
+      .s_credit_valid(s_credit_valid),
+      .s_credit_lane(s_credit_lane),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .rd_issue_valid(rd_issue_valid),
+      .rd_issue_slots(rd_issue_slots),
+      .rd_issue_rid(rd_issue_rid),
+      .rd_issue_id(rd_issue_id),
+      .rd_issue_entry(rd_issue_entry),
+      .rd_issue_addr(rd_issue_addr),
+      .rd_issue_len(rd_issue_len),
+      .rd_issue_size(rd_issue_size),
+      .rd_issue_fixed(rd_issue_fixed),
+      .rd_issue_last(rd_issue_last),
+      .rob_free_slots(rob_free_slots),
+      .rob_next_slot(rob_next_slot),
+      .rsp_land_valid(rsp_land_valid),
+      .rsp_land_write(rsp_land_write),
+      .rsp_land_entry(rsp_land_entry),
+      .rsp_land_resp(rsp_land_resp),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_entry(rd_release_entry),
+      .s_b_valid(s_b_valid),
+      .s_b_id(s_b_id),
+      .s_b_resp(s_b_resp),
+      .s_b_ready(s_b_ready)
+  );
+
+  always #1.176 clk = ~clk;
+
+  // Scoreboard state
+  beat_t expected[256][$];
+  Packet pool[$];
+  Packet lane_packet[2];
+  int credits[2];
+  int landings_expected[string];
+  int releases_expected[32];
+  int releases_seen[32];
+  int open_id;
+  int errors;
+  int test_errors;
+  int passed;
+  int failed;
+  longint cycle;
+  int beats_seen;
+  longint last_beat_cycle;
+  bit in_order_delivery;
+  bit reverse_delivery;
+  bit network_paused;
+  int hold_max;
+  int rready_percent;
+  int next_entry;
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: no progress after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  function automatic void report_error(string text);
+    errors++;
+    test_errors++;
+    if (test_errors <= 10) $display("  error at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Address of beat n of a burst, by the AXI rules
+  function automatic longint beat_address(longint start, int size, int len, int burst, int n);
+    longint bytes = 1 << size;
+    longint aligned = (start / bytes) * bytes;
+    longint total = bytes * (len + 1);
+    longint lower;
+    longint address;
+    if (burst == 0) return start;
+    if (n == 0) return start;
+    address = aligned + n * bytes;
+    if (burst == 2) begin
+      lower = (start / total) * total;
+      if (address >= lower + total) address = address - total;
+    end
+    return address;
+  endfunction
+
+  // Byte lanes of one beat on the 16-byte bus
+  function automatic logic [15:0] beat_lanes(longint start, int size, int n, longint address);
+    longint bytes = 1 << size;
+    int low;
+    int high;
+    logic [15:0] lanes = '0;
+    if (n == 0) begin
+      low  = int'(start % 16);
+      high = int'(((start / bytes) * bytes + bytes - 1) % 16);
+    end else begin
+      low  = int'(address % 16);
+      high = low + int'(bytes) - 1;
+    end
+    for (int k = low; k <= high; k++) lanes[k] = 1'b1;
+    return lanes;
+  endfunction
+
+  // Issue one AXI read as packets and queue its expected beats
+  task automatic issue_read(int id, longint start, int size, int len, int burst, int error_piece);
+    longint address[$];
+    logic [15:0] lanes[$];
+    int piece_first[$];
+    int entry = next_entry;
+    next_entry = (next_entry + 1) % 32;
+    for (int n = 0; n <= len; n++) begin
+      address.push_back(beat_address(start, size, len, burst, n));
+      lanes.push_back(beat_lanes(start, size, n, address[n]));
+    end
+
+    // Cut pieces at window changes, wrap points and eight FIXED beats
+    piece_first.push_back(0);
+    for (int n = 1; n <= len; n++) begin
+      int first = piece_first[$];
+      bit cut;
+      if (burst == 0) cut = (n - first) == 8;
+      else cut = (address[n] / 256 != address[n-1] / 256) || (address[n] < address[n-1]);
+      if (cut) piece_first.push_back(n);
+    end
+
+    for (int p = 0; p < piece_first.size(); p++) begin
+      int first = piece_first[p];
+      int stop = (p + 1 < piece_first.size()) ? piece_first[p+1] : len + 1;
+      Packet packet = new();
+      longint word_address[$];
+      int flit_of_beat[$];
+
+      // Count words by the one flit rule
+      for (int n = first; n < stop; n++) begin
+        longint word = address[n] / 32;
+        if (burst == 0) begin
+          word_address.push_back(word);
+          flit_of_beat.push_back(n - first);
+        end else begin
+          if (word_address.size() == 0 || word_address[$] != word) word_address.push_back(word);
+          flit_of_beat.push_back(word_address.size() - 1);
+        end
+      end
+
+      packet.id = id;
+      packet.rid = id % 16;
+      packet.entry = entry;
+      packet.flits = word_address.size();
+      packet.beats = stop - first;
+      packet.write = 0;
+      packet.resp = (p == error_piece) ? ((($urandom % 2) == 0) ? 2'b10 : 2'b11) : 2'b00;
+      packet.sent = 0;
+      packet.hold = (hold_max > 0) ? int'($urandom % hold_max) : 0;
+      for (int f = 0; f < 8; f++) begin
+        packet.word[f] = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+      end
+
+      // Wait for slots, then reserve them
+      while (rob_free_slots < packet.flits) @(negedge clk);
+      packet.slot = rob_next_slot;
+      rd_issue_valid = 1'b1;
+      rd_issue_slots = packet.flits[`MAR_FLITS_W-1:0];
+      rd_issue_rid = packet.rid[`MAR_RID_W-1:0];
+      rd_issue_id = id[`MAR_AXI_ID_W-1:0];
+      rd_issue_entry = entry[`MAR_OST_W-1:0];
+      rd_issue_addr = address[first][7:0];
+      rd_issue_len = (stop - first - 1);
+      rd_issue_size = size[`MAR_SIZE_W-1:0];
+      rd_issue_fixed = burst == 0;
+      rd_issue_last = p == piece_first.size() - 1;
+      @(negedge clk);
+      rd_issue_valid = 1'b0;
+
+      // Expected beats
+      for (int n = first; n < stop; n++) begin
+        beat_t beat;
+        logic [255:0] word = packet.word[flit_of_beat[n-first]];
+        beat.data  = address[n][4] ? word[255:128] : word[127:0];
+        beat.lanes = lanes[n];
+        beat.resp  = packet.resp;
+        if (packet.resp[1]) beat.data = '0;
+        beat.last = n == len;
+        beat.packet_end = n == stop - 1;
+        beat.entry = entry;
+        expected[id].push_back(beat);
+      end
+      releases_expected[entry]++;
+      landings_expected[$sformatf("r%0d_%0d", entry, packet.resp)]++;
+
+      if (reverse_delivery) pool.push_front(packet);
+      else pool.push_back(packet);
+    end
+  endtask
+
+  // Return a write response for an entry
+  task automatic issue_write_response(int entry, logic [1:0] resp);
+    Packet packet = new();
+    packet.write = 1;
+    packet.entry = entry;
+    packet.resp  = resp;
+    packet.flits = 0;
+    packet.sent  = 0;
+    packet.hold  = 0;
+    landings_expected[$sformatf("w%0d_%0d", entry, resp)]++;
+    pool.push_back(packet);
+  endtask
+
+  // Network: deliver pooled packets in random order, flits of the two lanes interleaved
+  always @(negedge clk) begin
+    int candidates[$];
+    int lane;
+    Packet packet;
+    logic [`MAR_FLIT_W-1:0] flit;
+    s_flit_valid = 1'b0;
+    candidates.delete();
+    if (rst_n && !network_paused) begin
+      for (int l = 0; l < 2; l++) begin
+        if (lane_packet[l] == null && pool.size() > 0) begin
+          int pick;
+          pick = in_order_delivery ? 0 : int'($urandom % pool.size());
+          if (pool[pick].hold > 0) begin
+            pool[pick].hold--;
+          end else begin
+            lane_packet[l] = pool[pick];
+            pool.delete(pick);
+          end
+        end
+        if (lane_packet[l] != null && credits[l] > 0) candidates.push_back(l);
+      end
+      if (candidates.size() > 0) begin
+        lane   = candidates[$urandom%candidates.size()];
+        packet = lane_packet[lane];
+        flit   = '0;
+        if (packet.sent == 0) begin
+          flit[`MAR_H_TYPE] = packet.write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
+          flit[`MAR_H_TAG] = {packet.slot[6:0], packet.entry[4:0]};
+          flit[`MAR_H_RESP] = packet.resp;
+          flit[`MAR_H_AXI_ID] = packet.id[7:0];
+          flit[`MAR_H_RID] = packet.rid[3:0];
+          flit[`MAR_H_FLITS] = packet.flits[3:0];
+          flit[`MAR_H_STRICT] = packet.write;
+        end else begin
+          flit[`MAR_F_DATA] = packet.word[packet.sent-1];
+          flit[`MAR_F_STRB] = '1;
+        end
+        s_flit_valid = 1'b1;
+        s_flit_lane  = lane[0];
+        s_flit_head  = packet.sent == 0;
+        s_flit_tail  = (packet.write || packet.resp[1]) ? 1'b1 : (packet.sent == packet.flits);
+        s_flit_data  = flit;
+        credits[lane]--;
+        packet.sent++;
+        if (s_flit_tail) lane_packet[lane] = null;
+      end
+    end
+  end
+
+  // Take credits back
+  always @(posedge clk) begin
+    if (rst_n && s_credit_valid) begin
+      credits[s_credit_lane]++;
+      if (credits[s_credit_lane] > `MAR_VC_DEPTH)
+        report_error("credit returned beyond the buffer depth");
+    end
+  end
+
+  // R port: compare every beat with the model
+  always @(negedge clk) begin
+    s_axi_rready = ($urandom % 100) < rready_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_axi_rvalid && tile_isolated) report_error("R valid while the tile is isolated");
+    if (rst_n && s_axi_rvalid && s_axi_rready) begin
+      beat_seen(int'(s_axi_rid), s_axi_rdata, s_axi_rresp, s_axi_rlast, rd_release_valid,
+                rd_release_entry);
+    end else if (rst_n && rd_release_valid && !tile_isolated) begin
+      report_error("release reported without an R beat");
+    end
+    if (rst_n && rd_release_valid) releases_seen[rd_release_entry]++;
+  end
+
+  function automatic void beat_seen(int id, logic [127:0] data, logic [1:0] resp, logic last,
+                                    logic release_valid, logic [4:0] release_entry);
+    beat_t beat;
+    beats_seen++;
+    last_beat_cycle = cycle;
+    if (open_id >= 0 && open_id != id)
+      report_error($sformatf("ID %0d interleaved inside a packet of ID %0d", id, open_id));
+    if (expected[id].size() == 0) begin
+      report_error($sformatf("unexpected R beat for ID %0d", id));
+      return;
+    end
+    beat = expected[id].pop_front();
+    for (int k = 0; k < 16; k++) begin
+      if (beat.lanes[k] && data[8*k+:8] !== beat.data[8*k+:8]) begin
+        report_error($sformatf(
+                     "ID %0d lane %0d data %h, expected %h", id, k, data[8*k+:8], beat.data[8*k+:8]
+                     ));
+        break;
+      end
+    end
+    if (resp !== beat.resp)
+      report_error($sformatf("ID %0d RRESP %0d, expected %0d", id, resp, beat.resp));
+    if (last !== beat.last)
+      report_error($sformatf("ID %0d RLAST %0b, expected %0b", id, last, beat.last));
+    if (release_valid !== beat.packet_end)
+      report_error($sformatf(
+                   "ID %0d release %0b at packet end %0b", id, release_valid, beat.packet_end));
+    if (release_valid && release_entry != beat.entry[4:0])
+      report_error("release names the wrong entry");
+    open_id = beat.packet_end ? -1 : id;
+  endfunction
+
+  // Landing reports
+  always @(posedge clk) begin
+    if (rst_n && rsp_land_valid) begin
+      string key;
+      if (rsp_land_write) key = $sformatf("w%0d_%0d", rsp_land_entry, rsp_land_resp);
+      else key = $sformatf("r%0d_%0d", rsp_land_entry, rsp_land_resp);
+      if (!landings_expected.exists(key) || landings_expected[key] == 0)
+        report_error({"unexpected landing ", key});
+      else landings_expected[key]--;
+    end
+  end
+
+  // B passes through
+  always @(posedge clk) begin
+    if (rst_n && s_b_valid && !tile_isolated) begin
+      if (!s_axi_bvalid || s_axi_bid !== s_b_id || s_axi_bresp !== s_b_resp)
+        report_error("B not passed through");
+    end
+    if (rst_n && tile_isolated && s_axi_bvalid) report_error("B valid while the tile is isolated");
+  end
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    credits[0] = `MAR_VC_DEPTH;
+    credits[1] = `MAR_VC_DEPTH;
+    lane_packet[0] = null;
+    lane_packet[1] = null;
+    pool.delete();
+    for (int i = 0; i < 256; i++) expected[i].delete();
+    landings_expected.delete();
+    for (int i = 0; i < 32; i++) begin
+      releases_expected[i] = 0;
+      releases_seen[i] = 0;
+    end
+    open_id = -1;
+    next_entry = 0;
+    beats_seen = 0;
+  endtask
+
+  // Wait for every expected beat, landing and release
+  task automatic drain(int limit);
+    int waited = 0;
+    bit busy = 1;
+    while (busy && waited < limit) begin
+      @(negedge clk);
+      waited++;
+      busy = pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null;
+      for (int i = 0; i < 256; i++) if (expected[i].size() > 0) busy = 1;
+    end
+    repeat (8) @(negedge clk);
+
+    // Retirement walks one packet per cycle behind the oldest hole
+    while (rob_free_slots != SLOTS && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (busy) report_error("traffic did not drain");
+    foreach (landings_expected[key])
+      if (landings_expected[key] != 0) report_error({"missing landing ", key});
+    for (int i = 0; i < 32; i++) begin
+      if (releases_seen[i] != releases_expected[i])
+        report_error($sformatf(
+                     "entry %0d released %0d packets, expected %0d",
+                     i,
+                     releases_seen[i],
+                     releases_expected[i]
+                     ));
+    end
+    if (rob_free_slots != SLOTS)
+      report_error($sformatf("%0d slots free after drain", rob_free_slots));
+  endtask
+
+  task automatic start_test(string name);
+    $display("RUN  %s", name);
+    test_errors = 0;
+    reset_dut();
+  endtask
+
+  task automatic end_test(string name);
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d errors", name, test_errors);
+    end
+  endtask
+
+  // Random legal read burst
+  task automatic random_read(int id_count, int error_percent);
+    int id = int'($urandom % id_count) * 17 % 256;
+    int burst = int'($urandom % 3);
+    int size = int'($urandom % 5);
+    int len;
+    longint start;
+    int error_piece = (int'($urandom % 100) < error_percent) ? int'($urandom % 4) : -1;
+    if (burst == 2) begin
+      len   = (1 << (1 + $urandom % 4)) - 1;
+      start = (longint'($urandom) & 64'hFFF) & ~((64'd1 << size) - 1);
+    end else begin
+      len   = (burst == 0) ? int'($urandom % 16) : int'($urandom % 40);
+      start = longint'($urandom) & 64'hFFF;
+      if (burst == 0) start = start & ~((64'd1 << size) - 1);
+      if ((start & 64'hFFF) + ((len + 1) << size) > 4096) start = 4096 - ((len + 1) << size);
+      if (burst == 0 && start < 0) start = 0;
+    end
+    if (start < 0) start = 0;
+    issue_read(id, 64'h10_0000_0000 + start, size, len, burst, error_piece);
+  endtask
+
+  initial begin
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    rready_percent = 100;
+    hold_max = 0;
+    in_order_delivery = 0;
+    reverse_delivery = 0;
+
+    // Random sizes, random arrival order, several IDs
+    start_test("random_order");
+    for (int t = 0; t < 300; t++) random_read(6, 0);
+    drain(40000);
+    end_test("random_order");
+
+    // Release order per ID with many IDs and delayed packets
+    start_test("release_order_per_id");
+    hold_max = 40;
+    for (int t = 0; t < 300; t++) random_read(16, 0);
+    drain(40000);
+    hold_max = 0;
+    end_test("release_order_per_id");
+
+    // A split burst whose last packet lands first
+    start_test("split_last_first");
+    reverse_delivery = 1;
+    in_order_delivery = 1;
+    network_paused = 1;
+    issue_read(3, 64'h20_0000_0000, 4, 63, 1, -1);
+    issue_read(3, 64'h20_0000_0400 + 48, 2, 200, 1, -1);
+    issue_read(5, 64'h20_0000_0804, 3, 100, 1, -1);
+    network_paused = 0;
+    drain(20000);
+    reverse_delivery  = 0;
+    in_order_delivery = 0;
+    end_test("split_last_first");
+
+    // Error packets give zero data with their RRESP
+    start_test("error_packets");
+    for (int t = 0; t < 150; t++) random_read(4, 50);
+    issue_read(9, 64'h30_0000_0000, 4, 47, 1, 1);
+    drain(40000);
+    end_test("error_packets");
+
+    // Narrow, unaligned, FIXED and WRAP reads
+    start_test("narrow_fixed_wrap");
+    issue_read(1, 64'h40_0000_0003, 0, 37, 1, -1);
+    issue_read(1, 64'h40_0000_0105, 2, 20, 1, -1);
+    issue_read(2, 64'h40_0000_0208, 3, 11, 0, -1);
+    issue_read(2, 64'h40_0000_0334, 2, 15, 2, -1);
+    issue_read(4, 64'h40_0000_03F0, 4, 15, 2, -1);
+    issue_read(4, 64'h40_0000_0441, 1, 7, 0, -1);
+    drain(20000);
+    end_test("narrow_fixed_wrap");
+
+    // R backpressure with write responses mixed in
+    start_test("r_backpressure");
+    rready_percent = 30;
+    for (int t = 0; t < 200; t++) begin
+      random_read(5, 10);
+      if (t % 3 == 0) issue_write_response(t % 32, (t % 7 == 0) ? 2'b10 : 2'b00);
+    end
+    drain(80000);
+    rready_percent = 100;
+    end_test("r_backpressure");
+
+    // Back-to-back 32-byte reads at full rate
+    start_test("stream_32_byte");
+    in_order_delivery = 1;
+    begin
+      longint first_cycle;
+      first_cycle = cycle;
+      for (int t = 0; t < 200; t++) issue_read(t % 4, 64'h50_0000_0000 + 32 * t, 4, 1, 1, -1);
+      drain(20000);
+      $display("  32-byte reads: %0d beats in %0d cycles", beats_seen,
+               last_beat_cycle - first_cycle);
+      if (last_beat_cycle - first_cycle > 2 * 200 + 40)
+        report_error("32-byte reads did not stream at one packet per two cycles");
+    end
+    end_test("stream_32_byte");
+
+    // Back-to-back 16-byte reads at full rate
+    start_test("stream_16_byte");
+    begin
+      longint first_cycle;
+      first_cycle = cycle;
+      for (int t = 0; t < 200; t++) issue_read(t % 4, 64'h50_0000_0000 + 16 * t, 4, 0, 1, -1);
+      drain(20000);
+      $display("  16-byte reads: %0d beats in %0d cycles", beats_seen,
+               last_beat_cycle - first_cycle);
+      if (last_beat_cycle - first_cycle > 2 * 200 + 40)
+        report_error("16-byte reads did not stream at one packet per two cycles");
+    end
+    in_order_delivery = 0;
+    end_test("stream_16_byte");
+
+    // Isolation drops R and B but frees everything
+    start_test("isolation_discard");
+    for (int t = 0; t < 40; t++) random_read(4, 0);
+    repeat (60) @(negedge clk);
+    tile_isolated = 1'b1;
+    s_b_valid = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!s_b_ready) report_error("B not taken while isolated");
+    s_b_valid = 1'b0;
+    for (int i = 0; i < 256; i++) expected[i].delete();
+    for (int i = 0; i < 32; i++) releases_expected[i] = -1;
+    begin
+      int waited;
+      waited = 0;
+      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || rob_free_slots != SLOTS) && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (20) @(negedge clk);
+    if (rob_free_slots != SLOTS)
+      report_error($sformatf("%0d slots free after isolation", rob_free_slots));
+    tile_isolated = 1'b0;
+    end_test("isolation_discard");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# Build and run the reorder buffer and request side testbenches
+set -u
+set -o pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${ROB_BUILD:-${BUILD:-$root/build/reqside}/rob}
+mkdir -p "$out"
+cd "$root" || exit 1
+
+common=(
+  +incdir+rtl/include
+  rtl/common/mar_fifo.v
+  rtl/common/mar_rr_arb.v
+  rtl/common/mar_ram_sp_model.v
+  rtl/common/mar_ram_sp.v
+  rtl/common/mar_route_set.v
+  rtl/ni/mar_ni_rob_order.v
+  rtl/ni/mar_ni_rob_unpack.v
+  rtl/ni/mar_ni_rob.v
+  dv/sva/mar_ni_rob_checker.sv
+)
+request=(
+  rtl/ni/mar_ni_req_decode.v
+  rtl/ni/mar_ni_req_split.v
+  rtl/ni/mar_ni_req_pack.v
+  rtl/ni/mar_ni_req_group.v
+  rtl/ni/mar_ni_req_table.v
+  rtl/ni/mar_ni_req.v
+  dv/sva/mar_ni_req_checker.sv
+)
+status=0
+
+# Build one testbench with its bound checkers
+build() {
+  local top=$1
+  shift
+  echo "rob: building $top in $out/$top"
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    "$@" --top-module "$top" -Mdir "$out/$top" > "$out/$top.build.log" 2>&1; then
+    tail -40 "$out/$top.build.log"
+    echo "FAIL $top: build failed, see $out/$top.build.log" | tee -a "$log"
+    return 1
+  fi
+}
+
+# Run on a fixed seed from random initial state
+run() {
+  local top=$1
+  echo "rob: running $top"
+  timeout 600 "$out/$top/V$top" +verilator+seed+1 +verilator+rand+reset+2 || {
+    echo "FAIL $top: simulation stopped early"
+    return 1
+  }
+}
+
+log="$out/run.log"
+: > "$log"
+
+if build mar_ni_rob_tb "${common[@]}" dv/rob/mar_ni_rob_tb.sv; then
+  run mar_ni_rob_tb 2>&1 | tee -a "$log" || status=1
+else
+  status=1
+fi
+
+if build mar_ni_reqrob_tb "${common[@]}" "${request[@]}" dv/rob/mar_ni_reqrob_tb.sv; then
+  run mar_ni_reqrob_tb 2>&1 | tee -a "$log" || status=1
+else
+  status=1
+fi
+
+# Sum both testbenches
+passed=$(grep -c '^PASS ' "$log")
+failed=$(grep -c '^FAIL ' "$log")
+echo "rob: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] || status=1
+exit $status

@@ -1,0 +1,186 @@
+// Reorder buffer checker
+
+`include "mar_defs.vh"
+
+module mar_ni_rob_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic tile_isolated,
+    input logic s_flit_valid,
+    input logic s_flit_lane,
+    input logic [1:0] eject_ready,
+    input logic [1:0] eject_valid,
+    input logic [1:0] eject_pop,
+    input logic s_credit_valid,
+    input logic [`MAR_AXI_ID_W-1:0] s_axi_rid,
+    input logic [`MAR_AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [`MAR_RESP_W-1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+    input logic [`MAR_AXI_ID_W-1:0] s_axi_bid,
+    input logic [`MAR_RESP_W-1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic rd_issue_valid,
+    input logic [`MAR_FLITS_W-1:0] rd_issue_slots,
+    input logic [`MAR_ROB_SLOT_W:0] rob_free_slots,
+    input logic [`MAR_ROB_SLOT_W:0] used_reg,
+    input logic ram_write,
+    input logic [`MAR_ROB_SLOT_W-1:0] data_slot,
+    input logic ram_read_valid,
+    input logic [`MAR_ROB_SLOT_W-1:0] ram_read_slot,
+    input logic land_now,
+    input logic land_read,
+    input logic [`MAR_ROB_SLOT_W-1:0] land_slot,
+    input logic [`MAR_ROB_SLOTS-1:0] done_reg,
+    input logic [`MAR_ROB_SLOTS-1:0] released_reg,
+    input logic unpack_done_valid,
+    input logic [`MAR_ROB_SLOT_W-1:0] unpack_done_slot,
+    input logic retire,
+    input logic [`MAR_FLITS_W-1:0] retire_slots,
+    input logic r_push,
+    input logic r_ready,
+    input logic order_valid,
+    input logic order_ready,
+    input logic [`MAR_ROB_SLOT_W-1:0] order_slot,
+    input logic order_pop,
+    input logic order_count_nonzero
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Ejection buffers
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      a_eject_overflow :
+      assert property (s_flit_valid && (s_flit_lane == lane) |-> eject_ready[lane])
+      else $error("ejection buffer %0d overflow", lane);
+
+      a_eject_underflow :
+      assert property (eject_pop[lane] |-> eject_valid[lane])
+      else $error("ejection buffer %0d underflow", lane);
+    end
+  endgenerate
+
+  a_one_pop :
+  assert property (!(eject_pop[0] && eject_pop[1]))
+  else $error("two flits popped in one cycle");
+
+  a_credit_on_pop :
+  assert property (s_credit_valid == (eject_pop != 2'b00))
+  else $error("credit not matched to a pop");
+
+  // R and B hold until taken
+  a_r_hold :
+  assert property (disable iff (!rst_n || tile_isolated)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rid
+  ) && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ))
+  else $error("R changed before it was taken");
+
+  a_b_hold :
+  assert property (disable iff (!rst_n || tile_isolated)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ))
+  else $error("B changed before it was taken");
+
+  a_r_queue_overflow :
+  assert property (r_push |-> r_ready)
+  else $error("R queue overflow");
+
+  // Slot accounting
+  a_issue_room :
+  assert property (rd_issue_valid |-> (rd_issue_slots != 0) && (rd_issue_slots <= `MAR_PKT_FLITS) &&
+      (rob_free_slots >= rd_issue_slots))
+  else $error("read issued without room in the reorder buffer");
+
+  a_used_bound :
+  assert property (used_reg <= `MAR_ROB_SLOTS)
+  else $error("more slots in use than exist");
+
+  a_retire_bound :
+  assert property (retire |-> used_reg >= retire_slots)
+  else $error("retired more slots than in use");
+
+  a_landed_once :
+  assert property (land_now && land_read |-> !done_reg[land_slot])
+  else $error("read packet landed twice");
+
+  a_read_complete :
+  assert property (order_valid && order_ready |-> done_reg[order_slot])
+  else $error("packet read out before it was complete");
+
+  a_freed_once :
+  assert property (unpack_done_valid |-> !released_reg[unpack_done_slot])
+  else $error("slot freed twice");
+
+  a_order_underflow :
+  assert property (order_pop |-> order_count_nonzero)
+  else $error("release list popped while empty");
+
+  // One access per bank per cycle
+  a_bank_conflict :
+  assert property (ram_write && ram_read_valid |-> data_slot[0] != ram_read_slot[0])
+  else $error("read and write to one bank in one cycle");
+
+endmodule
+
+bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tile_isolated(tile_isolated),
+    .s_flit_valid(s_flit_valid),
+    .s_flit_lane(s_flit_lane),
+    .eject_ready(eject_ready),
+    .eject_valid(eject_valid),
+    .eject_pop(eject_pop),
+    .s_credit_valid(s_credit_valid),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .rd_issue_valid(rd_issue_valid),
+    .rd_issue_slots(rd_issue_slots),
+    .rob_free_slots(rob_free_slots),
+    .used_reg(used_reg),
+    .ram_write(ram_write),
+    .data_slot(data_slot),
+    .ram_read_valid(ram_read_valid),
+    .ram_read_slot(ram_read_slot),
+    .land_now(land_now),
+    .land_read(!(pop_head && pop_write)),
+    .land_slot(land_slot),
+    .done_reg(done_reg),
+    .released_reg(released_reg),
+    .unpack_done_valid(unpack_done_valid),
+    .unpack_done_slot(unpack_done_slot),
+    .retire(retire),
+    .retire_slots(retire_slots),
+    .r_push(u_unpack.tok_valid_reg),
+    .r_ready(u_unpack.r_ready),
+    .order_valid(order_valid),
+    .order_ready(order_ready),
+    .order_slot(order_slot),
+    .order_pop(u_order.pop),
+    .order_count_nonzero(u_order.count_reg[u_order.pick] != 0)
+);

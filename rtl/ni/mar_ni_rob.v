@@ -1,0 +1,400 @@
+// Response side and reorder buffer
+
+`include "mar_defs.vh"
+
+module mar_ni_rob #(
+    parameter WINDOW_W = $clog2(`MAR_PKT_BYTES)
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire tile_isolated,
+    input wire s_flit_valid,
+    input wire s_flit_lane,
+    input wire s_flit_head,
+    input wire s_flit_tail,
+    input wire [`MAR_FLIT_W-1:0] s_flit_data,
+    output wire s_credit_valid,
+    output wire s_credit_lane,
+    output wire [`MAR_AXI_ID_W-1:0] s_axi_bid,
+    output wire [`MAR_RESP_W-1:0] s_axi_bresp,
+    output wire s_axi_bvalid,
+    input wire s_axi_bready,
+    output wire [`MAR_AXI_ID_W-1:0] s_axi_rid,
+    output wire [`MAR_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [`MAR_RESP_W-1:0] s_axi_rresp,
+    output wire s_axi_rlast,
+    output wire s_axi_rvalid,
+    input wire s_axi_rready,
+    input wire rd_issue_valid,
+    input wire [`MAR_FLITS_W-1:0] rd_issue_slots,
+    input wire [`MAR_RID_W-1:0] rd_issue_rid,
+    input wire [`MAR_AXI_ID_W-1:0] rd_issue_id,
+    input wire [`MAR_OST_W-1:0] rd_issue_entry,
+    input wire [WINDOW_W-1:0] rd_issue_addr,
+    input wire [`MAR_LEN_W-1:0] rd_issue_len,
+    input wire [`MAR_SIZE_W-1:0] rd_issue_size,
+    input wire rd_issue_fixed,
+    input wire rd_issue_last,
+    output wire [`MAR_ROB_SLOT_W:0] rob_free_slots,
+    output wire [`MAR_ROB_SLOT_W-1:0] rob_next_slot,
+    output wire rsp_land_valid,
+    output wire rsp_land_write,
+    output wire [`MAR_OST_W-1:0] rsp_land_entry,
+    output wire [`MAR_RESP_W-1:0] rsp_land_resp,
+    output wire rd_release_valid,
+    output wire [`MAR_OST_W-1:0] rd_release_entry,
+    input wire s_b_valid,
+    input wire [`MAR_AXI_ID_W-1:0] s_b_id,
+    input wire [`MAR_RESP_W-1:0] s_b_resp,
+    output wire s_b_ready
+);
+
+  localparam EJECT_W = `MAR_FLIT_W + 2;
+  localparam INDEX_W = 3;
+  localparam TAG_SLOT_LSB = `MAR_OST_W;
+  localparam TAG_W = `MAR_TAG_W;
+
+  // Ejection buffers
+  wire [1:0] eject_valid;
+  wire [1:0] eject_pop;
+  wire [EJECT_W-1:0] eject_data0;
+  wire [EJECT_W-1:0] eject_data1;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] eject_ready;
+  wire [`MAR_CREDIT_W-1:0] eject_level0;
+  wire [`MAR_CREDIT_W-1:0] eject_level1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lane context of the read packet being received
+  reg [`MAR_ROB_SLOT_W-1:0] lane_slot_reg[0:1];
+  reg [INDEX_W-1:0] lane_index_reg[0:1];
+  reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
+  reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
+  reg last_lane_reg;
+
+  // Slot ring
+  reg [`MAR_ROB_SLOT_W-1:0] alloc_ptr_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] retire_ptr_reg;
+  reg [`MAR_ROB_SLOT_W:0] used_reg;
+  reg [`MAR_ROB_SLOTS-1:0] done_reg;
+  reg [`MAR_ROB_SLOTS-1:0] released_reg;
+
+  // Packet descriptors, indexed by first slot
+  reg [`MAR_FLITS_W-1:0] desc_slots_reg[0:`MAR_ROB_SLOTS-1];
+  reg [WINDOW_W-1:0] desc_addr_reg[0:`MAR_ROB_SLOTS-1];
+  reg [`MAR_LEN_W-1:0] desc_len_reg[0:`MAR_ROB_SLOTS-1];
+  reg [`MAR_SIZE_W-1:0] desc_size_reg[0:`MAR_ROB_SLOTS-1];
+  reg [`MAR_ROB_SLOTS-1:0] desc_fixed_reg;
+  reg [`MAR_ROB_SLOTS-1:0] desc_last_reg;
+  reg [`MAR_AXI_ID_W-1:0] desc_id_reg[0:`MAR_ROB_SLOTS-1];
+  reg [`MAR_OST_W-1:0] desc_entry_reg[0:`MAR_ROB_SLOTS-1];
+  reg [`MAR_RESP_W-1:0] desc_resp_reg[0:`MAR_ROB_SLOTS-1];
+
+  // Landing report
+  reg land_valid_reg;
+  reg land_write_reg;
+  reg [`MAR_OST_W-1:0] land_entry_reg;
+  reg [`MAR_RESP_W-1:0] land_resp_reg;
+
+  wire [EJECT_W-1:0] pop_data;
+  wire pop_lane;
+  wire pop_valid;
+  wire pop_head;
+  wire pop_tail;
+  // Read data flits carry strobes that read-out does not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_FLIT_W-1:0] pop_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pop_write;
+  wire [TAG_W-1:0] pop_tag;
+  wire [`MAR_OST_W-1:0] pop_entry;
+  wire [`MAR_ROB_SLOT_W-1:0] head_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] data_slot0;
+  wire [`MAR_ROB_SLOT_W-1:0] data_slot1;
+  wire [`MAR_ROB_SLOT_W-1:0] data_slot;
+  wire [1:0] blocked;
+  wire [1:0] eligible;
+  wire ram_write;
+  wire land_now;
+  wire [`MAR_ROB_SLOT_W-1:0] land_slot;
+  wire [`MAR_RESP_W-1:0] land_resp;
+  wire retire;
+  wire [`MAR_FLITS_W-1:0] retire_slots;
+  wire order_valid;
+  wire order_ready;
+  wire [`MAR_ROB_SLOT_W-1:0] order_slot;
+  wire ram_read_valid;
+  wire [`MAR_ROB_SLOT_W-1:0] ram_read_slot;
+  wire [`MAR_DATA_W-1:0] bank0_rdata;
+  wire [`MAR_DATA_W-1:0] bank1_rdata;
+  wire unpack_done_valid;
+  wire [`MAR_ROB_SLOT_W-1:0] unpack_done_slot;
+  integer i;
+
+  // Buffer each lane
+  mar_fifo #(
+      .WIDTH  (EJECT_W),
+      .DEPTH  (`MAR_VC_DEPTH),
+      .COUNT_W(`MAR_CREDIT_W)
+  ) u_eject0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_flit_valid && !s_flit_lane),
+      .s_ready(eject_ready[0]),
+      .s_data({s_flit_head, s_flit_tail, s_flit_data}),
+      .m_valid(eject_valid[0]),
+      .m_ready(eject_pop[0]),
+      .m_data(eject_data0),
+      .level(eject_level0)
+  );
+
+  mar_fifo #(
+      .WIDTH  (EJECT_W),
+      .DEPTH  (`MAR_VC_DEPTH),
+      .COUNT_W(`MAR_CREDIT_W)
+  ) u_eject1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_flit_valid && s_flit_lane),
+      .s_ready(eject_ready[1]),
+      .s_data({s_flit_head, s_flit_tail, s_flit_data}),
+      .m_valid(eject_valid[1]),
+      .m_ready(eject_pop[1]),
+      .m_data(eject_data1),
+      .level(eject_level1)
+  );
+
+  // Keep data flits off the bank being read this cycle
+  assign data_slot0 = lane_slot_reg[0] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[0]};
+  assign data_slot1 = lane_slot_reg[1] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[1]};
+  assign blocked[0] = !eject_data0[EJECT_W-1] && ram_read_valid && (data_slot0[0] == ram_read_slot[0]);
+  assign blocked[1] = !eject_data1[EJECT_W-1] && ram_read_valid && (data_slot1[0] == ram_read_slot[0]);
+  assign eligible = eject_valid & ~blocked;
+
+  // Pop one flit per cycle, alternating lanes when both are ready
+  assign pop_valid = |eligible;
+  assign pop_lane = (eligible == 2'b11) ? !last_lane_reg : eligible[1];
+  assign eject_pop[0] = pop_valid && !pop_lane;
+  assign eject_pop[1] = pop_valid && pop_lane;
+  assign s_credit_valid = pop_valid;
+  assign s_credit_lane = pop_lane;
+
+  assign pop_data = pop_lane ? eject_data1 : eject_data0;
+  assign pop_head = pop_data[EJECT_W-1];
+  assign pop_tail = pop_data[EJECT_W-2];
+  assign pop_flit = pop_data[`MAR_FLIT_W-1:0];
+  assign pop_write = pop_flit[`MAR_H_TYPE] == `MAR_PKT_WR_RSP;
+  assign pop_tag = pop_flit[`MAR_H_TAG];
+  assign head_slot = pop_tag[TAG_W-1:TAG_SLOT_LSB];
+  assign pop_entry = pop_tag[`MAR_OST_W-1:0];
+  assign data_slot = pop_lane ? data_slot1 : data_slot0;
+  assign ram_write = pop_valid && !pop_head;
+
+  // Mark a read packet complete on its tail
+  assign land_now = pop_valid && pop_tail;
+  assign land_slot = pop_head ? head_slot : lane_slot_reg[pop_lane];
+  assign land_resp = pop_head ? pop_flit[`MAR_H_RESP] : lane_resp_reg[pop_lane];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_lane_reg <= 1'b0;
+    end else if (pop_valid) begin
+      last_lane_reg <= pop_lane;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        lane_index_reg[i] <= {INDEX_W{1'b0}};
+      end
+    end else if (pop_valid) begin
+      if (pop_head) begin
+        lane_index_reg[pop_lane] <= {INDEX_W{1'b0}};
+      end else begin
+        lane_index_reg[pop_lane] <= lane_index_reg[pop_lane] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid && pop_head) begin
+      lane_slot_reg[pop_lane]  <= head_slot;
+      lane_entry_reg[pop_lane] <= pop_entry;
+      lane_resp_reg[pop_lane]  <= pop_flit[`MAR_H_RESP];
+    end
+  end
+
+  // Report every landed packet to the request side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_valid_reg <= 1'b0;
+    end else begin
+      land_valid_reg <= land_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (land_now) begin
+      land_write_reg <= pop_head && pop_write;
+      land_entry_reg <= pop_head ? pop_entry : lane_entry_reg[pop_lane];
+      land_resp_reg  <= land_resp;
+    end
+  end
+
+  assign rsp_land_valid = land_valid_reg;
+  assign rsp_land_write = land_write_reg;
+  assign rsp_land_entry = land_entry_reg;
+  assign rsp_land_resp  = land_resp_reg;
+
+  // Store data words in two banks, even slots in bank 0
+  mar_ram_sp #(
+      .DEPTH (`MAR_ROB_BANK_ROWS),
+      .WIDTH (`MAR_DATA_W),
+      .ADDR_W(`MAR_ROB_BANK_ADDR_W)
+  ) u_bank0 (
+      .clk(clk),
+      .ce((ram_write && !data_slot[0]) || (ram_read_valid && !ram_read_slot[0])),
+      .we(ram_write && !data_slot[0]),
+      .addr ((ram_write && !data_slot[0]) ? data_slot[`MAR_ROB_SLOT_W-1:1] : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
+      .wdata(pop_flit[`MAR_F_DATA]),
+      .rdata(bank0_rdata)
+  );
+
+  mar_ram_sp #(
+      .DEPTH (`MAR_ROB_BANK_ROWS),
+      .WIDTH (`MAR_DATA_W),
+      .ADDR_W(`MAR_ROB_BANK_ADDR_W)
+  ) u_bank1 (
+      .clk(clk),
+      .ce((ram_write && data_slot[0]) || (ram_read_valid && ram_read_slot[0])),
+      .we(ram_write && data_slot[0]),
+      .addr ((ram_write && data_slot[0]) ? data_slot[`MAR_ROB_SLOT_W-1:1] : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
+      .wdata(pop_flit[`MAR_F_DATA]),
+      .rdata(bank1_rdata)
+  );
+
+  // Record descriptors at issue
+  always @(posedge clk) begin
+    if (rd_issue_valid) begin
+      desc_slots_reg[alloc_ptr_reg] <= rd_issue_slots;
+      desc_addr_reg[alloc_ptr_reg]  <= rd_issue_addr;
+      desc_len_reg[alloc_ptr_reg]   <= rd_issue_len;
+      desc_size_reg[alloc_ptr_reg]  <= rd_issue_size;
+      desc_id_reg[alloc_ptr_reg]    <= rd_issue_id;
+      desc_entry_reg[alloc_ptr_reg] <= rd_issue_entry;
+    end
+    if (land_now && !(pop_head && pop_write)) begin
+      desc_resp_reg[land_slot] <= land_resp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_issue_valid) begin
+      desc_fixed_reg[alloc_ptr_reg] <= rd_issue_fixed;
+      desc_last_reg[alloc_ptr_reg]  <= rd_issue_last;
+    end
+  end
+
+  // Track completion and read-out per first slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg <= {`MAR_ROB_SLOTS{1'b0}};
+      released_reg <= {`MAR_ROB_SLOTS{1'b0}};
+    end else begin
+      if (rd_issue_valid) begin
+        done_reg[alloc_ptr_reg] <= 1'b0;
+      end
+      if (land_now && !(pop_head && pop_write)) begin
+        done_reg[land_slot] <= 1'b1;
+      end
+      if (unpack_done_valid) begin
+        released_reg[unpack_done_slot] <= 1'b1;
+      end
+      if (retire) begin
+        released_reg[retire_ptr_reg] <= 1'b0;
+      end
+    end
+  end
+
+  // Retire the oldest packet once read out.
+  // Slots free in allocation order, so a packet read out early waits behind the oldest one.
+  assign retire = (used_reg != {(`MAR_ROB_SLOT_W + 1) {1'b0}}) && released_reg[retire_ptr_reg];
+  assign retire_slots = desc_slots_reg[retire_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ptr_reg <= {`MAR_ROB_SLOT_W{1'b0}};
+      retire_ptr_reg <= {`MAR_ROB_SLOT_W{1'b0}};
+      used_reg <= {(`MAR_ROB_SLOT_W + 1) {1'b0}};
+    end else begin
+      if (rd_issue_valid) begin
+        alloc_ptr_reg <= alloc_ptr_reg + {{(`MAR_ROB_SLOT_W - `MAR_FLITS_W) {1'b0}}, rd_issue_slots};
+      end
+      if (retire) begin
+        retire_ptr_reg <= retire_ptr_reg + {{(`MAR_ROB_SLOT_W - `MAR_FLITS_W) {1'b0}}, retire_slots};
+      end
+      used_reg <= used_reg
+          + (rd_issue_valid ? {{(`MAR_ROB_SLOT_W + 1 - `MAR_FLITS_W) {1'b0}}, rd_issue_slots} : {(`MAR_ROB_SLOT_W + 1) {1'b0}})
+          - (retire ? {{(`MAR_ROB_SLOT_W + 1 - `MAR_FLITS_W) {1'b0}}, retire_slots} : {(`MAR_ROB_SLOT_W + 1) {1'b0}});
+    end
+  end
+
+  assign rob_free_slots = `MAR_ROB_SLOTS - used_reg;
+  assign rob_next_slot  = alloc_ptr_reg;
+
+  // Release order
+  mar_ni_rob_order u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(rd_issue_valid),
+      .push_rid(rd_issue_rid),
+      .push_slot(alloc_ptr_reg),
+      .done(done_reg),
+      .m_valid(order_valid),
+      .m_ready(order_ready),
+      .m_slot(order_slot)
+  );
+
+  // Read out and unpack
+  mar_ni_rob_unpack #(
+      .WINDOW_W(WINDOW_W)
+  ) u_unpack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_isolated(tile_isolated),
+      .pkt_valid(order_valid),
+      .pkt_ready(order_ready),
+      .pkt_slot(order_slot),
+      .pkt_addr(desc_addr_reg[order_slot]),
+      .pkt_len(desc_len_reg[order_slot]),
+      .pkt_size(desc_size_reg[order_slot]),
+      .pkt_fixed(desc_fixed_reg[order_slot]),
+      .pkt_last(desc_last_reg[order_slot]),
+      .pkt_id(desc_id_reg[order_slot]),
+      .pkt_entry(desc_entry_reg[order_slot]),
+      .pkt_resp(desc_resp_reg[order_slot]),
+      .ram_read_valid(ram_read_valid),
+      .ram_read_slot(ram_read_slot),
+      .bank0_rdata(bank0_rdata),
+      .bank1_rdata(bank1_rdata),
+      .done_valid(unpack_done_valid),
+      .done_slot(unpack_done_slot),
+      .release_valid(rd_release_valid),
+      .release_entry(rd_release_entry),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready)
+  );
+
+  // Pass B through, dropped while the tile is isolated
+  assign s_axi_bid = s_b_id;
+  assign s_axi_bresp = s_b_resp;
+  assign s_axi_bvalid = s_b_valid && !tile_isolated;
+  assign s_b_ready = s_axi_bready || tile_isolated;
+
+endmodule

@@ -1,0 +1,129 @@
+// Reorder buffer release order
+
+`include "mar_defs.vh"
+
+module mar_ni_rob_order (
+    input wire clk,
+    input wire rst_n,
+    input wire push_valid,
+    input wire [`MAR_RID_W-1:0] push_rid,
+    input wire [`MAR_ROB_SLOT_W-1:0] push_slot,
+    input wire [`MAR_ROB_SLOTS-1:0] done,
+    output wire m_valid,
+    input wire m_ready,
+    output wire [`MAR_ROB_SLOT_W-1:0] m_slot
+);
+
+  localparam GROUPS = `MAR_REMAP_ENTRIES;
+  localparam COUNT_W = `MAR_ROB_SLOT_W + 1;
+
+  // Release list of each group, linked through the first slots of its packets
+  reg [`MAR_ROB_SLOT_W-1:0] head_reg[0:GROUPS-1];
+  reg [`MAR_ROB_SLOT_W-1:0] tail_reg[0:GROUPS-1];
+  reg [COUNT_W-1:0] count_reg[0:GROUPS-1];
+  reg [`MAR_ROB_SLOT_W-1:0] next_reg[0:`MAR_ROB_SLOTS-1];
+
+  // Packet selected for read-out
+  reg select_valid_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] select_slot_reg;
+
+  reg [GROUPS-1:0] ready;
+  reg [`MAR_RID_W-1:0] pick;
+  wire [GROUPS-1:0] grant;
+  wire take;
+  wire pop;
+  wire [COUNT_W-1:0] push_count;
+  integer g;
+
+  // Offer each group whose oldest packet is complete
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      ready[g] = (count_reg[g] != {COUNT_W{1'b0}}) && done[head_reg[g]];
+    end
+  end
+
+  assign take = !select_valid_reg || m_ready;
+  assign pop  = take && (ready != {GROUPS{1'b0}});
+
+  mar_rr_arb #(
+      .N(GROUPS)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(ready),
+      .advance(pop),
+      .grant(grant)
+  );
+
+  always @(*) begin
+    pick = {`MAR_RID_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (grant[g]) begin
+        pick = g[`MAR_RID_W-1:0];
+      end
+    end
+  end
+
+  // Hold the selected packet until read-out takes it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_valid_reg <= 1'b0;
+    end else if (take) begin
+      select_valid_reg <= pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      select_slot_reg <= head_reg[pick];
+    end
+  end
+
+  assign m_valid = select_valid_reg;
+  assign m_slot = select_slot_reg;
+
+  // Append at issue, remove at selection
+  assign push_count = count_reg[push_rid] - {{(COUNT_W - 1) {1'b0}}, pop && (pick == push_rid)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        count_reg[g] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        if (push_valid && (push_rid == g[`MAR_RID_W-1:0])) begin
+          count_reg[g] <= push_count + 1'b1;
+        end else if (pop && (pick == g[`MAR_RID_W-1:0])) begin
+          count_reg[g] <= count_reg[g] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        head_reg[g] <= {`MAR_ROB_SLOT_W{1'b0}};
+        tail_reg[g] <= {`MAR_ROB_SLOT_W{1'b0}};
+      end
+    end else begin
+      if (pop) begin
+        head_reg[pick] <= next_reg[head_reg[pick]];
+      end
+      if (push_valid) begin
+        tail_reg[push_rid] <= push_slot;
+        if (push_count == {COUNT_W{1'b0}}) begin
+          head_reg[push_rid] <= push_slot;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_valid && (push_count != {COUNT_W{1'b0}})) begin
+      next_reg[tail_reg[push_rid]] <= push_slot;
+    end
+  end
+
+endmodule
