@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 
 BUILDS := mesh router ni
 TOP_mesh := mar_mesh
@@ -50,7 +50,7 @@ model:
 
 # Planted test bugs: run the enabled rows of the mutant table
 mutants:
-	@python3 scripts/mutants.py run
+	@JOBS=$(JOBS) python3 scripts/mutants.py run
 
 mutants-draw:
 	@python3 scripts/mutants.py draw

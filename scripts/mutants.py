@@ -2,6 +2,7 @@
 """Planted test bugs: draw one-line RTL faults into a table, or run the table."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -166,9 +167,12 @@ def run(arguments):
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0}
-    for row in rows:
-        print("mutants: running %s %s:%s against %s" % (row["id"], row["file"], row["line"], row["test"]), flush=True)
-        outcome = run_one(row, work)
+    jobs = max(1, int(os.environ.get("JOBS", "2")))
+    print("mutants: running %d rows, %d at a time" % (len(rows), jobs), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, work), rows))
+    for row, outcome in zip(rows, outcomes):
+        print("mutants: %s %s:%s against %s" % (row["id"], row["file"], row["line"], row["test"]), flush=True)
         counts[outcome] += 1
         if outcome == "survived" and row["id"] in waived:
             counts["waived"] += 1
