@@ -1,0 +1,185 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who worked
+concrete cases through it and recomputed its budgets. Each row below is a
+fault they showed with a failing case, and the fix now in the design. Rows
+DR-1 to DR-15 come from the review of the first plan, and rows R2-1 to R2-4
+from the review of the revised plan. A test name refers to the top-level
+testbench unless the router, reorder buffer or clock-crossing testbench is
+named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Transpose in dual-path mode, with no fallback at the source. The
+       column-1 responses on path 1 go east and are then forced north in
+       column 3, and column 2 carries 4.5 flows. The middle-row cut links of
+       columns 2 and 3 would need more than their full bandwidth at 0.22
+       data flits per tile per cycle.
+     - High
+     - Loose packets can fall back at every router, the source included.
+       The budget states the load of each cut link.
+     - Top-level ``perf_transpose``
+   * - DR-2
+     - An exclusive read and its exclusive write get different remapped
+       IDs. The memory monitor sees two IDs, answers OKAY and drops the
+       write on every retry.
+     - High
+     - The ``m_axi`` ID is the requester's tile index joined to the AXI ID
+       (14 bits), and the AXI ID travels in the head.
+     - Top-level ``dr2_exclusive``
+   * - DR-3
+     - The units count data flits differently. An 8-beat FIXED read of 16
+       bytes reserves 8 flits but gets 1, and a 16-beat INCR write of 4
+       bytes is 8 flits by one reading and 2 by another.
+     - Medium
+     - One counting rule for every unit. A FIXED burst has one flit per
+       beat, and any other burst one flit per 32-byte word it touches.
+     - Top-level ``burst_kinds`` and ``narrow_sparse``, reorder buffer
+       ``narrow_fixed_wrap``
+   * - DR-4
+     - Two same-ID writes to one target. The second B is injected first
+       after a credit stall, and the requester returns the Bs out of order.
+     - Medium
+     - The target injects write responses through a FIFO in the order the
+       memory returned them, and the requester releases the Bs of one ID
+       in issue order.
+     - Top-level ``dr4_stalled_responses`` and ``model_c1``
+   * - DR-5
+     - Two saturating high-priority streams share an output with a
+       low-priority read. Priority outranks age, and the read never wins.
+     - Medium
+     - A request becomes aged after a fixed wait at its input, and aged
+       requests rank above priority.
+     - Router ``aging`` and ``aging_long``
+   * - DR-6
+     - Router stage 1 takes about 3.4 ns, with the congestion compare in
+       series with a 10-bit key compare over two arbitration levels.
+     - High
+     - The congestion flags are registered one cycle ahead, and the
+       ranking key is 3 bits wide.
+     - ``make synth``
+   * - DR-7
+     - Laying out the whole router or the whole interface needs about
+       29 GB and over three hours, on 24 GB machines.
+     - High
+     - ``make pnr`` lays out the units one by one at full width from one
+       config and SDC. The router and the interface are synthesized and
+       timed whole.
+     - ``make pnr`` and ``make synth``
+   * - DR-8
+     - A stream of single-flit read responses needs one row write and one
+       row read per packet, which is one access per cycle on a one-port
+       reorder buffer.
+     - Medium
+     - Two independent 64x256 banks give 128 slots, and consecutive slots
+       alternate banks.
+     - Reorder buffer ``stream_16_byte`` and ``stream_32_byte``
+   * - DR-9
+     - The credit loop takes six cycles when the credit leaves only after
+       the flit has left the buffer and is registered twice, so six-flit
+       buffers cannot stream one VC.
+     - Medium
+     - The credit leaves at the switch grant and is added at the end of
+       the cycle it arrives, which gives a five-cycle loop.
+     - Router ``stream`` and ``stream_single``
+   * - DR-10
+     - A mode write during a 1 KB read that is split into four packets
+       stops issue after the first packet. The entry never completes, the
+       interface never goes idle and the change never applies.
+     - High
+     - A pending change stops only the acceptance of new AW and AR.
+       Accepted requests finish.
+     - Top-level ``dr10_change_mid_burst``
+   * - DR-11
+     - The requester tile resets during the W beats of a write's second
+       packet. The partial packet is never injected and its entry never
+       completes, or the next master's beats complete the old packet.
+     - High
+     - On isolation the request side drops everything not yet injected
+       and counts those packets as answered.
+     - Top-level ``dr11_tile_reset_mid_write``
+   * - DR-12
+     - After a mesh reset the memory still waits for 12 W beats of an old
+       AW, and an old R with a reused ID is taken as new data.
+     - High
+     - The tile halves keep a record of owed W beats and owed R and B that
+       only a tile reset clears. They finish owed W bursts with zero
+       strobes, absorb old responses and drop owed ``s_axi`` W beats
+       through WLAST.
+     - Top-level ``dr12_mesh_reset_mid_burst``, clock crossing
+       ``cdc.mesh_reset_w_owed``, ``cdc.mesh_reset_r_absorbed`` and
+       ``cdc.mesh_reset_s_w_dropped``
+   * - DR-13
+     - One side of an asynchronous FIFO clears its Gray pointer, so two
+       bits change at once. The other side samples a torn value and pops
+       an entry that was never pushed.
+     - High
+     - The other side freezes its half and acknowledges before both
+       pointer sets are cleared together.
+     - Clock-crossing FIFO reset steps (``long_read_reset``,
+       ``long_write_reset``, ``overlapping_resets``)
+   * - DR-14
+     - A same-ID write to the tile's own aperture is pending at the memory
+       when the next write goes to an unmapped address. Its DECERR
+       returns first and the Bs leave out of order.
+     - Medium
+     - A decode error counts as a destination of its own under the same-ID
+       stall.
+     - Top-level ``dr14_decerr_order`` and ``model_c5``
+   * - DR-15
+     - The target's mode changes between two Bs of one group. The second
+       B takes the other path and overtakes the first.
+     - Medium
+     - The requester's mode travels in the request and is copied into the
+       response.
+     - Top-level ``dr15_target_mode_change``
+   * - R2-1
+     - A mesh reset comes while the tile memory has taken a write's W
+       beats but not its AW. AWVALID drops without a handshake, and the
+       memory pairs the next AW with the old data.
+     - High
+     - Each transfer presented on ``m_axi`` is held in a tile-domain
+       register until it is accepted, through a mesh reset. W beats start
+       only once their AW is presented or accepted, and both count as
+       owed.
+     - Top-level ``mesh_reset_aw_held``, clock crossing
+       ``cdc.mesh_reset_aw_held``
+   * - R2-2
+     - The congestion measure cannot see a saturated link, because its
+       free credits stay high while the downstream router drains it.
+       Transpose then cannot reach 0.22.
+     - High
+     - The measure subtracts the flits already waiting in the router for
+       that output, and a packet falls back only when the other output is
+       less congested.
+     - Router ``fallback_parked`` and ``fallback_parked_other``,
+       top-level ``perf_transpose``
+   * - R2-3
+     - The AXI port reopens while the mesh is still held in reset, because
+       the crossing's handshake completes before the reset ends.
+     - High
+     - The tile half stays frozen until it has seen the cleared pointer
+       and, through a synchronizer, the end of the mesh reset. The same
+       holds when the tile leaves its own reset first.
+     - Top-level ``mesh_reset_hold``, clock crossing
+       ``cdc.long_mesh_reset``
+   * - R2-4
+     - Software drains the fabric but moves only one tile to XY mode, or
+       moves the tiles one by one under traffic. XY and odd-even packets
+       then share the network and can deadlock.
+     - High
+     - Every tile is in XY mode or none is. The fabric stays drained until
+       every tile's change has applied, which ``STATUS.CHANGE_PENDING``
+       shows.
+     - Top-level ``registers`` checks CHANGE_PENDING. The drain rule
+       is a software rule, and no test mixes the modes.

@@ -1,0 +1,1041 @@
+=====================================
+Marostica-NoC interface specification
+=====================================
+
+Marostica-NoC connects the tiles of a mesh, six columns by six rows by
+default. Each node holds one router and one network interface. A tile
+reaches the fabric through a 128-bit AXI4 subordinate port (``s_axi``), the
+fabric reaches the tile memory through a 128-bit AXI4 manager port
+(``m_axi``), and software configures the node through an APB4 port
+(``s_apb``). Each tile has its own clock for its two AXI ports. The routers,
+the interfaces and the register blocks run on the mesh clock.
+
+Packets travel as 288-bit flits over credit-controlled links in two message
+classes. Requests use class 0 and responses use class 1, so a response never
+waits behind a request. Each class has two virtual channels (lanes). Routing
+is minimal and follows the odd-even turn model of G.-M. Chiu ("The Odd-Even
+Turn Model for Adaptive Routing"). In the default dual-path mode a source
+splits its traffic between the two admissible directions, as described in
+"Dual Path Odd-Even Routing Algorithm for Network on Chips", section III.
+
+Adaptive routing reorders packets, but the AXI ports keep the per-ID order
+that AXI requires. Each packet carries a strict bit and a path bit. Requests
+and write responses are strict and keep one path and one lane, so they cannot
+overtake each other. Read responses are loose and can take any admissible
+direction, and the requesting interface restores their order in a 4 KB
+reorder buffer.
+
+Nodes and tile index
+====================
+
+Node (x, y) sits in column x, counted from 0 in the west, and row y, counted
+from 0 in the south. Its tile index is t = MESH_X * y + x, which is 6y + x in
+the default mesh. The flattened top-level buses are indexed by tile index, and
+the signal of tile t occupies bits [t*W+W-1 : t*W] of a bus that is W bits
+wide per tile.
+
+The router ports are numbered as follows. The admissible set and the head
+field ``SET`` use one bit per port in the same order.
+
+====  =========  ============
+Port  Name       Neighbor
+====  =========  ============
+0     local      own interface
+1     north      (x, y+1)
+2     east       (x+1, y)
+3     south      (x, y-1)
+4     west       (x-1, y)
+====  =========  ============
+
+Top-level ports
+===============
+
+The top module is ``mar_mesh``. N stands for MESH_X * MESH_Y.
+
+Parameters
+----------
+
+=========  =======  ==============================================
+Parameter  Default  Meaning
+=========  =======  ==============================================
+MESH_X     6        Columns, 2 to 6
+MESH_Y     6        Rows, 2 to 6
+=========  =======  ==============================================
+
+Smaller meshes behave like the full mesh cut to size, so that tests and
+proofs can run quickly. The reset value of ``ILV_TILES`` names tiles 5, 30
+and 35, so in a smaller mesh you must program ``ILV_TILES`` or clear
+``CTRL.ILV_EN`` before you use the interleaved window.
+
+Clocks and resets
+-----------------
+
+==============  =========  =====  =============================================
+Signal          Direction  Width  Description
+==============  =========  =====  =============================================
+``mesh_clk``    in         1      Clock of the routers, interfaces, registers
+``mesh_rst_n``  in         1      Mesh reset, active low
+``tile_clk``    in         N      Clock of the AXI ports of each tile
+``tile_rst_n``  in         N      Reset of each tile domain, active low
+==============  =========  =====  =============================================
+
+All domains are timed at 425 MHz (2.353 ns). The tile clocks are asynchronous
+to the mesh clock and to each other, and they can run at any frequency up to
+425 MHz. Both reset inputs can be asserted and released at any time, without
+regard to either clock, because each is synchronized inside. The clocks must
+keep running while a reset is asserted. Hold a reset asserted for at least 16
+cycles of the slower of the mesh clock and the clock of the domain you reset.
+A shorter pulse can be missed by the other domain.
+
+AXI subordinate port
+--------------------
+
+``s_axi`` is the AXI4 subordinate port of each tile, in the tile clock. It
+has no user signals. The widths are per tile.
+
+===================  =========  =====  =================================
+Signal               Direction  Width  Note
+===================  =========  =====  =================================
+``s_axi_awid``       in         8
+``s_axi_awaddr``     in         40
+``s_axi_awlen``      in         8
+``s_axi_awsize``     in         3      At most 4 (16 bytes)
+``s_axi_awburst``    in         2      FIXED, INCR or WRAP
+``s_axi_awlock``     in         1      Exclusive access when 1
+``s_axi_awcache``    in         4      Passed to ``m_axi``
+``s_axi_awprot``     in         3      Passed to ``m_axi``
+``s_axi_awqos``      in         4      Sets the priority, passed on
+``s_axi_awregion``   in         4      Passed to ``m_axi``
+``s_axi_awvalid``    in         1
+``s_axi_awready``    out        1
+``s_axi_wdata``      in         128
+``s_axi_wstrb``      in         16
+``s_axi_wlast``      in         1
+``s_axi_wvalid``     in         1
+``s_axi_wready``     out        1
+``s_axi_bid``        out        8
+``s_axi_bresp``      out        2
+``s_axi_bvalid``     out        1
+``s_axi_bready``     in         1
+``s_axi_arid``       in         8
+``s_axi_araddr``     in         40
+``s_axi_arlen``      in         8
+``s_axi_arsize``     in         3      At most 4 (16 bytes)
+``s_axi_arburst``    in         2      FIXED, INCR or WRAP
+``s_axi_arlock``     in         1      Exclusive access when 1
+``s_axi_arcache``    in         4      Passed to ``m_axi``
+``s_axi_arprot``     in         3      Passed to ``m_axi``
+``s_axi_arqos``      in         4      Sets the priority, passed on
+``s_axi_arregion``   in         4      Passed to ``m_axi``
+``s_axi_arvalid``    in         1
+``s_axi_arready``    out        1
+``s_axi_rid``        out        8
+``s_axi_rdata``      out        128
+``s_axi_rresp``      out        2
+``s_axi_rlast``      out        1
+``s_axi_rvalid``     out        1
+``s_axi_rready``     in         1
+===================  =========  =====  =================================
+
+AXI manager port
+----------------
+
+``m_axi`` is the AXI4 manager port of each tile toward its memory, in the tile
+clock. It carries the same signals as ``s_axi`` in the opposite direction,
+named ``m_axi_*``, except that the IDs (``m_axi_awid``, ``m_axi_bid``,
+``m_axi_arid``, ``m_axi_rid``) are 14 bits wide.
+
+======  ==============================================
+Bits    ``m_axi`` ID field
+======  ==============================================
+13:8    Tile index of the requester
+7:0     AXI ID of the request on the requester's ``s_axi``
+======  ==============================================
+
+The memory must keep the AXI order per ID. It can interleave read data of
+different IDs and return write responses of different IDs in any order.
+``m_axi`` never issues a WRAP burst, and each burst it issues lies within one
+aligned 256-byte window. The W beats of a write are presented only once its
+AW is presented or accepted. A presented AW, W or AR stays presented, with a
+stable payload, until the memory accepts it, and this holds through a mesh
+reset as well.
+
+APB port and interrupt
+----------------------
+
+``s_apb`` is an APB4 subordinate per tile in the mesh clock. The register map
+is given under `Registers`_.
+
+==================  =========  =====  ============================================
+Signal              Direction  Width  Note
+==================  =========  =====  ============================================
+``s_apb_psel``      in         1
+``s_apb_penable``   in         1
+``s_apb_pwrite``    in         1
+``s_apb_paddr``     in         12     Byte address, bits 1:0 ignored
+``s_apb_pwdata``    in         32
+``s_apb_pstrb``     in         4      Honoured per byte lane
+``s_apb_pprot``     in         3      Not used
+``s_apb_prdata``    out        32
+``s_apb_pready``    out        1      Always 1
+``s_apb_pslverr``   out        1
+``irq``             out        1      Error interrupt, level, mesh clock
+==================  =========  =====  ============================================
+
+Links and packets
+=================
+
+The links are internal, but the route checker and the link checkers observe
+them, and the latency targets are measured on them. Each node has a mesh
+link in each direction toward each neighbor, and one injection and one
+ejection link between the interface and the router local port.
+
+Link signals
+------------
+
+============  =====  ===========================================
+Signal        Width  Meaning
+============  =====  ===========================================
+flit_valid    1      A flit is on the link this cycle
+flit_vc       2      {class, lane}
+flit_head     1      First flit of a packet
+flit_tail     1      Last flit of a packet
+flit_data     288    Flit payload
+credit_valid  1      Reverse wire, one credit returned
+credit_vc     2      VC of the returned credit
+============  =====  ===========================================
+
+Each receiver of a link, whether a router input or the interface, has four
+VCs of six flits. The sender holds one credit counter per VC. The counter is
+reset to 6, is decremented when a flit is sent on that VC, and is incremented
+at the end of the cycle in which a credit for that VC arrives. A flit is
+never sent without a credit. On each link and VC, the flits sent minus the
+credits returned must stay between 0 and 6, and each flit that enters a
+router must leave it once, without loss or duplication.
+
+Link outputs are driven from registers. Flits of different VCs can interleave
+on a link flit by flit, but within one VC the flits of a packet are
+contiguous. A single-flit packet has both ``flit_head`` and ``flit_tail``
+set.
+
+Packets
+-------
+
+A packet is one head flit followed by 0 to 8 data flits. All its data lies in
+one aligned 256-byte window.
+
+===============  ======  =============================================
+Packet           Class   Flits
+===============  ======  =============================================
+Read request     0       Head only
+Write request    0       Head and FLITS data flits
+Read response    1       Head and FLITS data flits, or head only on error
+Write response   1       Head only
+===============  ======  =============================================
+
+Head flit
+---------
+
+The head fields are placed as follows. Bits 287:133 of a head are zero.
+
+=========  =======  ===================================================
+Field      Bits     Meaning
+=========  =======  ===================================================
+SET        4:0      Admissible set of the router the head enters
+DST_X      7:5      Destination column
+DST_Y      10:8     Destination row
+SRC_X      13:11    Source column
+SRC_Y      16:14    Source row
+MODE       18:17    Routing mode of the requester (0 XY, 1 odd-even, 2 dual-path)
+STRICT     19       1 for a strict packet, 0 for a loose packet
+PATH       20       0 prefers the Y axis, 1 prefers the X axis
+LANE       21       Lane of the ordering group
+PRIO       22       QoS priority, 1 is high
+TYPE       25:23    0 read request, 1 write request, 4 read response, 5 write response
+AXI_ID     33:26    AXI ID at the requester
+RID        37:34    Remapped ID at the requester
+TAG        49:38    Tag chosen by the requester, opaque to the other units
+PKT_NUM    57:50    Packet number of the request
+FLITS      61:58    Data flits of the packet, or of the response for a read request
+RESP       63:62    AXI response of the packet
+ADDR       103:64   Address of the first beat in the packet
+LEN        111:104  Beats in the packet minus one
+SIZE       114:112  AXI size
+BURST      116:115  FIXED or INCR
+LOCK       117      AXI lock
+CACHE      121:118  AXI cache
+PROT       124:122  AXI prot
+QOS        128:125  AXI QoS
+REGION     132:129  AXI region
+=========  =======  ===================================================
+
+ADDR to REGION carry the request's piece of the AXI burst. A response
+carries no meaning in them, and a checker must ignore them there.
+
+The sender of a head writes SET for the router the head enters. The interface
+computes it for the router of its node, with that node as the current node.
+Each router computes it for the next router, with the neighbor behind the
+chosen output as the current node. SET carries no meaning on the ejection
+link.
+
+A response copies AXI_ID, RID, TAG, PKT_NUM, MODE, LANE and PRIO from its
+request, and a read response also copies FLITS. Its DST is the request's SRC
+and its SRC is the target node. RESP is 0 in a request, except in a
+decode-error request (see `Errors`_). In a response, RESP is the AXI response
+of the packet. For a read the most severe response of its beats is used,
+which is the largest encoding (DECERR above SLVERR above OKAY).
+
+PKT_NUM is the requester's count of request packets sent toward the
+destination node, modulo 256. Reads and writes share one count per
+destination.
+
+Data flits
+----------
+
+A data flit carries one aligned 32-byte word in bits 255:0, with byte k of
+the word at bits 8k+7:8k, and the byte strobes of the word in bits 287:256.
+
+All units count data flits by one rule.
+
+* A FIXED burst carries one data flit per beat. The beat's bytes are placed
+  at their lanes within the 32-byte word, by address, with their strobes.
+* Any other burst carries one data flit for each aligned 32-byte word it
+  touches, in ascending address order. Each beat is merged into its word's
+  flit by address, with its strobes.
+
+A read response follows the same rule for the read's beats. Its strobes
+are set for the bytes that the beats of the packet cover.
+
+Splitting a burst
+-----------------
+
+A burst is split into one packet for each aligned 256-byte window it
+touches. An INCR burst gives INCR pieces. A WRAP burst is sent as one INCR
+piece when it starts at its wrap boundary, and otherwise as two INCR pieces
+in beat order (from the start address to the top of the wrap region, then
+from the bottom of the wrap region). A FIXED burst stays FIXED with at most
+eight beats per packet. Each piece keeps the burst's SIZE, and ADDR is the
+address of its first beat.
+
+The examples below use 16-byte beats unless stated.
+
+=====================================  =======  ==================  =============
+Burst                                  Packets  ADDR and LEN         Data flits
+=====================================  =======  ==================  =============
+INCR, 16 beats at 0x000                1        0x000, 15           8
+INCR, 16 beats of 4 bytes at 0x000     1        0x000, 15           2
+INCR, 4 beats at 0x0F8                 2        0x0F8, 0 and        1 and 2
+                                                0x100, 2
+INCR, 64 beats at 0x000 (1 KB)         4        0x000 to 0x300, 15  8 each
+FIXED, 16 beats at 0x040               2        0x040, 7 twice      8 each
+WRAP, 4 beats at 0x030                 2        0x030, 0 and        1 and 2
+                                                0x000, 2
+WRAP, 4 beats at 0x000                 1        0x000, 3            2
+=====================================  =======  ==================  =============
+
+Address map
+===========
+
+Each requester decodes the first address of each burst with the
+registers of its node. The whole burst goes to the decoded destination, which is safe
+because an AXI burst never crosses a 4 KB boundary. The address sent in the
+head and on ``m_axi`` is the full AXI address, unchanged.
+
+The decode checks three cases in order.
+
+#. Interleaved window. The address hits when ``CTRL.ILV_EN`` is 1 and
+   address bits 39:ILV_SHIFT equal the same bits of ILV_BASE. The 4 KB
+   granule bits 13:12 of the address then pick the tile from ``ILV_TILES``.
+   With COUNT 0 all granules go to TILE0. With COUNT 1 bit 12 picks TILE0
+   or TILE1. With COUNT 2 bits 13:12 pick TILE0 to TILE3.
+#. Tile window. The address hits when ``CTRL.TILE_WIN_EN`` is 1 and address
+   bits 39:TILE_SHIFT+6 equal the same bits of TILE_BASE. The index is
+   address bits TILE_SHIFT+5:TILE_SHIFT, and it is valid when it is below N.
+   The index is the tile index of the destination.
+#. Decode error. Any other address, and a tile window index of N or more,
+   is a decode error (see `Errors`_).
+
+ILV_BASE is {``ILV_BASE_HI``, ``ILV_BASE_LO``} and TILE_BASE is
+{``TILE_BASE_HI``, ``TILE_BASE_LO``}. Base bits below the compared range are
+stored and read back but not used. A tile index in ``ILV_TILES`` must be
+below N, and the outcome of a larger one is not defined.
+
+With the reset values, tile t owns the 256 MB at t * 0x1000_0000 and the 4
+GB at 0x80_0000_0000 is interleaved over tiles 0, 5, 30 and 35 in 4 KB
+granules. All other addresses give a decode error, including 0x2_4000_0000
+to 0x3_FFFF_FFFF, where the tile window index is 36 or more.
+
+Routing
+=======
+
+Modes
+-----
+
+The routing mode comes from ``CTRL.MODE`` of the requester. It travels in
+the request head and is copied into the response, so each packet is routed
+by its requester's mode, and a mode change at the target cannot move a
+group's responses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 40 45
+
+   * - Mode
+     - Strict packets
+     - Loose packets
+   * - XY (0)
+     - X first, then Y
+     - Same as strict
+   * - Odd-even (1)
+     - Y axis when two outputs are admissible
+     - Output with the larger congestion measure
+   * - Dual-path (2)
+     - Preferred axis of PATH at every hop
+     - Preferred axis, or the other output when congested
+
+Admissible set
+--------------
+
+In XY mode the set holds one output. It is east or west while the
+destination column differs from the current one, then north or south, then
+local.
+
+In odd-even and dual-path mode the set is Chiu's minimal odd-even set. Let c
+be the current node, s the source and d the destination, with
+dx = d.x - c.x and dy = d.y - c.y. The Y output means north when dy > 0 and
+south when dy < 0.
+
+* When dx = 0 and dy = 0, the set is local.
+* When dx = 0 and dy is not 0, the set is the Y output.
+* When dx > 0 and dy = 0, the set is east.
+* When dx > 0 and dy is not 0, the set holds the Y output if c.x is odd or
+  c.x = s.x, and east if d.x is odd or dx is not 1.
+* When dx < 0, the set holds west, and the Y output as well if dy is not 0
+  and c.x is even.
+
+The source of a request is the requester and the source of a response is the
+target. A packet whose source is in the destination's column therefore has one
+output at each hop and does not split. Odd-even and dual-path packets make
+only odd-even turns, so the two modes can share the network in any mix. XY
+routing turns from east to north or south in even columns, which the odd-even
+model forbids, and so XY traffic mixed with odd-even traffic can deadlock (see
+`Changing the mode`_).
+
+Selection
+---------
+
+When the set has one output, the packet takes it and PATH has no effect.
+When it has two, one is on the Y axis (north or south) and one on the X axis
+(east or west), and the router selects as follows.
+
+* A strict packet always takes its preferred axis (Y for PATH 0, X for
+  PATH 1), with no fallback.
+* A loose packet in dual-path mode takes its preferred axis, unless that
+  output is congested and the other output has the larger congestion
+  measure. It then takes the other output.
+* A loose packet in odd-even mode takes the output with the larger
+  congestion measure, and the Y output on a tie.
+
+The rule applies at each router, including the source router.
+
+The congestion measure of output o for class c is the number of free
+credits of the two class-c VCs at o (0 to 12), minus the class-c flits in
+this router's input buffers whose packet is already allocated to o, floored
+at 0. Output o is congested when its measure is below ``THRESH`` of the
+router's node. A threshold of 0 therefore disables fallback. The router
+registers the congested flag and the comparison one cycle ahead, so a
+choice can lag the credits by a cycle.
+
+Because that timing cannot be seen at the ports, a checker must accept any
+loose choice within the admissible set. What it can always check is:
+
+* each hop is minimal and inside the admissible set of the packet's mode,
+* XY order in XY mode, and odd-even turns only in the other modes,
+* a strict packet on its preferred axis at each hop with two admissible
+  outputs, and on its lane on each link,
+* no split when the source is in the destination's column,
+* SET of each head leaving a router equals the admissible set of the next
+  node.
+
+Lanes
+-----
+
+A strict packet travels on lane LANE of its class on all links, including
+the injection and ejection links. A loose packet can take either lane of its
+class at each hop. An output VC is given to a new packet once the tail of
+its previous packet has left the router. Each lane alone is an odd-even
+network, so pinning strict packets to a lane adds no dependency cycle.
+
+The requester chooses PATH and LANE per ordering group (see `Ordering
+rules`_).
+
+Responses
+---------
+
+===============  ======  =========================  ==============================
+Response         STRICT  PATH                       Lane on the links
+===============  ======  =========================  ==============================
+Write response   1       PATH of the request        LANE of the request
+Read response    0       PKT_NUM[0] of the request  Either lane at each hop
+===============  ======  =========================  ==============================
+
+Both copy the LANE field of the request. The packets of a split read
+alternate paths on their way back.
+
+Changing the mode
+-----------------
+
+Every tile must be in XY mode, or none of them may be. You can mix the
+odd-even and dual-path modes freely, and you can move tiles between them one
+by one under traffic. A change that moves any tile into or out of XY mode
+must be made on all tiles while the fabric is drained.
+
+#. Stop issuing new transactions on all tiles.
+#. Wait until ``STATUS.IDLE`` reads 1 on every tile.
+#. Write ``CTRL.MODE`` on all tiles.
+#. Wait until ``STATUS.CHANGE_PENDING`` reads 0 on every tile.
+#. Resume traffic.
+
+Keep the fabric drained until the last tile's change has applied. A tile
+that changes alone, or tiles that change one by one under traffic, leave XY
+and odd-even packets in the network together, and that can deadlock.
+
+Latency and pipeline
+--------------------
+
+A hop takes one link cycle and two router stages. A flit is written into its
+input VC buffer at the end of the link cycle. In stage 1 the router selects
+the route from the lookahead set, allocates a VC and speculatively allocates
+the switch. In stage 2 the flit crosses the crossbar into the output
+register, and a head gets the next router's set. The output register drives
+the next link cycle. At zero load a flit on an input link in cycle t is on
+the output link in cycle t + 3.
+
+A single-flit packet that crosses h hops is on the ejection link exactly
+3h + 4 cycles after it is on the injection link, counting both cycles. For
+example, a request to the local tile (h = 0) takes 4 cycles and a request
+across the whole 6x6 mesh (h = 10) takes 34.
+
+The credit for a buffer slot is registered at the end of the switch grant
+cycle, is on the credit wire in the next cycle, and is added to the upstream
+counter at the end of that cycle. The credit loop is five cycles, so one VC
+can stream one flit per cycle through a hop.
+
+Switch arbitration
+------------------
+
+When several flits compete for one output, the router ranks their requests
+in this order:
+
+#. non-speculative requests (flits whose packet already holds its output VC),
+#. aged requests, from flits that have waited at least 16 cycles since they
+   were written into their input buffer,
+#. requests with PRIO = 1,
+#. round robin among the rest.
+
+A low-priority packet therefore cannot be starved by high-priority streams.
+PRIO of a request is 1 when its AxQOS is at or above ``QOS_CTRL.LEVEL`` of
+the requester, and a response inherits the PRIO of its request.
+
+AXI behaviour
+=============
+
+Per-ID order
+------------
+
+Responses to one AXI ID return in issue order, separately for reads and for
+writes. The R bursts of one ARID return in AR order and the B responses of
+one AWID return in AW order. Reads and writes are not ordered against each
+other, and different IDs are not ordered at all.
+
+A burst that is split into several packets returns as one R burst with one
+RLAST, or as one B. The B carries the most severe response of its packets.
+Read data of different IDs can interleave on R only at packet boundaries,
+which are the aligned 256-byte windows of the burst, or each group of eight
+beats of a FIXED burst. The beats of one packet are not separated by beats
+of another ID.
+
+Write data
+----------
+
+W beats follow the order of their AW, as AXI4 requires. ``s_axi_wready`` can
+stay low until the burst's AW has been accepted, and a master must not wait
+for WREADY before it presents AW.
+
+Beat placement
+--------------
+
+Beat addresses and byte lanes follow the AXI rules. For a burst that starts
+at address A with S = 2^SIZE bytes per beat, let A0 be A rounded down to a
+multiple of S.
+
+* In an INCR burst beat 0 is at A and beat n is at A0 + n * S.
+* In a FIXED burst every beat is at A.
+* In a WRAP burst A is aligned to S, the wrap region is S * (LEN + 1) bytes
+  aligned to its size, and beat n is at A + n * S wrapped into that region.
+* A beat at address B carries the bytes from B up to the end of its
+  S-byte container. Byte b sits on lane b mod 16 of the 128-bit bus and on
+  lane b mod 32 of the data flit for the 32-byte word that holds it.
+
+On writes, bytes with their strobe low are not written. Only the active byte
+lanes of an R beat are defined, and a checker must compare only those.
+
+The memory sees each piece with the master's SIZE, beat addresses and
+byte strobes. ``m_axi_wstrb`` is low outside the active lanes of each beat.
+A master must not set WSTRB outside the active lanes (an AXI rule), and the
+result of doing so is not defined.
+
+Exclusive access
+----------------
+
+AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION pass to ``m_axi`` unchanged.
+Because the ``m_axi`` ID holds both the requester's tile index and its AXI
+ID, an exclusive read and the exclusive write that follows it reach the
+memory's monitor with the same ID. An EXOKAY response passes back to
+``s_axi`` unchanged. An exclusive burst of up to 128 bytes always fits one
+packet.
+
+Same-ID stall
+-------------
+
+A request whose AXI ID still has transactions in flight, in the same
+direction, toward a different destination node is held until that ID has
+nothing in flight in that direction. The channel stalls meanwhile, and later
+requests on it wait too. A decode error counts as a separate destination,
+which matches no tile, not even the requester's own. Whether the held request
+has already been accepted on its channel is not defined. The exact extent of
+"in flight" is given under `Group lifetime`_.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests can meet on one address
+or one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests
+     - Outcome
+   * - Two writes from one tile with one AWID to one address
+     - Issue order. The later write's data is left.
+   * - Two writes from one tile with two AWIDs to one address
+     - Order free. Either value can be left.
+   * - Two writes from two tiles to one address
+     - Order free. Either value can be left.
+   * - A read and a write to one address, both outstanding
+     - Order free, as in AXI, whatever the tiles and IDs. The read returns
+       the old or the new data.
+   * - A read accepted after the B handshake of a write to the same address
+     - Returns that write's data, or the data of a write performed after it.
+   * - Two reads from one tile with two ARIDs
+     - Order free. Each returns the memory contents at the time it is
+       performed.
+   * - Two reads from one tile with one ARID
+     - Data and RLAST in issue order.
+   * - Reads of one ARID to two destinations
+     - The second waits for the first (same-ID stall), so issue order holds.
+   * - A write of one AWID to its own tile, then an unmapped write of the
+       same AWID
+     - The DECERR waits (same-ID stall), so the Bs return in issue order.
+   * - An exclusive read and write from one tile with one ID
+     - One ``m_axi`` ID at the memory, so EXOKAY can return.
+   * - Requests of several tiles at one memory
+     - Any interleaving. Order per ``m_axi`` ID holds.
+
+Limits
+------
+
+=========================================  =========================
+Resource per tile                          Limit
+=========================================  =========================
+Outstanding read transactions              32
+Outstanding write transactions             32
+AXI IDs in flight per direction            16
+Read reorder buffer                        4 KB (128 flits)
+=========================================  =========================
+
+A split burst counts as one transaction. A request that would exceed a limit
+waits, and its channel stalls, until an entry frees. A read packet issues
+only once reorder buffer space for all its data flits is reserved, so a
+single 4 KB read burst fills the whole buffer.
+
+Ordering rules
+==============
+
+An ordering group is one AXI ID, in one direction, toward one destination
+node. A decode error is a separate destination (see `Same-ID stall`_), and the
+same-ID stall makes sure that an ID has at most one group in flight per
+direction. The Murphi models in ``model/`` check the rules below at the
+smallest sizes where requests collide.
+
+Group lifetime
+--------------
+
+A transaction joins its group when its first packet issues, and it leaves
+the group when it leaves the AXI port, at the handshake of its RLAST beat or
+of its B. The group is in flight while it holds any transaction. Note that
+the landing of a response in the requester does not end it.
+
+* When the last transaction of a group leaves in the cycle a new transaction
+  of the same group issues, the group stays in flight and keeps its PATH and
+  LANE.
+* The same-ID stall compares the decoded destination of a request with the
+  destination of the group in flight for the same AXI ID and direction.
+* A group that empties can start again, or its AXI ID can start a group
+  toward another destination, from the next cycle. A request held by the
+  same-ID stall therefore issues one cycle after the last RLAST or B
+  handshake of the previous group at the earliest.
+
+Path and lane
+-------------
+
+The requester chooses PATH and LANE when a group starts, and it keeps them
+for all packets of the group while the group is in flight.
+
+* In dual-path mode PATH is bit 0 of PKT_NUM of the group's first packet,
+  and LANE alternates from one group start to the next.
+* In odd-even mode PATH is 0, and LANE alternates as in dual-path mode.
+* In XY mode the route has no choice. PATH is 0, and LANE alternates as in
+  dual-path mode.
+
+A checker can rely on the packets of one group in flight sharing PATH and
+LANE, and on both lanes being used.
+
+Order in the fabric
+-------------------
+
+* Requests are strict. The packets of one group follow one path through one
+  chain of VC buffers, so they reach the target in issue order.
+* The memory keeps the order per ``m_axi`` ID, and the target injects write
+  responses in the order the memory returned them.
+* Write responses are strict and echo the request's PATH and LANE, so they
+  reach the requester in issue order.
+* Read responses are loose and can land in any order. The requester
+  reserves reorder buffer slots at issue and releases a packet once it is
+  complete. The packets of one group are released in issue order, one
+  packet per cycle, and different groups interleave at packet boundaries.
+* A write burst is complete when all its packets have been answered.
+  Complete bursts leave on B in the order they completed, with the most
+  severe response of the burst. The Bs of one ID then leave in issue order,
+  and Bs of different IDs follow completion order.
+
+The outcomes of requests that meet on one address are given under
+`Requests that meet`_, and the effect of resets under `Resets`_.
+
+Cases for the tests
+-------------------
+
+Each case below broke an early form of the rules in the models, and each is
+a directed test at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Case
+     - Stimulus
+     - Expected outcome
+   * - C1
+     - Two single-beat writes with one AWID to one tile, with BREADY held low
+       until both Bs have landed in the requester.
+     - Two OKAY Bs in AW order.
+   * - C2
+     - A read of one ARID, then a read of the same ARID to the same tile,
+       timed so that its AR issues in the cycle the first RLAST is accepted,
+       then a read of another ARID.
+     - Both reads return in AR order with their data, and the third read is
+       served normally.
+   * - C3
+     - A 512-byte read with RREADY held low until both packets have landed,
+       then a read of the same ARID to another tile.
+     - One R burst with one RLAST and the right RID, then the second read.
+   * - C4
+     - Back-to-back writes of one AWID to one address under congestion on
+       the preferred path, then a read of that address after both Bs.
+     - Bs in AW order, and the read returns the second write's data.
+   * - C5
+     - A write burst to an unmapped address that crosses a 256-byte window,
+       then a write of the same AWID to the requester's own tile.
+     - The DECERR B first, then the OKAY B.
+
+Errors
+======
+
+Decode errors
+-------------
+
+An address that decodes to no tile goes to the requester's own node as a
+decode-error request, split like any other burst. It carries RESP = DECERR
+and no data, so FLITS is 0 for a write. The requester consumes and drops the
+write data. The target of that node answers DECERR without touching memory,
+in order with that group's other responses. On ``s_axi`` a read returns
+ARLEN + 1 beats with RRESP = DECERR and zero data, and a write returns one B
+with BRESP = DECERR.
+
+Memory errors
+-------------
+
+SLVERR from the memory passes back to the requester. A read response packet
+whose beats include SLVERR or DECERR carries no data, and each beat of that
+packet returns the packet's RESP with zero data. The other packets of the
+burst return normally. A write returns the most severe response of its
+packets.
+
+Isolated tiles
+--------------
+
+A request that reaches a tile whose domain is in reset or recovering (see
+`Resets`_) is answered with SLVERR after its write data is consumed, without
+a memory access. Transactions that were pending at that tile's memory when
+it reset are answered with SLVERR, in group order. The data of such a write
+may or may not have been written.
+
+Error log and interrupt
+-----------------------
+
+The requester logs each transaction that returns SLVERR or DECERR on
+``s_axi``, once per transaction. The first one is captured in
+``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO``, with the
+AxADDR of the transaction as the address. Later ones only increment
+``ERR_STATUS.COUNT``, which saturates at 0xFFFF. Writing 1 to
+``ERR_STATUS.VALID`` clears the log and the count. An error in the same
+cycle as the clearing write can be captured or lost. ``irq`` is asserted
+while ``ERR_STATUS.VALID`` and ``IRQ_ENABLE.ERR`` are both 1.
+
+Resets
+======
+
+No port accepts a transfer while the logic behind it is in reset. The
+asynchronous FIFOs between the domains are never cleared from one side
+alone. When either domain enters reset, the other side freezes its half and
+acknowledges, and only then are both halves cleared.
+
+Mesh reset alone
+----------------
+
+A mesh reset clears all routers, interfaces and register blocks. Packets in
+flight are lost, and all registers return to their reset values. The tile
+halves of the crossings keep a small record that only a tile reset clears.
+
+* Transactions outstanding on ``s_axi`` are not answered. An R burst in
+  progress stops without RLAST. W beats that the port still owes for an AW
+  it accepted before the reset are taken and dropped through WLAST, and
+  this can happen while the mesh is still in reset.
+* A transfer presented on ``m_axi`` stays presented until the memory
+  accepts it (see `AXI manager port`_).
+* Each W burst still owed to the memory, for an AW that was presented or
+  accepted, is finished with zero-strobe beats through WLAST. The memory
+  therefore sees complete bursts, but a write caught by the reset may be
+  only partly written.
+* R and B still owed by the memory are accepted and dropped. No new request
+  is presented on ``m_axi`` until nothing is owed.
+
+Because a mesh reset leaves the masters' transactions unanswered, you
+should reset the tiles together with the mesh.
+
+Tile reset alone
+----------------
+
+A tile reset clears that tile's halves of the crossings, and its registers
+keep their values. The mesh side sees the reset through a synchronizer that
+does not need the tile clock, and isolates the tile at once.
+``STATUS.ISOLATED`` reads 1 while the tile is isolated. The rest of the mesh
+runs on.
+
+* Requests of the tile that have not been injected are dropped. Write
+  packets are injected only once all their data is buffered, so a write
+  packet either reaches its target whole or not at all. Packets already
+  injected still reach their targets and can change memory.
+* Responses to requests of the tile are accepted and dropped. They may
+  or may not be logged in ``ERR_STATUS``.
+* Requests from other tiles to the isolated tile, and transactions pending
+  at its memory, are answered with SLVERR as described under `Errors`_.
+
+The tile leaves isolation once it is out of reset, the crossing is clean
+again and the interface holds no entry from before the reset.
+
+Both domains
+------------
+
+A reset of both domains clears everything, and nothing is owed afterwards.
+
+Reopening the ports
+-------------------
+
+The AXI ports of a tile stay closed until both domains are out of reset, the
+crossing is clean, and the tile is no longer isolated. While they are closed,
+AWREADY, ARREADY, RVALID and BVALID are low on ``s_axi``, WREADY is low except
+for owed beats being dropped, and no new request is presented on ``m_axi``.
+This holds whichever domain leaves reset first, and however long the other
+reset is held. The tile half opens only after it has seen the cleared FIFO
+pointers and, through a synchronizer, the end of the mesh reset. A transfer
+that a master presents in the first cycle after a reset ends is held by the
+master and accepted once the port opens, and it then completes normally.
+
+APB accesses while the mesh is in reset have no effect.
+
+Registers
+=========
+
+Each tile has one APB4 register block in the mesh clock. Addresses are byte
+offsets, and all registers are 32 bits wide and word aligned. PREADY is
+always 1. PSLVERR is 1 for an access to an unmapped offset (a write is
+ignored and a read returns 0), for a write to a read-only register (it is
+ignored) and for the invalid values listed below (the write is ignored).
+Reserved bits read 0. A read of the write-only ``CNT_CTRL`` returns 0
+without an error.
+
+Register map
+------------
+
+======  ================  ======  =====================  ===========
+Offset  Name              Access  Reset                  Takes effect
+======  ================  ======  =====================  ===========
+0x000   ID                RO      0x4D41_0100
+0x004   NODE              RO      Node coordinates
+0x008   CTRL              RW      0x0000_0032            Pending
+0x00C   STATUS            RO      Live
+0x010   THRESH            RW      0x0000_0006            Next cycle
+0x020   TILE_BASE_LO      RW      0x0000_0000            Pending
+0x024   TILE_BASE_HI      RW      0x0000_0000            Pending
+0x028   TILE_SHIFT        RW      0x0000_001C            Pending
+0x030   ILV_BASE_LO       RW      0x0000_0000            Pending
+0x034   ILV_BASE_HI       RW      0x0000_0080            Pending
+0x038   ILV_SHIFT         RW      0x0000_0020            Pending
+0x03C   ILV_TILES         RW      0xA31E_0500            Pending
+0x040   QOS_CTRL          RW      0x0000_0008            Next cycle
+0x044   RD_REGULATOR      RW      0x0040_4000            Next cycle
+0x048   WR_REGULATOR      RW      0x0040_4000            Next cycle
+0x050   ERR_STATUS        RW1C    0x0000_0000            Next cycle
+0x054   ERR_ADDR_LO       RO      0x0000_0000
+0x058   ERR_ADDR_HI       RO      0x0000_0000
+0x05C   ERR_INFO          RO      0x0000_0000
+0x060   IRQ_ENABLE        RW      0x0000_0000            Next cycle
+0x07C   CNT_CTRL          WO      None                   Next cycle
+0x080   INJ_FLITS_REQ     RO      0x0000_0000
+0x084   INJ_FLITS_RSP     RO      0x0000_0000
+0x088   EJ_FLITS_REQ      RO      0x0000_0000
+0x08C   EJ_FLITS_RSP      RO      0x0000_0000
+0x090   INJ_PKTS_REQ      RO      0x0000_0000
+0x094   INJ_PKTS_RSP      RO      0x0000_0000
+0x098   EJ_PKTS_REQ       RO      0x0000_0000
+0x09C   EJ_PKTS_RSP       RO      0x0000_0000
+======  ================  ======  =====================  ===========
+
+Register fields
+---------------
+
+================  =======  ===============  ===========  =================================================
+Register          Bits     Field            Reset        Description
+================  =======  ===============  ===========  =================================================
+ID                31:0     ID               0x4D410100   Block identifier
+NODE              2:0      X                x            Column of the node
+NODE              10:8     Y                y            Row of the node
+CTRL              1:0      MODE             2            0 XY, 1 odd-even, 2 dual-path. A write of 3 is
+                                                         ignored with PSLVERR.
+CTRL              4        TILE_WIN_EN      1            Enables the tile window
+CTRL              5        ILV_EN           1            Enables the interleaved window
+STATUS            0        CHANGE_PENDING   0            A mode or address-map write is waiting
+STATUS            1        IDLE             1            No outstanding entry and no accepted request
+STATUS            2        ISOLATED         \-           The tile domain is in reset or recovering, and
+                                                         its ports are closed
+THRESH            3:0      THRESH           6            Congestion threshold. A write above 12 stores 12.
+TILE_BASE_LO      31:0     BASE             0            Tile window base, address bits 31:0
+TILE_BASE_HI      7:0      BASE             0            Tile window base, address bits 39:32
+TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. Any other
+                                                         value is ignored with PSLVERR.
+ILV_BASE_LO       31:0     BASE             0            Interleaved window base, address bits 31:0
+ILV_BASE_HI       7:0      BASE             0x80         Interleaved window base, address bits 39:32
+ILV_SHIFT         5:0      SHIFT            32           Log2 of the interleaved window size, 14 to 39.
+                                                         Any other value is ignored with PSLVERR.
+ILV_TILES         5:0      TILE0            0            Tile index of granule 0
+ILV_TILES         13:8     TILE1            5            Tile index of granule 1
+ILV_TILES         21:16    TILE2            30           Tile index of granule 2
+ILV_TILES         29:24    TILE3            35           Tile index of granule 3
+ILV_TILES         31:30    COUNT            2            0 one tile, 1 two tiles, 2 four tiles. A write of
+                                                         3 is ignored with PSLVERR.
+QOS_CTRL          3:0      LEVEL            8            AxQOS at or above LEVEL is high priority
+RD_REGULATOR      0        EN               0            Enables the read regulator
+RD_REGULATOR      15:8     RATE             0x40         Tokens added per cycle, in 1/256 flit
+RD_REGULATOR      27:16    DEPTH            64           Bucket size in flits
+WR_REGULATOR      0        EN               0            Enables the write regulator
+WR_REGULATOR      15:8     RATE             0x40         Tokens added per cycle, in 1/256 flit
+WR_REGULATOR      27:16    DEPTH            64           Bucket size in flits
+ERR_STATUS        0        VALID            0            An error is captured. Write 1 to clear the log
+                                                         and COUNT.
+ERR_STATUS        2:1      RESP             0            2 SLVERR, 3 DECERR
+ERR_STATUS        3        WRITE            0            1 for a write, 0 for a read
+ERR_STATUS        31:16    COUNT            0            Errors after the first, saturating
+ERR_ADDR_LO       31:0     ADDR             0            Address bits 31:0 of the first error
+ERR_ADDR_HI       7:0      ADDR             0            Address bits 39:32 of the first error
+ERR_INFO          7:0      AXI_ID           0            AXI ID of the first error
+ERR_INFO          13:8     TILE             0            Destination tile index, or the requester's index for a
+                                                         decode error
+IRQ_ENABLE        0        ERR              0            Enables ``irq`` on a captured error
+CNT_CTRL          0        CLEAR            \-           Write 1 to clear all eight counters
+INJ_FLITS_REQ     31:0     COUNT            0            Flits of class 0 on the injection link
+INJ_FLITS_RSP     31:0     COUNT            0            Flits of class 1 on the injection link
+EJ_FLITS_REQ      31:0     COUNT            0            Flits of class 0 on the ejection link
+EJ_FLITS_RSP      31:0     COUNT            0            Flits of class 1 on the ejection link
+INJ_PKTS_REQ      31:0     COUNT            0            Heads of class 0 on the injection link
+INJ_PKTS_RSP      31:0     COUNT            0            Heads of class 1 on the injection link
+EJ_PKTS_REQ       31:0     COUNT            0            Heads of class 0 on the ejection link
+EJ_PKTS_RSP       31:0     COUNT            0            Heads of class 1 on the ejection link
+================  =======  ===============  ===========  =================================================
+
+The flit counters count head and data flits, and the eight counters wrap at
+2^32. A flit in the same cycle as a clearing write can be counted or not.
+
+Pending changes
+---------------
+
+A write to ``CTRL`` or to any address-map register (``TILE_BASE_LO`` to
+``ILV_TILES``) is held pending, and ``STATUS.CHANGE_PENDING`` reads 1.
+While a change is pending, the request side accepts no new AW or AR, but it
+finishes the requests it has already accepted. The pending values apply
+together once ``STATUS.IDLE`` is 1, and ``CHANGE_PENDING`` then returns to
+0. A pending register reads back the pending value, and a second write while
+pending replaces it.
+
+``STATUS.IDLE`` covers only the requesting side of this tile. A requester
+that is idle has nothing in flight anywhere in the fabric.
+
+Regulators
+----------
+
+Each regulator is a token bucket in units of 1/256 flit. It gains RATE
+units per cycle up to DEPTH flits, and it is charged the data flits of each
+packet issued in its direction. A read request is charged the flits its
+response will carry. A packet issues only while the bucket holds at least
+one whole flit, so the count can go below zero. The bucket
+refills to DEPTH when EN goes from 0 to 1. A disabled regulator does not hold
+traffic back. Over any T cycles an enabled regulator lets at most
+DEPTH + 8 + T * RATE / 256 data flits through.
+
+Performance
+===========
+
+The targets are measured in Verilator on the 6x6 mesh, with ideal tile
+memories of 40-cycle latency and with all tiles in dual-path mode. ``make
+perf`` runs the three measurements and fails when a target is missed. ``make
+test`` runs the regression, mostly on smaller meshes.
+
+=====================  ================================================  ====================
+Measurement            Traffic                                           Target
+=====================  ================================================  ====================
+Zero-load latency      One single-flit read request over h hops, h = 0   Exactly 3h + 4 cycles,
+                       to 10, from injection link to ejection link       both cycles counted
+Transpose              Tile (x, y) reads 256-byte blocks from tile       At least 0.22 data
+                       (5 - x, 5 - y)                                    flits per cycle at
+                                                                         each tile
+Uniform random writes  Each tile writes 256-byte blocks to tiles         At least 0.40 flits
+                       chosen uniformly, as fast as the mesh accepts     per tile per cycle
+=====================  ================================================  ====================
+
+The transpose figure counts the R data flits that reach each tile per cycle,
+over a window after a warm-up. The test also reports the load of each link
+across the middle cuts. The uniform figure counts the request flits (head
+and data) that the routers accept on the injection links, averaged over the
+tiles.
