@@ -680,7 +680,9 @@ module mar_ni #(
   );
 
   // Target side
-  mar_ni_tgt u_tgt (
+  mar_ni_tgt #(
+      .MESH_X(MESH_X)
+  ) u_tgt (
       .clk(clk),
       .rst_n(rst_n),
       .node_x(node_x),

@@ -1,0 +1,274 @@
+// Target side checker
+
+`include "mar_defs.vh"
+
+module mar_ni_tgt_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic tile_isolated,
+    input logic tgt_idle,
+    input logic s_flit_valid,
+    input logic s_flit_lane,
+    input logic s_credit_valid,
+    input logic s_credit_lane,
+    input logic m_flit_valid,
+    input logic m_flit_lane,
+    input logic m_flit_head,
+    input logic m_flit_tail,
+    input logic [`MAR_FLIT_W-1:0] m_flit_data,
+    input logic m_flit_ready,
+    input logic [`MAR_M_ID_W-1:0] m_axi_awid,
+    input logic [`MAR_ADDR_W-1:0] m_axi_awaddr,
+    input logic [`MAR_LEN_W-1:0] m_axi_awlen,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [`MAR_AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [`MAR_AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bready,
+    input logic [`MAR_M_ID_W-1:0] m_axi_arid,
+    input logic [`MAR_ADDR_W-1:0] m_axi_araddr,
+    input logic [`MAR_LEN_W-1:0] m_axi_arlen,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rready,
+    input logic [1:0] lane_push,
+    input logic [1:0] lane_ready,
+    input logic [1:0] lane_valid,
+    input logic [1:0] lane_pop,
+    input logic [1:0] lane_owed,
+    input logic ar_push,
+    input logic ar_ready,
+    input logic aw_push,
+    input logic aw_ready,
+    input logic rtab_hit_any,
+    input logic rtab_r_valid,
+    input logic [3:0] rtab_valid,
+    input logic wtab_hit_any,
+    input logic wtab_b_valid,
+    input logic [7:0] wtab_valid,
+    input logic [3:0] wtab_reserved,
+    input logic wtab_queue_push,
+    input logic wtab_queue_ready
+);
+
+  // Start checking after the first reset, because the reset synchronizer
+  // leaves random state on the first clock edge of a simulation
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // Count flits held per ejection lane
+  int held[2];
+  logic in_packet;
+  logic packet_lane;
+  int data_left;
+  logic [`MAR_RESP_W-1:0] head_resp;
+  logic [`MAR_FLITS_W-1:0] head_flits;
+
+  assign head_resp  = m_flit_data[`MAR_H_RESP];
+  assign head_flits = m_flit_data[`MAR_H_FLITS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held[0] <= 0;
+      held[1] <= 0;
+      in_packet <= 1'b0;
+      packet_lane <= 1'b0;
+      data_left <= 0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        held[lane] <= held[lane] + int'(s_flit_valid && s_flit_lane == lane[0]) -
+            int'(s_credit_valid && s_credit_lane == lane[0]);
+      end
+      if (m_flit_valid && m_flit_ready) begin
+        in_packet <= !m_flit_tail;
+        if (m_flit_head) begin
+          packet_lane <= m_flit_lane;
+          data_left <= (m_flit_data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP && head_resp != `MAR_RESP_SLVERR && head_resp != `MAR_RESP_DECERR) ?
+              int'(head_flits) : 0;
+        end else begin
+          data_left <= data_left - 1;
+        end
+      end
+    end
+  end
+
+  // Ejection buffers and credits
+  a_lane_no_overflow :
+  assert property (@(posedge clk) disable iff (!checking) (lane_push & ~lane_ready) == 2'b00)
+  else $error("request flit pushed into a full ejection lane");
+
+  a_lane_no_underflow :
+  assert property (@(posedge clk) disable iff (!checking) (lane_pop & ~lane_valid) == 2'b00)
+  else $error("ejection lane popped while empty");
+
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!checking)
+      held[0] >= 0 && held[0] <= `MAR_VC_DEPTH && held[1] >= 0 && held[1] <= `MAR_VC_DEPTH)
+  else $error("ejection credits out of range: %0d %0d", held[0], held[1]);
+
+  // AXI request channels hold until accepted, unless the tile is isolated
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!checking || tile_isolated)
+      m_axi_arvalid && !m_axi_arready |=> tile_isolated ||
+      (m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  )))
+  else $error("AR changed before it was accepted");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!checking || tile_isolated)
+      m_axi_awvalid && !m_axi_awready |=> tile_isolated ||
+      (m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  )))
+  else $error("AW changed before it was accepted");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!checking || tile_isolated)
+      m_axi_wvalid && !m_axi_wready |=> tile_isolated ||
+      (m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  )))
+  else $error("W changed before it was accepted");
+
+  a_responses_always_taken :
+  assert property (@(posedge clk) disable iff (!checking) m_axi_rready && m_axi_bready)
+  else $error("RREADY or BREADY low");
+
+  a_no_axi_while_isolated :
+  assert property (@(posedge clk) disable iff (!checking)
+      tile_isolated |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
+  else $error("m_axi request presented while the tile is isolated");
+
+  // Internal queues and tables
+  a_ar_queue :
+  assert property (@(posedge clk) disable iff (!checking) ar_push |-> ar_ready)
+  else $error("AR queue overflow");
+
+  a_aw_queue :
+  assert property (@(posedge clk) disable iff (!checking) aw_push |-> aw_ready)
+  else $error("AW queue overflow");
+
+  a_r_matched :
+  assert property (@(posedge clk) disable iff (!checking) rtab_r_valid && !tile_isolated |-> rtab_hit_any)
+  else $error("R beat with no outstanding read of its ID");
+
+  a_b_matched :
+  assert property (@(posedge clk) disable iff (!checking) wtab_b_valid && !tile_isolated |-> wtab_hit_any)
+  else $error("B with no outstanding write of its ID");
+
+  a_write_reserve :
+  assert property (@(posedge clk) disable iff (!checking) wtab_reserved <= 4'd8)
+  else $error("write response space over-reserved");
+
+  a_write_queue :
+  assert property (@(posedge clk) disable iff (!checking) wtab_queue_push |-> wtab_queue_ready)
+  else $error("write response queue overflow");
+
+  // Response packets
+  a_packet_contiguous :
+  assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> m_flit_head == !in_packet)
+  else $error("response flit out of packet order");
+
+  a_read_flit_count :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_flit_valid && !m_flit_head |-> data_left > 0 && (m_flit_tail == (data_left == 1)))
+  else $error("read response data flits disagree with FLITS");
+
+  a_packet_lane :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_flit_valid && !m_flit_head |-> m_flit_lane == packet_lane)
+  else $error("response packet changed lane");
+
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_flit_valid && !m_flit_ready |=> m_flit_valid && $stable(
+      m_flit_data
+  ) && $stable(
+      m_flit_lane
+  ))
+  else $error("response flit changed before it was taken");
+
+  a_idle_means_empty :
+  assert property (@(posedge clk) disable iff (!checking)
+      tgt_idle |-> rtab_valid == 4'd0 && wtab_valid == 8'd0 && lane_valid == 2'b00 && lane_owed == 2'b00)
+  else $error("tgt_idle with work pending");
+
+endmodule
+
+bind mar_ni_tgt mar_ni_tgt_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tile_isolated(tile_isolated),
+    .tgt_idle(tgt_idle),
+    .s_flit_valid(s_flit_valid),
+    .s_flit_lane(s_flit_lane),
+    .s_credit_valid(s_credit_valid),
+    .s_credit_lane(s_credit_lane),
+    .m_flit_valid(m_flit_valid),
+    .m_flit_lane(m_flit_lane),
+    .m_flit_head(m_flit_head),
+    .m_flit_tail(m_flit_tail),
+    .m_flit_data(m_flit_data),
+    .m_flit_ready(m_flit_ready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rready(m_axi_rready),
+    .lane_push(lane_push),
+    .lane_ready(lane_ready),
+    .lane_valid(lane_valid),
+    .lane_pop(lane_pop),
+    .lane_owed(lane_owed),
+    .ar_push(accept && !is_write && !generated),
+    .ar_ready(ar_ready),
+    .aw_push(accept && is_write && !generated),
+    .aw_ready(aw_ready),
+    .rtab_hit_any(|u_rtab.hit),
+    .rtab_r_valid(u_rtab.r_valid_reg),
+    .rtab_valid(u_rtab.valid_reg),
+    .wtab_hit_any(|u_wtab.hit),
+    .wtab_b_valid(u_wtab.b_valid_reg),
+    .wtab_valid(u_wtab.valid_reg),
+    .wtab_reserved(u_wtab.reserved_reg),
+    .wtab_queue_push(u_wtab.release_valid),
+    .wtab_queue_ready(u_wtab.queue_ready)
+);
