@@ -9,7 +9,7 @@ TOP_mesh := mar_mesh
 TOP_router := mar_router
 TOP_ni := mar_ni
 
-.PHONY: all ci lint elab test test-unit test-top perf model mutants mutants-draw synth pnr clean $(addprefix lint-,$(BUILDS))
+.PHONY: all ci lint elab test test-unit test-top perf formal model mutants mutants-draw synth pnr clean $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -43,6 +43,10 @@ test-top:
 # Performance targets at 6x6
 perf:
 	@bash scripts/run_tests.sh perf
+
+# Proofs in SymbiYosys (outside CI until every unit runs at the top level)
+formal:
+	@bash formal/run.sh
 
 # Ordering protocol models (outside CI)
 model:

@@ -30,6 +30,12 @@ for group in SIMPLE INVBUF AO OA SEQ; do
   esac
   libs="$libs $dst"
 done
+# Add the RAM macros, timed from their own Liberty files
+macro_libs=""
+for macro in ${SYN_MACROS:-}; do
+  cp "$platform/lib/NLDM/$macro.lib" "$out/$macro.lib"
+  macro_libs="$macro_libs $out/$macro.lib"
+done
 abc_libs=""
 for lib in $libs; do
   abc_libs="$abc_libs -liberty $lib"
@@ -38,7 +44,8 @@ done
 # Map to cells, aiming at the clock period
 echo "synth: yosys on $top, log in $out/yosys.log"
 cat >"$out/synth.ys" <<YOSYS
-read_slang -f $filelist --top $top
+$(for lib in $macro_libs; do echo "read_liberty -lib $lib"; done)
+read_slang -f $filelist --top $top ${SYN_DEFINES:-}
 synth -top $top -flatten
 dfflibmap -liberty $out/SEQ.lib
 abc -D $period -script $here/abc.script $abc_libs
@@ -56,7 +63,8 @@ echo "synth: OpenROAD timing at $period ps, report in $out/timing.txt"
 cat >"$out/timing.tcl" <<TCL
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lib {$libs} { read_liberty \$lib }
+$(for macro in ${SYN_MACROS:-}; do echo "read_lef $platform/lef/$macro.lef"; done)
+foreach lib {$libs $macro_libs} { read_liberty \$lib }
 read_verilog $out/$top.v
 link_design $top
 create_clock -name clk -period $period [get_ports clk]

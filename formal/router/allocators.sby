@@ -1,0 +1,24 @@
+[tasks]
+vca
+swa
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+vca: read_slang -D FORMAL -I . mar_rt_rr.v mar_rt_vca.v mar_rt_vca_formal.sv --top mar_rt_vca_formal
+vca: prep -top mar_rt_vca_formal
+swa: read_slang -D FORMAL -I . mar_rt_rr.v mar_rt_arb.v mar_rt_swa.v mar_rt_swa_formal.sv --top mar_rt_swa_formal
+swa: prep -top mar_rt_swa_formal
+
+[files]
+../../rtl/include/mar_defs.vh
+../../rtl/router/mar_rt_rr.v
+../../rtl/router/mar_rt_arb.v
+../../rtl/router/mar_rt_vca.v
+../../rtl/router/mar_rt_swa.v
+vca: mar_rt_vca_formal.sv
+swa: mar_rt_swa_formal.sv
