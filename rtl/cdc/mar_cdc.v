@@ -452,7 +452,7 @@ module mar_cdc (
       .rd_clk  (tile_clk),
       .rd_rst_n(tile_reset_n),
       .m_valid (sb_m_valid),
-      .m_ready (s_axi_bready),
+      .m_ready (sb_m_ready),
       .m_data  (sb_m_data),
       .rd_open (tile_open[3])
   );
@@ -494,7 +494,7 @@ module mar_cdc (
       .rd_clk  (tile_clk),
       .rd_rst_n(tile_reset_n),
       .m_valid (sr_m_valid),
-      .m_ready (s_axi_rready),
+      .m_ready (sr_m_ready),
       .m_data  (sr_m_data),
       .rd_open (tile_open[4])
   );
