@@ -61,7 +61,8 @@ mutants-draw:
 
 # Synthesis and timing of the whole mesh and of the router and interface
 synth:
-	@bash syn/synth.sh
+	@SYN_OUT=$(BUILD)/syn/mar_router bash syn/synth.sh mar_router rtl/router.f
+	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS=fakeram7_64x256 bash syn/synth.sh mar_ni rtl/ni.f
 
 pnr:
 	@echo "pnr: the layout flow is not written yet" >&2
