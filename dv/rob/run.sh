@@ -19,6 +19,7 @@ common=(
   rtl/ni/mar_ni_rob_unpack.v
   rtl/ni/mar_ni_rob.v
   dv/sva/mar_ni_rob_checker.sv
+  dv/sva/mar_ni_rob_order_checker.sv
 )
 request=(
   rtl/ni/mar_ni_req_decode.v

@@ -20,7 +20,7 @@ module mar_router_checker (
     input logic [            `MAR_PORTS-1:0] m_credit_valid,
     input logic [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc,
 
-    input logic [                       `MAR_CREDIT_W-1:0] credit_reg  [`MAR_PORTS*`MAR_NUM_VC],
+    input logic [                       `MAR_CREDIT_W-1:0] credit_reg   [`MAR_PORTS*`MAR_NUM_VC],
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] sent_vc,
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] sa_grant,
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_grant,
@@ -28,7 +28,15 @@ module mar_router_checker (
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] cand_lane,
     input logic [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
-    input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count
+    input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_active,
+    input logic [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] sa_lane,
+    input logic [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] sa_port,
+    input logic [                          `MAR_PORTS-1:0] xbar_valid,
+    input logic [                `MAR_PORTS*`MAR_VC_W-1:0] xbar_vc,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_busy,
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_allocated
 );
 
   localparam int VCS = `MAR_PORTS * `MAR_NUM_VC;
@@ -80,6 +88,21 @@ module mar_router_checker (
       wire out_credit = m_credit_valid[PORT] && (m_credit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
       wire in_flit = s_flit_valid[PORT] && (s_flit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
       wire in_credit = s_credit_valid[PORT] && (s_credit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+      wire xbar_flit = xbar_valid[PORT] && (xbar_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+      wire [VCS-1:0] holder;
+      wire [`MAR_PORTS-1:0] granted_out;
+
+      // Find input VCs that hold this output VC
+      for (genvar v = 0; v < VCS; v = v + 1) begin : g_holder
+        assign holder[v] = vc_active[v] && vc_out_port[v*`MAR_PORTS+PORT]
+            && (((v >> 1) & 1) == ((g >> 1) & 1)) && (sa_lane[v] == (g & 1));
+      end
+
+      // Find the output VC a switch grant sends on
+      for (genvar o = 0; o < `MAR_PORTS; o = o + 1) begin : g_granted_out
+        assign granted_out[o] = sa_port[g*`MAR_PORTS+o]
+            && sent_vc[o*`MAR_NUM_VC+(VC&2)+int'(sa_lane[g])];
+      end
 
       // Check credit counters
       a_credit_range :
@@ -90,6 +113,28 @@ module mar_router_checker (
       assert property (@(posedge clk) disable iff (!rst_n) out_credit |-> (credit_reg[g] < DEPTH) || sent_vc[g]);
       a_link_credit :
       assert property (@(posedge clk) disable iff (!rst_n) out_flit |-> link_credit[g] > 0);
+
+      // Check credits against the link and the input buffer
+      a_credit_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(credit_reg[g]) + int'(xbar_flit) + int'(out_flit) == link_credit[g]);
+      a_input_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        input_held[g] == int'(vc_count[g*`MAR_CREDIT_W+:`MAR_CREDIT_W]) + int'(in_credit));
+
+      // Check one holder per output VC
+      a_one_holder :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holder));
+      a_send_on_held_vc :
+      assert property (@(posedge clk) disable iff (!rst_n) sent_vc[g] |-> vca_busy[g] || vca_allocated[g]);
+
+      // Check each grant leaves two cycles later on its own output VC
+      a_grant_sends_vc :
+      assert property (@(posedge clk) disable iff (!rst_n) sa_grant[g] |-> granted_out != '0);
+      a_sent_leaves :
+      assert property (@(posedge clk) disable iff (!rst_n) sent_vc[g] |-> ##2 out_flit);
+      a_flit_was_sent :
+      assert property (@(posedge clk) disable iff (!rst_n) out_flit |-> $past(sent_vc[g], 2));
 
       // Check input buffers and returned credits
       a_no_overflow :
@@ -118,6 +163,14 @@ module mar_router_checker (
       assert property (@(posedge clk) disable iff (!rst_n) vca_grant[g] && front_strict[g] |-> cand_lane[g] == VC[`MAR_VC_LANE]);
     end
 
+    // Check one flit sent per switch grant
+    a_grant_sends :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        sa_grant
+    ) == $countones(
+        sent_vc
+    ));
+
     // Check one grant per input and one flit per output
     for (g = 0; g < `MAR_PORTS; g = g + 1) begin : g_port
       wire [`MAR_FLIT_W-1:0] in_data = s_flit_data[g*`MAR_FLIT_W+:`MAR_FLIT_W];
@@ -144,4 +197,10 @@ module mar_router_checker (
 
 endmodule
 
-bind mar_router mar_router_checker u_router_checker (.*);
+bind mar_router mar_router_checker u_router_checker (
+    .*,
+    .xbar_valid(u_swa.xbar_valid_reg),
+    .xbar_vc(u_swa.xbar_vc_reg),
+    .vca_busy(u_vca.busy_reg),
+    .vca_allocated(u_vca.allocated)
+);

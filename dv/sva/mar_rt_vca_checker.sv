@@ -40,6 +40,27 @@ module mar_rt_vca_checker (
       a_strict_lane :
       assert property (@(posedge clk) disable iff (!rst_n) front_strict[g] && vca_grant[g] |-> cand_lane[g] == LANE[0]);
     end
+
+    // Check one output VC per head
+    for (g = 0; g < VCS; g = g + 1) begin : g_head
+      localparam int CLASS = (g >> 1) & 1;
+      localparam int REQUESTER = (g / `MAR_NUM_VC) * 2 + (g % 2);
+
+      wire [VCS-1:0] won;
+
+      for (genvar o = 0; o < VCS; o = o + 1) begin : g_out
+        if (((o >> 1) & 1) == CLASS) begin : g_class
+          assign won[o] = out_grant[o*REQUESTERS+REQUESTER];
+        end else begin : g_other
+          assign won[o] = 1'b0;
+        end
+      end
+
+      a_head_one_output_vc :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(won));
+      a_head_grant_won :
+      assert property (@(posedge clk) disable iff (!rst_n) vca_grant[g] == (won != '0));
+    end
   endgenerate
 
 endmodule
