@@ -129,9 +129,12 @@ def run_one(row, work):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
+    # Follow the line if edits above it have moved it
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "line gone"
+    number = min(matches, key=lambda candidate: abs(candidate - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
