@@ -1,0 +1,173 @@
+// Link invariant checker bound to a router
+
+`include "mar_defs.vh"
+
+module mar_link_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [`MAR_COORD_W-1:0] node_x,
+    input logic [`MAR_COORD_W-1:0] node_y,
+    input logic [`MAR_PORTS-1:0] s_flit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] s_flit_vc,
+    input logic [`MAR_PORTS-1:0] s_flit_head,
+    input logic [`MAR_PORTS-1:0] s_flit_tail,
+    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
+    input logic [`MAR_PORTS-1:0] s_credit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc,
+    input logic [`MAR_PORTS-1:0] m_flit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
+    input logic [`MAR_PORTS-1:0] m_flit_head,
+    input logic [`MAR_PORTS-1:0] m_flit_tail,
+    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
+    input logic [`MAR_PORTS-1:0] m_credit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
+);
+  import mar_tb_pkg::*;
+
+  // Count flits sent minus credits returned, per port and VC
+  int sent_out[`MAR_PORTS][`MAR_NUM_VC];
+  int taken_in[`MAR_PORTS][`MAR_NUM_VC];
+
+  // Count flits still owed to the packet open on each VC
+  int owed_out[`MAR_PORTS][`MAR_NUM_VC];
+  int owed_in[`MAR_PORTS][`MAR_NUM_VC];
+
+  int held[2];
+  int node;
+
+  // Start checking at the first reset, because the links carry random state before it
+  bit armed = 0;
+
+  // Count the data flits a head announces
+  function automatic int data_flits(logic [`MAR_FLIT_W-1:0] head);
+    case (head[`MAR_H_TYPE])
+      `MAR_PKT_WR_REQ: return int'(head[`MAR_H_FLITS]);
+      `MAR_PKT_RD_RSP: return head[`MAR_H_RESP] inside {`MAR_RESP_SLVERR, `MAR_RESP_DECERR} ? 0 :
+          int'(head[`MAR_H_FLITS]);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit edge_port(int port);
+    case (port)
+      `MAR_PORT_NORTH: return int'(node_y) == mar_probe::mesh_y - 1;
+      `MAR_PORT_EAST: return int'(node_x) == mar_probe::mesh_x - 1;
+      `MAR_PORT_SOUTH: return node_y == 0;
+      `MAR_PORT_WEST: return node_x == 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Check packet framing on one VC
+  function automatic int frame(string side, int port, int vc, logic head, logic tail,
+                               logic [`MAR_FLIT_W-1:0] data, int owed);
+    int flits;
+    if (head) begin
+      if (owed != 0)
+        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: head inside an open packet", node_x,
+                                 node_y, side, port, vc));
+      flits = data_flits(data);
+      if (flits > `MAR_PKT_FLITS)
+        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: head announces %0d data flits",
+                                 node_x, node_y, side, port, vc, flits));
+      if (tail != (flits == 0))
+        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: tail %0d on a head with %0d data flits",
+                                 node_x, node_y, side, port, vc, tail, flits));
+      owed = tail ? 0 : flits;
+    end else begin
+      if (owed == 0) begin
+        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: data flit outside a packet",
+                                 node_x, node_y, side, port, vc));
+      end else begin
+        owed--;
+        if (tail != (owed == 0))
+          mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: tail %0d with %0d flits still owed",
+                                   node_x, node_y, side, port, vc, tail, owed));
+        if (tail) owed = 0;
+      end
+    end
+    return owed;
+  endfunction
+
+  always @(posedge clk) begin
+    int vc;
+    node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
+    if (!rst_n) begin
+      foreach (sent_out[port, index]) begin
+        sent_out[port][index] = 0;
+        taken_in[port][index] = 0;
+        owed_out[port][index] = 0;
+        owed_in[port][index] = 0;
+      end
+      held[0] = 0;
+      held[1] = 0;
+      mar_probe::router_flits[node] = 0;
+      mar_probe::router_credits[node] = 0;
+      armed = 1;
+    end else if (armed && mar_probe::checkers_on) begin
+      for (int port = 0; port < `MAR_PORTS; port++) begin
+
+        // Check the input side
+        if (s_flit_valid[port]) begin
+          vc = int'(s_flit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+          taken_in[port][vc]++;
+          held[vc/2]++;
+          mar_probe::in_flits[node][port][vc/2]++;
+          if (s_flit_head[port]) mar_probe::in_heads[node][port][vc/2]++;
+          if (edge_port(port))
+            mar_log::error($sformatf("router (%0d,%0d): flit arrives on edge port %0d", node_x, node_y,
+                                     port));
+          if (taken_in[port][vc] > `MAR_VC_DEPTH)
+            mar_log::error($sformatf("router (%0d,%0d) input %0d VC %0d: %0d flits held against %0d slots",
+                                     node_x, node_y, port, vc, taken_in[port][vc], `MAR_VC_DEPTH));
+          owed_in[port][vc] = frame("input", port, vc, s_flit_head[port], s_flit_tail[port],
+                                    s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_in[port][vc]);
+        end
+        if (s_credit_valid[port]) begin
+          vc = int'(s_credit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+          taken_in[port][vc]--;
+          if (taken_in[port][vc] < 0)
+            mar_log::error($sformatf("router (%0d,%0d) input %0d VC %0d: credit returned for no flit",
+                                     node_x, node_y, port, vc));
+        end
+
+        // Check the output side
+        if (m_flit_valid[port]) begin
+          vc = int'(m_flit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+          sent_out[port][vc]++;
+          held[vc/2]--;
+          mar_probe::out_flits[node][port][vc/2]++;
+          if (!m_flit_head[port]) mar_probe::out_data_flits[node][port][vc/2]++;
+          if (m_flit_head[port]) mar_probe::out_heads[node][port][vc/2]++;
+          if (edge_port(port))
+            mar_log::error($sformatf("router (%0d,%0d): flit sent off the mesh on port %0d", node_x,
+                                     node_y, port));
+          if (sent_out[port][vc] > `MAR_VC_DEPTH)
+            mar_log::error($sformatf("router (%0d,%0d) output %0d VC %0d: %0d flits sent without credit",
+                                     node_x, node_y, port, vc, sent_out[port][vc]));
+          if (held[vc/2] < 0)
+            mar_log::error($sformatf("router (%0d,%0d): more class %0d flits out than in", node_x, node_y,
+                                     vc / 2));
+          owed_out[port][vc] = frame("output", port, vc, m_flit_head[port], m_flit_tail[port],
+                                     m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_out[port][vc]);
+        end
+        if (m_credit_valid[port]) begin
+          vc = int'(m_credit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+          sent_out[port][vc]--;
+          if (sent_out[port][vc] < 0)
+            mar_log::error($sformatf("router (%0d,%0d) output %0d VC %0d: credit arrives for no flit",
+                                     node_x, node_y, port, vc));
+        end
+      end
+
+      // Bound the flits held
+      if (held[0] + held[1] > `MAR_PORTS * `MAR_NUM_VC * `MAR_VC_DEPTH)
+        mar_log::error($sformatf("router (%0d,%0d): %0d flits held", node_x, node_y, held[0] + held[1]));
+      mar_probe::router_flits[node] = held[0] + held[1];
+      mar_probe::router_credits[node] = 0;
+      foreach (sent_out[port, index])
+        mar_probe::router_credits[node] += sent_out[port][index] + taken_in[port][index];
+    end
+  end
+
+endmodule

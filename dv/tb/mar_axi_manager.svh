@@ -1,0 +1,295 @@
+// AXI manager driver for one tile s_axi port
+
+class mar_axi_manager;
+  virtual mar_axi_if #(.ID_W(8)) vif;
+  int tile;
+  mar_ref_model model;
+
+  // Set backpressure and limits
+  int rready_percent = 100;
+  int bready_percent = 100;
+  int early_w_percent = 25;
+  int valid_gap_percent = 0;
+  int max_reads = 16;
+  int max_writes = 16;
+
+  // Queue work, W bursts in AW order, and issued transactions per ID
+  mar_axi_txn aw_queue[$];
+  mar_axi_txn w_queue[$];
+  mar_axi_txn ar_queue[$];
+  mar_axi_txn reads_by_id[bit [7:0]][$];
+  mar_axi_txn writes_by_id[bit [7:0]][$];
+  bit early_w[int];
+  int reads_out = 0;
+  int writes_out = 0;
+  int reads_done = 0;
+  int writes_done = 0;
+  int read_beats = 0;
+  longint write_beats = 0;
+  bit in_reset = 0;
+  bit trace = 0;
+
+  function new(int tile, virtual mar_axi_if #(.ID_W(8)) vif, mar_ref_model model);
+    int traced = -1;
+    void'($value$plusargs("EARLY_W_PERCENT=%d", early_w_percent));
+    void'($value$plusargs("TRACE_TILE=%d", traced));
+    trace = traced == tile;
+    this.tile = tile;
+    this.vif = vif;
+    this.model = model;
+  endfunction
+
+  function void submit(mar_axi_txn txn);
+    txn.tile = tile;
+    if (txn.write) begin
+      aw_queue.push_back(txn);
+      w_queue.push_back(txn);
+      early_w[txn.serial] = int'($urandom_range(99)) < early_w_percent;
+    end else begin
+      ar_queue.push_back(txn);
+    end
+  endfunction
+
+  function bit idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
+        reads_out == 0 && writes_out == 0;
+  endfunction
+
+  function int outstanding();
+    return aw_queue.size() + ar_queue.size() + reads_out + writes_out;
+  endfunction
+
+  task run();
+    fork
+      aw_loop();
+      w_loop();
+      ar_loop();
+      r_loop();
+      b_loop();
+    join_none
+  endtask
+
+  // Drop everything not yet answered, as a tile reset does
+  function void drop_all();
+    foreach (reads_by_id[id]) foreach (reads_by_id[id][index]) reads_by_id[id][index].abandoned = 1;
+    foreach (writes_by_id[id])
+      foreach (writes_by_id[id][index]) begin
+        writes_by_id[id][index].abandoned = 1;
+        model.write_abandoned(writes_by_id[id][index]);
+      end
+    reads_by_id.delete();
+    writes_by_id.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    reads_out = 0;
+    writes_out = 0;
+  endfunction
+
+  // Forget issued transactions that a mesh reset lost, keep the port handshakes going
+  function void abandon_issued();
+    foreach (reads_by_id[id]) foreach (reads_by_id[id][index]) reads_by_id[id][index].abandoned = 1;
+    foreach (writes_by_id[id])
+      foreach (writes_by_id[id][index]) begin
+        writes_by_id[id][index].abandoned = 1;
+        model.write_abandoned(writes_by_id[id][index]);
+      end
+    reads_out -= count_queued(reads_by_id);
+    writes_out -= count_queued(writes_by_id);
+    reads_by_id.delete();
+    writes_by_id.delete();
+  endfunction
+
+  // Cancel transactions not yet presented
+  function void cancel_unissued();
+    mar_axi_txn kept[$];
+    aw_queue.delete();
+    ar_queue.delete();
+    foreach (w_queue[index]) if (w_queue[index].presented) kept.push_back(w_queue[index]);
+    w_queue = kept;
+  endfunction
+
+  static function int count_queued(ref mar_axi_txn queues[bit [7:0]][$]);
+    int total = 0;
+    foreach (queues[id]) total += queues[id].size();
+    return total;
+  endfunction
+
+  function bit take_gap();
+    return valid_gap_percent > 0 && int'($urandom_range(99)) < valid_gap_percent;
+  endfunction
+
+  task aw_loop();
+    mar_axi_txn current;
+    vif.awvalid <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (current != null && vif.awvalid && vif.awready) begin
+        current.issue_time = $time;
+        current.issued = 1;
+        model.write_issued(current);
+        if (trace) mar_log::info($sformatf("AW %s", current.describe()));
+        writes_by_id[current.id].push_back(current);
+        current = null;
+        vif.awvalid <= 1'b0;
+      end
+      if (in_reset) begin
+        current = null;
+        vif.awvalid <= 1'b0;
+        continue;
+      end
+      if (current == null && aw_queue.size() > 0 && writes_out < max_writes && !take_gap()) begin
+        current = aw_queue.pop_front();
+        current.presented = 1;
+        writes_out++;
+        vif.awid <= current.id;
+        vif.awaddr <= current.addr;
+        vif.awlen <= current.len;
+        vif.awsize <= current.size;
+        vif.awburst <= current.burst;
+        vif.awlock <= current.lock;
+        vif.awcache <= current.cache;
+        vif.awprot <= current.prot;
+        vif.awqos <= current.qos;
+        vif.awregion <= current.region;
+        vif.awvalid <= 1'b1;
+      end
+    end
+  endtask
+
+  task w_loop();
+    mar_axi_txn current;
+    int beat;
+    bit presenting = 0;
+    vif.wvalid <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (presenting && vif.wvalid && vif.wready) begin
+        presenting = 0;
+        write_beats++;
+        beat++;
+        if (beat == current.beats()) current = null;
+        vif.wvalid <= 1'b0;
+      end
+      if (in_reset) begin
+        current = null;
+        presenting = 0;
+        vif.wvalid <= 1'b0;
+        continue;
+      end
+      if (current == null && w_queue.size() > 0 &&
+          (w_queue[0].issued || w_queue[0].abandoned || early_w[w_queue[0].serial])) begin
+        current = w_queue.pop_front();
+        beat = 0;
+      end
+      if (current != null && !presenting && !take_gap()) begin
+        vif.wdata <= current.wdata[beat];
+        vif.wstrb <= current.wstrb[beat];
+        vif.wlast <= (beat == current.beats() - 1);
+        vif.wvalid <= 1'b1;
+        presenting = 1;
+      end
+    end
+  endtask
+
+  task ar_loop();
+    mar_axi_txn current;
+    vif.arvalid <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (current != null && vif.arvalid && vif.arready) begin
+        current.issue_time = $time;
+        current.issued = 1;
+        model.read_issued(current);
+        if (trace) mar_log::info($sformatf("AR %s", current.describe()));
+        reads_by_id[current.id].push_back(current);
+        current = null;
+        vif.arvalid <= 1'b0;
+      end
+      if (in_reset) begin
+        current = null;
+        vif.arvalid <= 1'b0;
+        continue;
+      end
+      if (current == null && ar_queue.size() > 0 && reads_out < max_reads && !take_gap()) begin
+        current = ar_queue.pop_front();
+        current.presented = 1;
+        reads_out++;
+        vif.arid <= current.id;
+        vif.araddr <= current.addr;
+        vif.arlen <= current.len;
+        vif.arsize <= current.size;
+        vif.arburst <= current.burst;
+        vif.arlock <= current.lock;
+        vif.arcache <= current.cache;
+        vif.arprot <= current.prot;
+        vif.arqos <= current.qos;
+        vif.arregion <= current.region;
+        vif.arvalid <= 1'b1;
+      end
+    end
+  endtask
+
+  function bit loose(mar_axi_txn txn);
+    return txn.dest >= 0 && model.overlaps_isolation(txn.dest, txn.issue_time, txn.done_time);
+  endfunction
+
+  task r_loop();
+    mar_axi_txn txn;
+    vif.rready <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rvalid && vif.rready && !in_reset) begin
+        read_beats++;
+        if (trace)
+          mar_log::info($sformatf("tile %0d R id 0x%0h resp %0d last %0d data 0x%032h", tile, vif.rid,
+                                  vif.rresp, vif.rlast, vif.rdata));
+        if (!reads_by_id.exists(vif.rid) || reads_by_id[vif.rid].size() == 0) begin
+          mar_log::error($sformatf("tile %0d: R beat with ID 0x%0h and no read outstanding", tile,
+                                   vif.rid));
+        end else begin
+          txn = reads_by_id[vif.rid][0];
+          txn.rdata.push_back(vif.rdata);
+          txn.rresp.push_back(vif.rresp);
+          if (vif.rlast != (txn.rdata.size() == txn.beats()))
+            mar_log::error($sformatf("%s: RLAST %0d on beat %0d of %0d", txn.describe(), vif.rlast,
+                                     txn.rdata.size() - 1, txn.beats()));
+          if (vif.rlast || txn.rdata.size() == txn.beats()) begin
+            void'(reads_by_id[vif.rid].pop_front());
+            txn.done_time = $time;
+            txn.done = 1;
+            reads_out--;
+            reads_done++;
+            if (txn.rdata.size() == txn.beats()) model.check_read(txn, loose(txn));
+          end
+        end
+      end
+      vif.rready <= !in_reset && int'($urandom_range(99)) < rready_percent;
+    end
+  endtask
+
+  task b_loop();
+    mar_axi_txn txn;
+    vif.bready <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.bvalid && vif.bready && !in_reset) begin
+        if (trace) mar_log::info($sformatf("tile %0d B id 0x%0h resp %0d", tile, vif.bid, vif.bresp));
+        if (!writes_by_id.exists(vif.bid) || writes_by_id[vif.bid].size() == 0) begin
+          mar_log::error($sformatf("tile %0d: B with ID 0x%0h and no write outstanding", tile,
+                                   vif.bid));
+        end else begin
+          txn = writes_by_id[vif.bid].pop_front();
+          txn.bresp = vif.bresp;
+          txn.done_time = $time;
+          txn.done = 1;
+          writes_out--;
+          writes_done++;
+          model.write_done(txn, loose(txn));
+          model.check_write(txn, loose(txn));
+        end
+      end
+      vif.bready <= !in_reset && int'($urandom_range(99)) < bready_percent;
+    end
+  endtask
+endclass

@@ -1,0 +1,366 @@
+// AXI memory model for one tile m_axi port
+
+typedef struct {
+  bit [13:0] id;
+  bit [39:0] addr;
+  bit [7:0] len;
+  bit [2:0] size;
+  bit [1:0] burst;
+  bit lock;
+  longint ready_cycle;
+  int beat;
+  longint serial;
+} mar_mem_request_t;
+
+typedef struct {
+  bit [127:0] data;
+  bit [15:0] strobe;
+  bit last;
+} mar_mem_beat_t;
+
+typedef struct {
+  bit [13:0] id;
+  bit [1:0] resp;
+  longint due_cycle;
+} mar_mem_response_t;
+
+class mar_axi_memory;
+  virtual mar_axi_if #(.ID_W(14)) vif;
+  int tile;
+  mar_ref_model model;
+  bit [7:0] mem[bit [39:0]];
+
+  // Set latency, backpressure and ordering freedom
+  int latency = 40;
+  int awready_percent = 100;
+  int wready_percent = 100;
+  int arready_percent = 100;
+  int rvalid_percent = 100;
+  int bvalid_percent = 100;
+  bit interleave = 1;
+  bit reorder_b = 1;
+  bit hold_awready = 0;
+  bit check_map = 1;
+
+  longint cycle = 0;
+  longint request_serial = 0;
+  mar_mem_request_t aw_queue[$];
+  mar_mem_beat_t w_beats[$];
+  mar_mem_request_t reads[$];
+  mar_mem_response_t b_queue[$];
+  mar_mem_request_t monitor[bit [13:0]];
+  int read_bursts = 0;
+  int write_bursts = 0;
+  int aw_accepted = 0;
+  int w_bursts_started = 0;
+  bit w_in_burst = 0;
+  int presented_read = -1;
+  int presented_b = 0;
+
+  function new(int tile, virtual mar_axi_if #(.ID_W(14)) vif, mar_ref_model model);
+    if ($test$plusargs("NO_INTERLEAVE")) interleave = 0;
+    if ($test$plusargs("NO_B_REORDER")) reorder_b = 0;
+    this.tile = tile;
+    this.vif = vif;
+    this.model = model;
+  endfunction
+
+  function bit [7:0] read_byte(bit [39:0] address);
+    if (mem.exists(address)) return mem[address];
+    return mar_ref_model::initial_byte(tile, address);
+  endfunction
+
+  function void clear_state();
+    aw_queue.delete();
+    w_beats.delete();
+    reads.delete();
+    b_queue.delete();
+    monitor.delete();
+    presented_read = -1;
+    aw_accepted = 0;
+    w_bursts_started = 0;
+    w_in_burst = 0;
+  endfunction
+
+  function bit idle();
+    return aw_queue.size() == 0 && w_beats.size() == 0 && reads.size() == 0 && b_queue.size() == 0;
+  endfunction
+
+  task run();
+    fork
+      main_loop();
+    join_none
+  endtask
+
+  // Build a manager-side view of one request for the burst rules
+  function mar_axi_txn as_txn(mar_mem_request_t request);
+    mar_axi_txn txn = new();
+    txn.addr = request.addr;
+    txn.len = request.len;
+    txn.size = request.size;
+    txn.burst = request.burst;
+    txn.lock = request.lock;
+    return txn;
+  endfunction
+
+  // Check that a piece stays in one 256-byte window and maps here
+  function void check_request(mar_mem_request_t request, bit write);
+    mar_axi_txn txn = as_txn(request);
+    bit [39:0] lowest;
+    bit [39:0] highest;
+    int source;
+    txn.byte_range(lowest, highest);
+    if (request.burst == `MAR_BURST_WRAP || request.burst == 2'b11 ||
+        (request.burst == `MAR_BURST_FIXED && request.len > 7))
+      mar_log::error($sformatf("tile %0d m_axi %s 0x%010h: burst %0d len %0d is not a packet piece", tile,
+                               write ? "AW" : "AR", request.addr, request.burst, request.len));
+    if ((lowest >> 8) != (highest >> 8))
+      mar_log::error($sformatf("tile %0d m_axi %s 0x%010h len %0d size %0d crosses a 256-byte window",
+                               tile, write ? "AW" : "AR", request.addr, request.len, request.size));
+    source = model.node_from_wide_index(int'(request.id[13:8]));
+    if (source < 0) begin
+      mar_log::error($sformatf("tile %0d m_axi ID 0x%0h names no node", tile, request.id));
+    end else if (check_map && model.decode(source, request.addr) != tile) begin
+      mar_log::error($sformatf("tile %0d m_axi %s 0x%010h from node %0d belongs to tile %0d", tile,
+                               write ? "AW" : "AR", request.addr, source,
+                               model.decode(source, request.addr)));
+    end
+  endfunction
+
+  function bit monitor_match(mar_mem_request_t entry, mar_mem_request_t request);
+    return entry.addr == request.addr && entry.len == request.len && entry.size == request.size;
+  endfunction
+
+  // Clear other IDs' reservations that a write touches
+  function void monitor_snoop(mar_mem_request_t request);
+    mar_axi_txn txn = as_txn(request);
+    mar_axi_txn reserved;
+    bit [39:0] lowest;
+    bit [39:0] highest;
+    bit [39:0] reserved_lowest;
+    bit [39:0] reserved_highest;
+    bit [13:0] ids[$];
+    txn.byte_range(lowest, highest);
+    foreach (monitor[id]) begin
+      reserved = as_txn(monitor[id]);
+      reserved.byte_range(reserved_lowest, reserved_highest);
+      if (id != request.id && reserved_lowest <= highest && reserved_highest >= lowest) ids.push_back(id);
+    end
+    foreach (ids[index]) monitor.delete(ids[index]);
+  endfunction
+
+  function void apply_write(mar_mem_request_t request);
+    mar_axi_txn txn = as_txn(request);
+    mar_mem_response_t response;
+    mar_mem_beat_t beat_data;
+    bit [39:0] address;
+    bit perform = 1;
+    int lower;
+    int upper;
+    response.id = request.id;
+    response.resp = `MAR_RESP_OKAY;
+    if (request.lock) begin
+      if (monitor.exists(request.id) && monitor_match(monitor[request.id], request)) begin
+        response.resp = `MAR_RESP_EXOKAY;
+        monitor.delete(request.id);
+      end else begin
+        perform = 0;
+      end
+    end
+    if (perform) monitor_snoop(request);
+    for (int beat = 0; beat < txn.beats(); beat++) begin
+      beat_data = w_beats.pop_front();
+      if (beat_data.last != (beat == txn.beats() - 1))
+        mar_log::error($sformatf("tile %0d m_axi WLAST %0d on beat %0d of %0d", tile, beat_data.last,
+                                 beat, txn.beats()));
+      txn.beat_lanes(beat, lower, upper);
+      for (int lane = 0; lane < 16; lane++) begin
+        if (!beat_data.strobe[lane]) continue;
+        if (lane < lower || lane > upper) begin
+          mar_log::error($sformatf("tile %0d m_axi strobe on lane %0d outside beat %0d of 0x%010h",
+                                   tile, lane, beat, request.addr));
+          continue;
+        end
+        address = txn.lane_address(beat, lane);
+        if (model.in_error_range(tile, address)) begin
+          response.resp = `MAR_RESP_SLVERR;
+          continue;
+        end
+        if (perform) mem[address] = beat_data.data[lane*8+:8];
+      end
+      if (model.window_has_error(tile, txn.beat_address(beat))) response.resp = `MAR_RESP_SLVERR;
+    end
+    response.due_cycle = cycle + latency;
+    b_queue.push_back(response);
+    write_bursts++;
+  endfunction
+
+  // Pick the next read to send a beat from, oldest of its ID only
+  function int pick_read();
+    int eligible[$];
+    bit [13:0] seen_ids[$];
+    foreach (reads[index]) begin
+      bit older_same_id = 0;
+      foreach (seen_ids[other]) if (seen_ids[other] == reads[index].id) older_same_id = 1;
+      seen_ids.push_back(reads[index].id);
+      if (older_same_id || reads[index].ready_cycle > cycle) continue;
+      eligible.push_back(index);
+      if (!interleave) break;
+    end
+    if (eligible.size() == 0) return -1;
+    if (!interleave) return eligible[0];
+
+    // Stay on a burst already started half the time to vary the interleave
+    foreach (eligible[index]) if (reads[eligible[index]].beat > 0 && $urandom_range(1)) return eligible[index];
+    return eligible[$urandom_range(eligible.size() - 1)];
+  endfunction
+
+  // Pick the oldest due B of a random ID
+  function int pick_response();
+    int eligible[$];
+    bit [13:0] seen_ids[$];
+    foreach (b_queue[index]) begin
+      bit older_same_id = 0;
+      foreach (seen_ids[other]) if (seen_ids[other] == b_queue[index].id) older_same_id = 1;
+      seen_ids.push_back(b_queue[index].id);
+      if (older_same_id || b_queue[index].due_cycle > cycle) continue;
+      eligible.push_back(index);
+      if (!reorder_b) break;
+    end
+    if (eligible.size() == 0) return -1;
+    return eligible[$urandom_range(eligible.size() - 1)];
+  endfunction
+
+  task present_beat(int index);
+    mar_axi_txn txn = as_txn(reads[index]);
+    bit [127:0] data;
+    bit [1:0] resp;
+    int lower;
+    int upper;
+    int beat = reads[index].beat;
+    for (int word = 0; word < 4; word++) data[word*32+:32] = $urandom();
+    txn.beat_lanes(beat, lower, upper);
+    resp = reads[index].lock ? `MAR_RESP_EXOKAY : `MAR_RESP_OKAY;
+    if (model.window_has_error(tile, txn.beat_address(beat))) begin
+      resp = `MAR_RESP_SLVERR;
+      data = 0;
+    end else begin
+      for (int lane = lower; lane <= upper; lane++) data[lane*8+:8] = read_byte(txn.lane_address(beat, lane));
+    end
+    vif.rid <= reads[index].id;
+    vif.rdata <= data;
+    vif.rresp <= resp;
+    vif.rlast <= (beat == txn.beats() - 1);
+    vif.rvalid <= 1'b1;
+    presented_read = index;
+  endtask
+
+  task main_loop();
+    mar_mem_request_t request;
+    mar_mem_beat_t beat_data;
+    bit b_presenting = 0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.arready <= 1'b0;
+    vif.bvalid <= 1'b0;
+    vif.rvalid <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      if (!vif.rst_n) begin
+        clear_state();
+        b_presenting = 0;
+        vif.awready <= 1'b0;
+        vif.wready <= 1'b0;
+        vif.arready <= 1'b0;
+        vif.bvalid <= 1'b0;
+        vif.rvalid <= 1'b0;
+        continue;
+      end
+
+      // Take requests and data
+      if (vif.awvalid && vif.awready) begin
+        request.id = vif.awid;
+        request.addr = vif.awaddr;
+        request.len = vif.awlen;
+        request.size = vif.awsize;
+        request.burst = vif.awburst;
+        request.lock = vif.awlock;
+        request.beat = 0;
+        request.serial = request_serial++;
+        check_request(request, 1);
+        aw_queue.push_back(request);
+        aw_accepted++;
+      end
+
+      // Check that W follows a presented or accepted AW
+      if (vif.wvalid && !w_in_burst) begin
+        w_in_burst = 1;
+        w_bursts_started++;
+        if (w_bursts_started > aw_accepted + (vif.awvalid && !vif.awready ? 1 : 0))
+          mar_log::error($sformatf("tile %0d m_axi: W burst presented before its AW", tile));
+      end
+      if (vif.wvalid && vif.wready && vif.wlast) w_in_burst = 0;
+      if (vif.wvalid && vif.wready) begin
+        beat_data.data = vif.wdata;
+        beat_data.strobe = vif.wstrb;
+        beat_data.last = vif.wlast;
+        w_beats.push_back(beat_data);
+      end
+      if (vif.arvalid && vif.arready) begin
+        request.id = vif.arid;
+        request.addr = vif.araddr;
+        request.len = vif.arlen;
+        request.size = vif.arsize;
+        request.burst = vif.arburst;
+        request.lock = vif.arlock;
+        request.beat = 0;
+        request.ready_cycle = cycle + latency;
+        request.serial = request_serial++;
+        check_request(request, 0);
+        if (request.lock) monitor[request.id] = request;
+        reads.push_back(request);
+        read_bursts++;
+      end
+
+      // Retire the responses taken on this edge
+      if (b_presenting && vif.bvalid && vif.bready) begin
+        b_queue.delete(presented_b);
+        b_presenting = 0;
+        vif.bvalid <= 1'b0;
+      end
+      if (presented_read >= 0 && vif.rvalid && vif.rready) begin
+        reads[presented_read].beat++;
+        if (reads[presented_read].beat == int'(reads[presented_read].len) + 1)
+          reads.delete(presented_read);
+        presented_read = -1;
+        vif.rvalid <= 1'b0;
+      end
+
+      // Apply writes whose data is complete
+      while (aw_queue.size() > 0 && w_beats.size() >= int'(aw_queue[0].len) + 1) begin
+        request = aw_queue.pop_front();
+        apply_write(request);
+      end
+
+      // Present responses
+      if (!b_presenting && int'($urandom_range(99)) < bvalid_percent) begin
+        presented_b = pick_response();
+        if (presented_b >= 0) begin
+          vif.bid <= b_queue[presented_b].id;
+          vif.bresp <= b_queue[presented_b].resp;
+          vif.bvalid <= 1'b1;
+          b_presenting = 1;
+        end
+      end
+      if (presented_read < 0 && int'($urandom_range(99)) < rvalid_percent) begin
+        int index = pick_read();
+        if (index >= 0) present_beat(index);
+      end
+
+      vif.awready <= !hold_awready && int'($urandom_range(99)) < awready_percent;
+      vif.wready <= int'($urandom_range(99)) < wready_percent;
+      vif.arready <= int'($urandom_range(99)) < arready_percent;
+    end
+  endtask
+endclass

@@ -1,0 +1,37 @@
+// Checkers bound to every router
+
+bind mar_router mar_route_checker u_route_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .node_x(node_x),
+    .node_y(node_y),
+    .s_flit_valid(s_flit_valid),
+    .s_flit_vc(s_flit_vc),
+    .s_flit_head(s_flit_head),
+    .s_flit_data(s_flit_data),
+    .m_flit_valid(m_flit_valid),
+    .m_flit_vc(m_flit_vc),
+    .m_flit_head(m_flit_head),
+    .m_flit_data(m_flit_data)
+);
+
+bind mar_router mar_link_checker u_link_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .node_x(node_x),
+    .node_y(node_y),
+    .s_flit_valid(s_flit_valid),
+    .s_flit_vc(s_flit_vc),
+    .s_flit_head(s_flit_head),
+    .s_flit_tail(s_flit_tail),
+    .s_flit_data(s_flit_data),
+    .s_credit_valid(s_credit_valid),
+    .s_credit_vc(s_credit_vc),
+    .m_flit_valid(m_flit_valid),
+    .m_flit_vc(m_flit_vc),
+    .m_flit_head(m_flit_head),
+    .m_flit_tail(m_flit_tail),
+    .m_flit_data(m_flit_data),
+    .m_credit_valid(m_credit_valid),
+    .m_credit_vc(m_credit_vc)
+);

@@ -1,0 +1,936 @@
+// Directed and random tests
+
+class mar_tests;
+  mar_env env;
+  int nodes;
+  int idle_limit = 200000;
+  string label = "";
+
+  function new(mar_env env);
+    this.env = env;
+    nodes = env.nodes;
+  endfunction
+
+  // Build transactions
+  function mar_axi_txn make(bit write, bit [7:0] id, bit [39:0] addr, int len, int size,
+                            bit [1:0] burst = `MAR_BURST_INCR, int density = 100);
+    mar_axi_txn txn = new();
+    txn.write = write;
+    txn.id = id;
+    txn.addr = addr;
+    txn.len = 8'(len);
+    txn.size = 3'(size);
+    txn.burst = burst;
+    if (write) txn.fill_write(txn.serial, density);
+    return txn;
+  endfunction
+
+  // Build a legal random burst in the requester's region or a shared one
+  function mar_axi_txn random_txn(int tile, int dest, bit write, int id_count, bit shared = 0);
+    int kind = $urandom_range(9);
+    int size = $urandom_range(4);
+    int bytes = 1 << size;
+    int len;
+    int densities[3] = '{100, 60, 20};
+    bit [39:0] offset;
+    bit [39:0] aligned;
+    int room;
+    if (shared) offset = 40'h10_0000 + 40'($urandom_range(16'h3FF));
+    else offset = 40'(tile) * 40'h4000 + 40'($urandom_range(16'h3FFF));
+    if (kind < 6) begin
+      case ($urandom_range(9))
+        0, 1, 2, 3, 4, 5, 6: len = $urandom_range(15);
+        7, 8: len = $urandom_range(63);
+        default: len = $urandom_range(255);
+      endcase
+      aligned = offset & ~40'(bytes - 1);
+      room = (4096 - int'(aligned % 4096)) / bytes;
+      if (len > room - 1) len = room - 1;
+      return make(write, 8'($urandom_range(id_count - 1)), mar_ref_model::tile_address(dest, offset),
+                  len, size, `MAR_BURST_INCR, densities[$urandom_range(2)]);
+    end
+    if (kind < 8) begin
+      len = (2 << $urandom_range(3)) - 1;
+      offset = offset & ~40'(bytes - 1);
+      return make(write, 8'($urandom_range(id_count - 1)), mar_ref_model::tile_address(dest, offset),
+                  len, size, `MAR_BURST_WRAP, densities[$urandom_range(2)]);
+    end
+    return make(write, 8'($urandom_range(id_count - 1)), mar_ref_model::tile_address(dest, offset),
+                $urandom_range(15), size, `MAR_BURST_FIXED, densities[$urandom_range(2)]);
+  endfunction
+
+  task wait_done(mar_axi_txn txn, int limit = 50000);
+    int cycles = 0;
+    while (!txn.done && !txn.abandoned && cycles < limit) begin
+      env.mesh_cycles(4);
+      cycles += 4;
+    end
+    if (!txn.done && !txn.abandoned) mar_log::error($sformatf("%s: no response in %0d cycles", txn.describe(), limit));
+  endtask
+
+  task transfer(int tile, mar_axi_txn txn);
+    env.managers[tile].submit(txn);
+    wait_done(txn);
+  endtask
+
+  // Add backpressure on every port
+  function void add_backpressure(int percent);
+    void'($value$plusargs("BACKPRESSURE=%d", percent));
+    foreach (env.managers[tile]) begin
+      env.managers[tile].rready_percent = 100 - percent;
+      env.managers[tile].bready_percent = 100 - percent;
+      env.managers[tile].valid_gap_percent = percent / 3;
+    end
+    foreach (env.memories[tile]) begin
+      env.memories[tile].awready_percent = 100 - percent;
+      env.memories[tile].wready_percent = 100 - percent;
+      env.memories[tile].arready_percent = 100 - percent;
+      env.memories[tile].rvalid_percent = 100 - percent / 2;
+      env.memories[tile].bvalid_percent = 100 - percent / 2;
+    end
+  endfunction
+
+  // Drain, check links and memory images, and give the verdict
+  task finish(string name);
+    bit idle;
+    env.progress("waiting for the fabric to drain");
+    env.wait_idle(idle_limit, idle);
+    env.mesh_cycles(300);
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (mar_probe::router_flits[tile] != 0 || mar_probe::router_heads[tile] != 0)
+        mar_log::error($sformatf("router %0d still holds %0d flits and %0d heads at the end", tile,
+                                 mar_probe::router_flits[tile], mar_probe::router_heads[tile]));
+      if (mar_probe::router_credits[tile] != 0)
+        mar_log::error($sformatf("router %0d: %0d credits not returned at the end", tile,
+                                 mar_probe::router_credits[tile]));
+    end
+    env.check_memories();
+    env.progress($sformatf("%0d heads checked by the route checkers", mar_probe::heads_checked));
+    if (mar_log::errors == 0) $display("PASS %s", name);
+    else $display("FAIL %s: %0d errors, first: %s", name, mar_log::errors, mar_log::first_error);
+  endtask
+
+  task run(string name);
+    if (label == "") label = name;
+    env.test_name = label;
+    env.start();
+    env.progress("power-on reset");
+    env.power_on();
+    case (name)
+      "smoke_rw": smoke_rw();
+      "registers": registers();
+      "burst_kinds": burst_kinds();
+      "narrow_sparse": narrow_sparse();
+      "random_dp": random_traffic(`MAR_MODE_DP, 40, 30);
+      "random_oe": random_traffic(`MAR_MODE_OE, 40, 30);
+      "random_xy": random_traffic(`MAR_MODE_XY, 40, 30);
+      "random_ratio": random_traffic(`MAR_MODE_DP, 30, 20);
+      "random_full": random_traffic(`MAR_MODE_DP, 12, 20);
+      "random_local": random_local();
+      "same_column": same_column();
+      "split_last_first": split_last_first();
+      "group_flip": group_flip();
+      "tile_reset_reads": tile_reset_reads();
+      "dr2_exclusive": dr2_exclusive();
+      "dr4_stalled_responses": dr4_stalled_responses();
+      "dr10_change_mid_burst": dr10_change_mid_burst();
+      "dr11_tile_reset_mid_write": dr11_tile_reset_mid_write();
+      "dr12_mesh_reset_mid_burst": dr12_mesh_reset_mid_burst();
+      "dr14_decerr_order": dr14_decerr_order();
+      "dr15_target_mode_change": dr15_target_mode_change();
+      "mesh_reset_alone": mesh_reset_alone();
+      "tile_reset_alone": tile_reset_alone();
+      "mesh_reset_hold": mesh_reset_hold();
+      "mesh_reset_aw_held": mesh_reset_aw_held();
+      "model_c1": model_c1();
+      "model_c2": model_c2();
+      "model_c3": model_c3();
+      "model_c4": model_c4();
+      "model_c5": model_c5();
+      "interleave": interleave();
+      "error_log": error_log();
+      "counters": counters();
+      "perf_latency": perf_latency();
+      "perf_transpose": perf_transpose();
+      "perf_uniform": perf_uniform();
+      default: begin
+        $display("FAIL %s: no such test", label);
+        return;
+      end
+    endcase
+    finish(label);
+  endtask
+
+  // Write and read between two tiles, both ways
+  task smoke_rw();
+    int far = nodes - 1;
+    mar_axi_txn txn;
+    env.progress("tile 0 writes 64 bytes to the last tile");
+    txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'h100), 3, 4);
+    transfer(0, txn);
+    env.progress("tile 0 reads them back");
+    transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'h100), 3, 4));
+    env.progress("the last tile writes and reads tile 0");
+    transfer(far, make(1, 8'h2, mar_ref_model::tile_address(0, 40'h200), 0, 4));
+    transfer(far, make(0, 8'h2, mar_ref_model::tile_address(0, 40'h200), 0, 4));
+  endtask
+
+  // Check reset values, access rules and held changes
+  task registers();
+    bit [31:0] data;
+    bit [11:0] unmapped[$] = '{12'h014, 12'h018, 12'h02C, 12'h04C, 12'h064, 12'h078, 12'h0A0, 12'hFFC};
+    for (int tile = 0; tile < nodes; tile += (nodes > 4 ? nodes / 3 : 1)) begin
+      env.progress($sformatf("tile %0d: reset values", tile));
+      for (int offset = 0; offset <= 'h9C; offset += 4) env.read_register(tile, 12'(offset), data);
+
+      env.progress($sformatf("tile %0d: unmapped offsets and read-only registers", tile));
+      foreach (unmapped[index]) begin
+        env.read_register(tile, unmapped[index], data);
+        env.write_register(tile, unmapped[index], 32'hFFFF_FFFF);
+      end
+      env.write_register(tile, `MAR_REG_ID, 32'h0);
+      env.write_register(tile, `MAR_REG_NODE, 32'h0);
+      env.write_register(tile, `MAR_REG_STATUS, 32'h7);
+      env.write_register(tile, `MAR_REG_ERR_INFO, 32'hFF);
+      env.write_register(tile, `MAR_REG_INJ_FLITS_REQ, 32'h1);
+      env.read_register(tile, `MAR_REG_ID, data);
+
+      env.progress($sformatf("tile %0d: writable fields, strobes and clamps", tile));
+      env.write_register(tile, `MAR_REG_THRESH, 32'hF);
+      env.read_register(tile, `MAR_REG_THRESH, data);
+      env.write_register(tile, `MAR_REG_THRESH, 32'h3);
+      env.read_register(tile, `MAR_REG_THRESH, data);
+      env.write_register(tile, `MAR_REG_QOS_CTRL, 32'hFFFF_FFF5);
+      env.read_register(tile, `MAR_REG_QOS_CTRL, data);
+      env.write_register(tile, `MAR_REG_RD_REGULATOR, 32'hFFFF_FFFF);
+      env.read_register(tile, `MAR_REG_RD_REGULATOR, data);
+      env.write_register(tile, `MAR_REG_RD_REGULATOR, 32'h1234_5600, 4'b0110);
+      env.read_register(tile, `MAR_REG_RD_REGULATOR, data);
+      env.write_register(tile, `MAR_REG_RD_REGULATOR, 32'h0040_4000);
+      env.write_register(tile, `MAR_REG_WR_REGULATOR, 32'h0ABC_DE01, 4'b1010);
+      env.read_register(tile, `MAR_REG_WR_REGULATOR, data);
+      env.write_register(tile, `MAR_REG_WR_REGULATOR, 32'h0040_4000);
+      env.write_register(tile, `MAR_REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+      env.read_register(tile, `MAR_REG_IRQ_ENABLE, data);
+      env.write_register(tile, `MAR_REG_IRQ_ENABLE, 32'h0);
+
+      env.progress($sformatf("tile %0d: refused values", tile));
+      env.write_register(tile, `MAR_REG_CTRL, 32'h33);
+      env.read_register(tile, `MAR_REG_CTRL, data);
+      env.write_register(tile, `MAR_REG_TILE_SHIFT, 32'd11);
+      env.write_register(tile, `MAR_REG_TILE_SHIFT, 32'd34);
+      env.write_register(tile, `MAR_REG_ILV_TILES, 32'hC000_0000);
+      env.read_register(tile, `MAR_REG_ILV_TILES, data);
+
+      env.progress($sformatf("tile %0d: held registers read back the new value and apply when idle", tile));
+      env.write_register(tile, `MAR_REG_TILE_SHIFT, 32'd20);
+      env.write_register(tile, `MAR_REG_ILV_SHIFT, 32'd36);
+      env.write_register(tile, `MAR_REG_ILV_BASE_LO, 32'h0);
+      env.write_register(tile, `MAR_REG_ILV_TILES, 32'h4000_0100);
+      env.write_register(tile, `MAR_REG_TILE_BASE_HI, 32'h12);
+      env.read_register(tile, `MAR_REG_TILE_SHIFT, data);
+      env.read_register(tile, `MAR_REG_TILE_BASE_HI, data);
+      env.wait_change_applied(tile);
+      env.write_register(tile, `MAR_REG_TILE_BASE_HI, 32'h0);
+      env.write_register(tile, `MAR_REG_TILE_SHIFT, 32'd28);
+      env.write_register(tile, `MAR_REG_ILV_SHIFT, 32'd32);
+      env.write_register(tile, `MAR_REG_ILV_TILES, 32'hA31E_0500);
+      env.write_register(tile, `MAR_REG_CTRL, 32'h31);
+      env.wait_change_applied(tile);
+      env.read_register(tile, `MAR_REG_CTRL, data);
+      for (int offset = 0; offset <= 'h9C; offset += 4) env.read_register(tile, 12'(offset), data);
+    end
+  endtask
+
+  // Write and read back every burst kind, size and length class
+  task burst_kinds();
+    int far = nodes - 1;
+    bit [39:0] base = mar_ref_model::tile_address(far, 40'h2_0000);
+    bit [1:0] kinds[3] = '{`MAR_BURST_INCR, `MAR_BURST_WRAP, `MAR_BURST_FIXED};
+    int lengths[$];
+    int size;
+    bit [39:0] addr;
+    foreach (kinds[kind]) begin
+      for (size = 0; size <= 4; size++) begin
+        case (kinds[kind])
+          `MAR_BURST_WRAP: lengths = '{1, 3, 7, 15};
+          `MAR_BURST_FIXED: lengths = '{0, 1, 7, 8, 15};
+          default: lengths = '{0, 1, 2, 7, 15, 31, 63, 127, 255};
+        endcase
+        env.progress($sformatf("burst %0d size %0d", kinds[kind], size));
+        foreach (lengths[index]) begin
+          if (kinds[kind] == `MAR_BURST_INCR && (lengths[index] + 1) * (1 << size) > 4096) continue;
+          addr = base + 40'(kind * 40'h8000) + 40'(index * 40'h1000);
+          if (kinds[kind] == `MAR_BURST_WRAP) addr += 40'((1 << size) * (lengths[index] / 2 + 1));
+          else if (kinds[kind] == `MAR_BURST_FIXED || (lengths[index] + 1) * (1 << size) < 4096)
+            addr += 40'($urandom_range(15));
+          if (kinds[kind] == `MAR_BURST_WRAP) addr = addr & ~40'((1 << size) - 1);
+          transfer(0, make(1, 8'h3, addr, lengths[index], size, kinds[kind], index % 2 ? 100 : 50));
+          transfer(0, make(0, 8'h3, addr, lengths[index], size, kinds[kind]));
+        end
+      end
+    end
+
+    // Read before any write, and move one full 4 KB page each way
+    transfer(0, make(0, 8'h4, mar_ref_model::tile_address(far, 40'h7_0000), 255, 4));
+    transfer(0, make(1, 8'h4, mar_ref_model::tile_address(far, 40'h7_1000), 255, 4));
+    transfer(0, make(0, 8'h4, mar_ref_model::tile_address(far, 40'h7_1000), 255, 4));
+  endtask
+
+  // Send narrow, unaligned bursts with sparse strobes
+  task narrow_sparse();
+    mar_axi_txn txn;
+    int dest;
+    for (int round = 0; round < 120; round++) begin
+      dest = $urandom_range(nodes - 1);
+      txn = make(1, 8'($urandom_range(3)),
+                 mar_ref_model::tile_address(dest, 40'h3_0000 + 40'($urandom_range(16'h0FFF))),
+                 $urandom_range(31), $urandom_range(3), `MAR_BURST_INCR, 25);
+      if (txn.addr % 4096 + (int'(txn.len) + 1) * txn.bytes_per_beat() > 4096) txn.len = 0;
+      txn.fill_write(round, 25);
+      env.managers[round % nodes].submit(txn);
+      if (round % 3 == 2) env.managers[round % nodes].submit(
+            make(0, txn.id, txn.addr, txn.len, txn.size, `MAR_BURST_INCR));
+    end
+  endtask
+
+  // Send random traffic from every tile to every tile
+  task random_traffic(int mode, int per_tile, int backpressure);
+    mar_axi_txn txn;
+    env.progress($sformatf("mode %0d, %0d transactions per tile, %0d%% backpressure", mode, per_tile,
+                           backpressure));
+    if (mode != `MAR_MODE_DP) env.set_mode_all(mode);
+    add_backpressure(backpressure);
+    foreach (env.memories[tile]) begin
+      mar_range_t range;
+      range.lowest = mar_ref_model::tile_address(tile, 40'hF000);
+      range.highest = range.lowest + 40'hFFF;
+      env.model.error_ranges[tile].push_back(range);
+    end
+    for (int tile = 0; tile < nodes; tile++) begin
+      for (int index = 0; index < per_tile; index++) begin
+        int choice = $urandom_range(99);
+        txn = random_txn(tile, $urandom_range(nodes - 1), $urandom_range(1), 4, choice < 20);
+        if (choice >= 95) txn.addr = 40'h10_0000_0000 | (txn.addr & 40'hFFFF);
+        else if (choice >= 92) txn.addr = mar_ref_model::tile_address(int'(txn.addr >> 28), 40'hF000) | (txn.addr & 40'hF0);
+        if (txn.addr % 4096 + (int'(txn.len) + 1) * txn.bytes_per_beat() > 4096 &&
+            txn.burst == `MAR_BURST_INCR) txn.len = 0;
+        if (txn.write) txn.fill_write(txn.serial, 100 - 30 * (index % 3));
+        env.managers[tile].submit(txn);
+      end
+    end
+    env.progress("traffic submitted");
+  endtask
+
+  // Send random traffic from every tile to its own memory
+  task random_local();
+    mar_axi_txn txn;
+    add_backpressure(30);
+    for (int tile = 0; tile < nodes; tile++)
+      for (int index = 0; index < 60; index++) begin
+        txn = random_txn(tile, tile, $urandom_range(1), 4, index % 4 == 0);
+        env.managers[tile].submit(txn);
+      end
+  endtask
+
+  // Send within one column, where no split is allowed
+  task same_column();
+    int column = env.mesh_x / 2;
+    int top = env.node(column, env.mesh_y - 1);
+    int bottom = env.node(column, 0);
+    for (int round = 0; round < 20; round++) begin
+      env.managers[top].submit(random_txn(top, bottom, round % 2, 2));
+      env.managers[bottom].submit(random_txn(bottom, top, (round + 1) % 2, 2));
+      env.managers[top].submit(make(0, 8'h0, mar_ref_model::tile_address(bottom, 40'(round) << 8), 15, 4));
+    end
+  endtask
+
+  // Delay a long split read behind congestion on its Y-first path
+  task split_last_first();
+    int target = nodes - 1;
+    int reader = 0;
+    int column = env.mesh_x - 1;
+    mar_axi_txn txn;
+    add_backpressure(10);
+    for (int round = 0; round < 6; round++) begin
+
+      // Load the target's column and row 0, which only the even packets of the reader use
+      for (int y = 0; y < env.mesh_y - 1; y++)
+        for (int index = 0; index < 6; index++)
+          env.managers[env.node(column, y)].submit(make(0, 8'h5, mar_ref_model::tile_address(target, 40'h4_0000 + 40'(index * 256)), 15, 4));
+      for (int x = 1; x < column; x++)
+        for (int index = 0; index < 12; index++)
+          env.managers[env.node(x, 0)].submit(make(0, 8'h6, mar_ref_model::tile_address(env.node(column, 0), 40'h4_8000 + 40'(index * 256)), 15, 4));
+      txn = make(0, 8'h7, mar_ref_model::tile_address(target, 40'h5_0000), 255, 4);
+      env.managers[reader].submit(txn);
+      env.managers[reader].submit(make(0, 8'h7, mar_ref_model::tile_address(target, 40'h5_1000), 63, 4));
+      wait_done(txn);
+    end
+    env.progress($sformatf("%0d read packets overtook an earlier packet of their group", mar_probe::packets_overtaken));
+    if (mar_probe::packets_overtaken == 0) mar_log::error("no read packet overtook an earlier one, so the case was not reached");
+  endtask
+
+  // Reuse one ID toward one target with growing gaps
+  task group_flip();
+    int far = nodes - 1;
+    mar_axi_txn txn;
+    for (int gap = 0; gap < 120; gap += 3) begin
+      txn = make(gap % 2, 8'h9, mar_ref_model::tile_address(far, 40'h6_0000 + 40'((gap % 8) * 512)), 31, 4);
+      env.managers[0].submit(txn);
+      env.managers[0].submit(make(0, 8'h9, mar_ref_model::tile_address(far, 40'h6_0000 + 40'((gap % 8) * 512)), 3, 4));
+      env.mesh_cycles(gap);
+    end
+  endtask
+
+  // Reset a tile that others are reading from
+  task tile_reset_reads();
+    int target = nodes / 2;
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile == target) continue;
+      for (int index = 0; index < 12; index++)
+        env.managers[tile].submit(make(0, 8'(index % 3), mar_ref_model::tile_address(target, 40'(tile * 4096 + index * 256)), 15, 4));
+    end
+    env.mesh_cycles(150);
+    env.progress($sformatf("reset tile %0d", target));
+    env.reset_tile(target, 40);
+    env.wait_isolation_end(target);
+    env.progress("tile open again, reading once more");
+    for (int tile = 0; tile < nodes; tile++)
+      env.managers[tile].submit(make(0, 8'h1, mar_ref_model::tile_address(target, 40'h9000), 7, 4));
+  endtask
+
+  // Run exclusive pairs with other reads in flight
+  task dr2_exclusive();
+    int far = nodes - 1;
+    bit [39:0] addr = mar_ref_model::tile_address(far, 40'h8_0040);
+    mar_axi_txn read_txn;
+    mar_axi_txn write_txn;
+    for (int round = 0; round < 4; round++) begin
+      for (int index = 0; index < 6; index++)
+        env.managers[0].submit(make(0, 8'(index + 1), mar_ref_model::tile_address(far, 40'h8_1000 + 40'(index * 256)), 15, 4));
+      read_txn = make(0, 8'h12, addr + 40'(round * 64), 1, 4);
+      read_txn.lock = 1;
+      transfer(0, read_txn);
+      if (read_txn.rresp.size() > 0 && read_txn.rresp[0] != `MAR_RESP_EXOKAY)
+        mar_log::error($sformatf("exclusive read answered %0d", read_txn.rresp[0]));
+      write_txn = make(1, 8'h12, addr + 40'(round * 64), 1, 4);
+      write_txn.lock = 1;
+      transfer(0, write_txn);
+      if (write_txn.bresp != `MAR_RESP_EXOKAY)
+        mar_log::error($sformatf("exclusive write answered %0d, expected EXOKAY", write_txn.bresp));
+    end
+  endtask
+
+  // Stall the target's responses under same-ID writes
+  task dr4_stalled_responses();
+    int target = nodes - 1;
+    foreach (env.managers[tile]) env.managers[tile].bready_percent = 30;
+    for (int tile = 1; tile < nodes - 1; tile++)
+      for (int index = 0; index < 10; index++)
+        env.managers[tile].submit(make(0, 8'h2, mar_ref_model::tile_address(target, 40'(index * 256)), 15, 4));
+    for (int index = 0; index < 24; index++)
+      env.managers[0].submit(make(1, 8'h6, mar_ref_model::tile_address(target, 40'hA_0000 + 40'(index * 64)), 3 + index % 5, 4));
+    for (int index = 0; index < 24; index++)
+      env.managers[0].submit(make(0, 8'h6, mar_ref_model::tile_address(target, 40'hA_0000 + 40'(index * 64)), 3, 4));
+  endtask
+
+  // Write a mode and map change in mid burst
+  task dr10_change_mid_burst();
+    int far = nodes - 1;
+    mar_axi_txn txn;
+    bit [31:0] data;
+    txn = make(0, 8'h1, mar_ref_model::tile_address(far, 40'hB_0000), 255, 4);
+    env.managers[0].submit(txn);
+    env.managers[0].submit(make(1, 8'h2, mar_ref_model::tile_address(far, 40'hB_1000), 255, 4));
+    env.mesh_cycles(60);
+    env.progress("write mode and tile base while the bursts run");
+    env.write_register(0, `MAR_REG_CTRL, 32'h31);
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h01);
+    env.read_register(0, `MAR_REG_CTRL, data);
+    env.wait_change_applied(0);
+    wait_done(txn);
+    env.progress("new map in force: the old apertures decode to DECERR, the new ones work");
+    transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'hB_0000), 3, 4));
+    transfer(0, make(1, 8'h1, 40'h01_0000_0000 | mar_ref_model::tile_address(far, 40'hB_2000), 3, 4));
+    transfer(0, make(0, 8'h1, 40'h01_0000_0000 | mar_ref_model::tile_address(far, 40'hB_2000), 3, 4));
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h0);
+    env.write_register(0, `MAR_REG_CTRL, 32'h32);
+    env.wait_change_applied(0);
+  endtask
+
+  // Reset the requester in mid write burst, then write at once
+  task dr11_tile_reset_mid_write();
+    int far = nodes - 1;
+    mar_axi_txn txn;
+    env.managers[0].valid_gap_percent = 60;
+    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_0000), 63, 4));
+    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_1000), 63, 4));
+    env.mesh_cycles(70);
+    env.progress("reset tile 0 in mid write burst");
+    env.reset_tile(0, 40);
+    env.managers[0].valid_gap_percent = 0;
+    txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_2000), 7, 4);
+    env.managers[0].submit(txn);
+    wait_done(txn);
+    env.wait_isolation_end(0);
+    transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'hC_2000), 7, 4));
+  endtask
+
+  // Reset the mesh in mid write bursts on both ports, then access at once
+  task dr12_mesh_reset_mid_burst();
+    int far = nodes - 1;
+    mar_axi_txn txn;
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
+    env.memories[far].wready_percent = 20;
+    env.managers[0].valid_gap_percent = 50;
+    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'hD_0000), 255, 4));
+    env.managers[1].submit(make(0, 8'h1, mar_ref_model::tile_address(far, 40'hD_4000), 255, 4));
+    env.managers[1].submit(make(0, 8'h2, mar_ref_model::tile_address(0, 40'hD_4000), 255, 4));
+    env.mesh_cycles(120);
+    env.progress("mesh reset with bursts open on both ports");
+    env.reset_mesh(40);
+    env.memories[far].wready_percent = 100;
+    env.managers[0].valid_gap_percent = 0;
+    txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hD_8000), 3, 4);
+    env.managers[1].submit(txn);
+    env.managers[0].submit(make(0, 8'h1, mar_ref_model::tile_address(far, 40'hD_9000), 3, 4));
+    wait_done(txn);
+    transfer(1, make(0, 8'h3, mar_ref_model::tile_address(far, 40'hD_8000), 3, 4));
+  endtask
+
+  // Write the own aperture, then an unmapped address, with one ID
+  task dr14_decerr_order();
+    mar_axi_txn first;
+    mar_axi_txn second;
+    env.memories[0].latency = 200;
+    for (int round = 0; round < 4; round++) begin
+      first = make(1, 8'h4, mar_ref_model::tile_address(0, 40'hE_0000 + 40'(round * 64)), 3, 4);
+      second = make(1, 8'h4, 40'h20_0000_0000 + 40'(round * 64), 3, 4);
+      env.managers[0].submit(first);
+      env.managers[0].submit(second);
+      wait_done(second);
+      if (first.bresp != `MAR_RESP_OKAY || second.bresp != `MAR_RESP_DECERR)
+        mar_log::error($sformatf("Bs were %0d then %0d, expected OKAY then DECERR", first.bresp, second.bresp));
+    end
+  endtask
+
+  // Change the target's mode between responses of one group
+  task dr15_target_mode_change();
+    int target = nodes - 1;
+    for (int index = 0; index < 16; index++)
+      env.managers[0].submit(make(index % 2, 8'h5, mar_ref_model::tile_address(target, 40'hF_0000 + 40'((index / 2) * 512)), 15, 4));
+    for (int tile = 1; tile < nodes - 1; tile++)
+      for (int index = 0; index < 4; index++)
+        env.managers[tile].submit(make(0, 8'h1, mar_ref_model::tile_address(target, 40'(index * 256)), 15, 4));
+    env.mesh_cycles(100);
+    env.progress("target switches to odd-even and back while responses flow");
+    env.set_mode(target, `MAR_MODE_OE);
+    env.mesh_cycles(50);
+    env.set_mode(target, `MAR_MODE_DP);
+  endtask
+
+  // Reset the mesh alone in mid traffic, then access at once
+  task mesh_reset_alone();
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
+    random_traffic(`MAR_MODE_DP, 10, 20);
+    env.mesh_cycles(300);
+    env.progress("mesh reset in mid traffic");
+    env.reset_mesh(40);
+    foreach (env.managers[tile]) env.managers[tile].cancel_unissued();
+    foreach (env.managers[tile])
+      env.managers[tile].submit(make(0, 8'h7, mar_ref_model::tile_address((tile + 1) % nodes, 40'h1_0000), 1, 4));
+  endtask
+
+  // Reset one tile alone in mid traffic, then access at once
+  task tile_reset_alone();
+    int target = 1 % nodes;
+    random_traffic(`MAR_MODE_DP, 10, 20);
+    env.mesh_cycles(300);
+    env.progress($sformatf("tile %0d reset in mid traffic", target));
+    env.reset_tile(target, 40);
+    env.managers[target].submit(make(0, 8'h7, mar_ref_model::tile_address(0, 40'h1_0000), 1, 4));
+    env.managers[target].submit(make(1, 8'h7, mar_ref_model::tile_address(0, 40'h1_1000), 1, 4));
+    env.wait_isolation_end(target);
+  endtask
+
+  // Hold the mesh reset 1,000 cycles while the tiles run
+  task mesh_reset_hold();
+    mar_axi_txn txn;
+    env.progress("hold the mesh reset for 1000 cycles");
+    env.resets.mesh_rst_n <= 1'b0;
+    env.mesh_cycles(5);
+    txn = make(1, 8'h1, mar_ref_model::tile_address(nodes - 1, 40'h1_2000), 3, 4);
+    env.managers[0].submit(txn);
+    env.managers[0].submit(make(0, 8'h1, mar_ref_model::tile_address(nodes - 1, 40'h1_3000), 3, 4));
+    env.mesh_cycles(995);
+    if (txn.issued || env.managers[0].write_beats != 0 || env.managers[0].reads_by_id.size() != 0)
+      mar_log::error("the s_axi port accepted a transfer while the mesh was in reset");
+    for (int tile = 0; tile < nodes; tile++) env.model.reset_registers(tile);
+    env.resets.mesh_rst_n <= 1'b1;
+    wait_done(txn);
+  endtask
+
+  // Reset the mesh while the memory holds AWREADY low
+  task mesh_reset_aw_held();
+    int far = nodes - 1;
+    mar_axi_txn txn;
+    env.memories[far].hold_awready = 1;
+    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'h1_4000), 3, 4));
+    env.mesh_cycles(200);
+    env.progress("mesh reset with AW held at the memory");
+    env.reset_mesh(40);
+    env.mesh_cycles(20);
+    env.memories[far].hold_awready = 0;
+    txn = make(1, 8'h2, mar_ref_model::tile_address(far, 40'h1_5000), 3, 4);
+    env.managers[0].submit(txn);
+    wait_done(txn);
+    transfer(0, make(0, 8'h2, mar_ref_model::tile_address(far, 40'h1_5000), 3, 4));
+  endtask
+
+  // Hold BREADY low until two same-ID Bs have landed, then take them in AW order
+  task model_c1();
+    int target = nodes - 1;
+    mar_axi_txn first;
+    mar_axi_txn second;
+    mar_range_t range;
+    range.lowest = mar_ref_model::tile_address(target, 40'h3_0000);
+    range.highest = range.lowest + 40'hFF;
+    env.model.error_ranges[target].push_back(range);
+    for (int round = 0; round < 6; round++) begin
+      env.managers[0].bready_percent = 0;
+      first = make(1, 8'h1, round % 2 ? range.lowest : mar_ref_model::tile_address(target, 40'h3_1000), 0, 4);
+      second = make(1, 8'h1, mar_ref_model::tile_address(target, 40'h3_1000), 0, 4);
+      env.managers[0].submit(first);
+      env.managers[0].submit(second);
+      env.mesh_cycles(400);
+      env.managers[0].bready_percent = 100;
+      wait_done(second);
+      transfer(0, make(0, 8'h2, mar_ref_model::tile_address(target, 40'h3_1000), 0, 4));
+    end
+  endtask
+
+  // Issue a same-ID read around the cycle the previous RLAST is taken, over a range of offsets
+  task model_c2();
+    int target = nodes - 1;
+    int other = nodes / 2;
+    mar_axi_txn first;
+    mar_axi_txn second;
+    mar_axi_txn third;
+    for (int offset = 0; offset < 30; offset++) begin
+      env.managers[0].rready_percent = 0;
+      first = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_2000 + 40'(offset * 64)), 3, 4);
+      env.managers[0].submit(first);
+      env.mesh_cycles(300);
+      env.managers[0].rready_percent = 100;
+      env.mesh_cycles(offset / 3);
+      second = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_3000 + 40'(offset * 64)), 3, 4);
+      third = make(0, 8'h2, mar_ref_model::tile_address(other, 40'h3_4000 + 40'(offset * 64)), 3, 4);
+      env.managers[0].submit(second);
+      env.managers[0].submit(third);
+      wait_done(second);
+      wait_done(third);
+    end
+  endtask
+
+  // Land both packets of a 512-byte read before RREADY, then read the same ID elsewhere
+  task model_c3();
+    int target = nodes - 1;
+    int other = 1;
+    mar_axi_txn first;
+    mar_axi_txn second;
+    for (int round = 0; round < 4; round++) begin
+      env.managers[0].rready_percent = 0;
+      first = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_5000 + 40'(round * 1024)), 31, 4);
+      env.managers[0].submit(first);
+      env.mesh_cycles(400);
+      env.managers[0].rready_percent = 100;
+      second = make(0, 8'h1, mar_ref_model::tile_address(other, 40'h3_6000 + 40'(round * 1024)), 7, 4);
+      env.managers[0].submit(second);
+      wait_done(first);
+      wait_done(second);
+    end
+  endtask
+
+  // Write one address twice with one ID under congestion, then read it after both Bs
+  task model_c4();
+    int target = nodes - 1;
+    bit [39:0] addr = mar_ref_model::tile_address(target, 40'h3_7000);
+    mar_axi_txn first;
+    mar_axi_txn second;
+    mar_axi_txn check;
+    for (int round = 0; round < 6; round++) begin
+      for (int tile = 1; tile < nodes - 1; tile++)
+        for (int index = 0; index < 3; index++)
+          env.managers[tile].submit(make(1, 8'h3, mar_ref_model::tile_address(target, 40'h3_8000 + 40'(tile * 4096 + index * 256)), 15, 4));
+      first = make(1, 8'h1, addr + 40'(round * 64), 3, 4);
+      second = make(1, 8'h1, addr + 40'(round * 64), 3, 4);
+      env.managers[0].submit(first);
+      env.managers[0].submit(second);
+      wait_done(second);
+      check = make(0, 8'h1, addr + 40'(round * 64), 3, 4);
+      transfer(0, check);
+      foreach (check.rdata[beat])
+        if (check.rdata.size() == 4 && check.rdata[beat] != second.wdata[beat])
+          mar_log::error($sformatf("read after both Bs beat %0d: 0x%032h, expected the second write 0x%032h", beat,
+                                   check.rdata[beat], second.wdata[beat]));
+    end
+  endtask
+
+  // Split write to an unmapped address, then the same ID to the own tile
+  task model_c5();
+    mar_axi_txn first;
+    mar_axi_txn second;
+    for (int round = 0; round < 4; round++) begin
+      first = make(1, 8'h1, 40'h20_0000_00F0 + 40'(round * 4096), 3, 4);
+      second = make(1, 8'h1, mar_ref_model::tile_address(0, 40'h3_9000 + 40'(round * 64)), 0, 4);
+      env.managers[0].submit(first);
+      env.managers[0].submit(second);
+      wait_done(second);
+      if (first.bresp != `MAR_RESP_DECERR || second.bresp != `MAR_RESP_OKAY)
+        mar_log::error($sformatf("Bs were %0d then %0d, expected DECERR then OKAY", first.bresp, second.bresp));
+    end
+  endtask
+
+  // Spread 4 KB granules over four tiles through the interleaved window
+  task interleave();
+    int tiles[4];
+    bit [39:0] base = 40'h80_0000_0000;
+    bit [31:0] value;
+    mar_axi_txn txn;
+    tiles = '{0, nodes - 1, nodes / 2, env.mesh_x + 1};
+    value = {2'd2, 2'd0, 6'(tiles[3]), 2'd0, 6'(tiles[2]), 2'd0, 6'(tiles[1]), 2'd0, 6'(tiles[0])};
+    env.progress($sformatf("ILV_TILES 0x%08h on every tile", value));
+    for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_ILV_TILES, value);
+    for (int tile = 0; tile < nodes; tile++) env.wait_change_applied(tile);
+    for (int round = 0; round < 16; round++) begin
+      int tile = round % nodes;
+      txn = make(1, 8'(round % 4), base + 40'(round * 4096 + tile * 256), 15, 4);
+      env.managers[tile].submit(txn);
+      env.managers[tile].submit(make(0, 8'(round % 4), txn.addr, 15, 4));
+    end
+  endtask
+
+  // Check the error log, count and interrupt
+  task error_log();
+    int far = nodes - 1;
+    bit [31:0] data;
+    bit error;
+    mar_range_t range;
+    range.lowest = mar_ref_model::tile_address(far, 40'h2_0000);
+    range.highest = range.lowest + 40'hFF;
+    env.model.error_ranges[far].push_back(range);
+    env.write_register(0, `MAR_REG_IRQ_ENABLE, 32'h1);
+    transfer(0, make(1, 8'h2A, 40'h30_0000_1230, 0, 4));
+    env.mesh_cycles(20);
+    env.apbs[0].read(`MAR_REG_ERR_STATUS, data, error);
+    if (data[0] != 1 || data[2:1] != 2'd3 || data[3] != 1 || data[31:16] != 0)
+      mar_log::error($sformatf("ERR_STATUS 0x%08h after a decode error on a write", data));
+    env.apbs[0].read(`MAR_REG_ERR_ADDR_LO, data, error);
+    if (data != 32'h0000_1230) mar_log::error($sformatf("ERR_ADDR_LO 0x%08h", data));
+    env.apbs[0].read(`MAR_REG_ERR_ADDR_HI, data, error);
+    if (data != 32'h30) mar_log::error($sformatf("ERR_ADDR_HI 0x%08h", data));
+    env.apbs[0].read(`MAR_REG_ERR_INFO, data, error);
+    if (data[7:0] != 8'h2A || data[13:8] != 0) mar_log::error($sformatf("ERR_INFO 0x%08h", data));
+    if (env.resets.irq[0] !== 1'b1) mar_log::error("irq low with an error captured and IRQ_ENABLE set");
+    transfer(0, make(0, 8'h2B, range.lowest, 3, 4));
+    env.mesh_cycles(20);
+    env.apbs[0].read(`MAR_REG_ERR_STATUS, data, error);
+    if (data[0] != 1 || data[2:1] != 2'd3 || data[31:16] != 1)
+      mar_log::error($sformatf("ERR_STATUS 0x%08h after a second error, expected the first kept and COUNT 1", data));
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h1);
+    env.apbs[0].read(`MAR_REG_ERR_STATUS, data, error);
+    if (data != 0) mar_log::error($sformatf("ERR_STATUS 0x%08h after the clear", data));
+    env.mesh_cycles(2);
+    if (env.resets.irq[0] !== 1'b0) mar_log::error("irq still high after the log was cleared");
+    for (int tile = 1; tile < nodes; tile++)
+      if (env.resets.irq[tile] !== 1'b0) mar_log::error($sformatf("irq of tile %0d high with no error", tile));
+  endtask
+
+  // Compare the flit and packet counters with the link probes
+  task counters();
+    bit [31:0] data;
+    bit error;
+    bit idle;
+    int node;
+    bit [11:0] offsets[8] = '{`MAR_REG_INJ_FLITS_REQ, `MAR_REG_INJ_FLITS_RSP, `MAR_REG_EJ_FLITS_REQ,
+                              `MAR_REG_EJ_FLITS_RSP, `MAR_REG_INJ_PKTS_REQ, `MAR_REG_INJ_PKTS_RSP,
+                              `MAR_REG_EJ_PKTS_REQ, `MAR_REG_EJ_PKTS_RSP};
+    longint expected;
+    for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_CNT_CTRL, 32'h1);
+    env.mesh_cycles(4);
+    mar_probe::clear_counts();
+    random_traffic(`MAR_MODE_DP, 10, 10);
+    env.wait_idle(idle_limit, idle);
+    env.mesh_cycles(100);
+    for (int tile = 0; tile < nodes; tile++) begin
+      foreach (offsets[index]) begin
+        env.apbs[tile].read(offsets[index], data, error);
+        case (index)
+          0: expected = mar_probe::in_flits[tile][0][0];
+          1: expected = mar_probe::in_flits[tile][0][1];
+          2: expected = mar_probe::out_flits[tile][0][0];
+          3: expected = mar_probe::out_flits[tile][0][1];
+          4: expected = mar_probe::in_heads[tile][0][0];
+          5: expected = mar_probe::in_heads[tile][0][1];
+          6: expected = mar_probe::out_heads[tile][0][0];
+          default: expected = mar_probe::out_heads[tile][0][1];
+        endcase
+        if (data != 32'(expected))
+          mar_log::error($sformatf("tile %0d counter 0x%03h reads %0d, the link probe counted %0d", tile,
+                                   offsets[index], data, expected));
+      end
+    end
+  endtask
+
+  // Measure zero-load latency for every hop count
+  task perf_latency();
+    int source;
+    int dest;
+    int hops;
+    int worst[int];
+    int failures = 0;
+    mar_axi_txn txn;
+    for (int x = 0; x < env.mesh_x; x++) begin
+      for (int y = 0; y < env.mesh_y; y++) begin
+        source = env.node(0, 0);
+        dest = env.node(x, y);
+        mar_probe::latency_samples.delete();
+        mar_probe::latency_hops.delete();
+        txn = make(0, 8'h1, mar_ref_model::tile_address(dest, 40'h100), 0, 4);
+        transfer(source, txn);
+        env.mesh_cycles(20);
+        foreach (mar_probe::latency_hops[index]) begin
+          hops = mar_probe::latency_hops[index];
+          if (!worst.exists(hops) || mar_probe::latency_samples[index] > worst[hops])
+            worst[hops] = mar_probe::latency_samples[index];
+        end
+      end
+    end
+    $display("zero-load latency, injection link to ejection link");
+    $display("| hops | cycles | target |");
+    for (hops = 0; hops <= env.mesh_x + env.mesh_y - 2; hops++) begin
+      if (!worst.exists(hops)) begin
+        mar_log::error($sformatf("no latency sample for %0d hops", hops));
+        continue;
+      end
+      $display("| %4d | %6d | %6d |%s", hops, worst[hops], 3 * hops + 4, worst[hops] != 3 * hops + 4 ? " missed" : "");
+      if (worst[hops] != 3 * hops + 4)
+        mar_log::error($sformatf("%0d hops took %0d cycles, the specification gives exactly %0d", hops,
+                                 worst[hops], 3 * hops + 4));
+    end
+  endtask
+
+  // Measure transpose reads of 256-byte blocks
+  task perf_transpose();
+    int warmup = 5000;
+    int window = 12000;
+    longint start_flits[64];
+    longint start_links[64][5];
+    real rate;
+    real worst = 1.0;
+    int source;
+    mar_probe::checkers_on = 1;
+    foreach (env.managers[tile]) env.managers[tile].max_reads = 32;
+    for (int x = 0; x < env.mesh_x; x++) begin
+      for (int y = 0; y < env.mesh_y; y++) begin
+        automatic int tile = env.node(x, y);
+        automatic int dest = env.node(env.mesh_x - 1 - x, env.mesh_y - 1 - y);
+        fork
+          feed_reads(tile, dest, warmup + window + 2000);
+        join_none
+      end
+    end
+    env.mesh_cycles(warmup);
+    for (int tile = 0; tile < nodes; tile++) begin
+      start_flits[tile] = mar_probe::out_data_flits[tile][0][1];
+      for (int port = 1; port < 5; port++) start_links[tile][port] = mar_probe::out_data_flits[tile][port][1] + mar_probe::out_flits[tile][port][0];
+    end
+    env.mesh_cycles(window);
+    $display("transpose: read data flits per cycle at each tile, target 0.22");
+    $display("| tile | x | y | flits per cycle |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      rate = real'(mar_probe::out_data_flits[tile][0][1] - start_flits[tile]) / window;
+      $display("| %4d | %0d | %0d | %15.3f |%s", tile, tile % env.mesh_x, tile / env.mesh_x, rate, rate < 0.22 ? " missed" : "");
+      if (rate < worst) worst = rate;
+    end
+    $display("transpose: load of the links that cross the middle cuts, flits per cycle");
+    $display("| from | port | load |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      int x = tile % env.mesh_x;
+      int y = tile / env.mesh_x;
+      for (int port = 1; port < 5; port++) begin
+        bit crossing = (port == `MAR_PORT_EAST && x == env.mesh_x / 2 - 1) ||
+                       (port == `MAR_PORT_WEST && x == env.mesh_x / 2) ||
+                       (port == `MAR_PORT_NORTH && y == env.mesh_y / 2 - 1) ||
+                       (port == `MAR_PORT_SOUTH && y == env.mesh_y / 2);
+        if (crossing)
+          $display("| (%0d,%0d) | %s | %5.3f |", x, y, port == 1 ? "north" : port == 2 ? "east" : port == 3 ? "south" : "west",
+                   real'(mar_probe::out_data_flits[tile][port][1] + mar_probe::out_flits[tile][port][0] - start_links[tile][port]) / window);
+      end
+    end
+    $display("transpose: lowest tile rate %0.3f, target 0.22", worst);
+    if (worst < 0.22) mar_log::error($sformatf("transpose rate %0.3f below the 0.22 target", worst));
+  endtask
+
+  // Keep a tile's reads queued for a number of cycles
+  task feed_reads(int tile, int dest, int cycles);
+    longint stop = mar_probe::mesh_cycle + cycles;
+    int block = 0;
+    while (mar_probe::mesh_cycle < stop) begin
+      while (env.managers[tile].ar_queue.size() < 4) begin
+        env.managers[tile].submit(make(0, 8'(block % 4), mar_ref_model::tile_address(dest, 40'(block % 64) * 256), 15, 4));
+        block++;
+      end
+      env.mesh_cycles(8);
+    end
+  endtask
+
+  // Measure uniform random 256-byte writes
+  task perf_uniform();
+    int warmup = 5000;
+    int window = 12000;
+    longint start_flits[64];
+    real rate;
+    real worst = 1.0;
+    real total = 0;
+    foreach (env.managers[tile]) begin
+      env.managers[tile].max_writes = 32;
+      env.managers[tile].early_w_percent = 100;
+    end
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        feed_writes(index, warmup + window + 2000);
+      join_none
+    end
+    env.mesh_cycles(warmup);
+    for (int tile = 0; tile < nodes; tile++) start_flits[tile] = mar_probe::in_flits[tile][0][0];
+    env.mesh_cycles(window);
+    $display("uniform random writes: request flits accepted per tile per cycle, target 0.40");
+    $display("| tile | flits per cycle |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      rate = real'(mar_probe::in_flits[tile][0][0] - start_flits[tile]) / window;
+      total += rate;
+      $display("| %4d | %15.3f |", tile, rate);
+      if (rate < worst) worst = rate;
+    end
+    $display("uniform random writes: mean %0.3f, lowest %0.3f flits per tile per cycle, target 0.40", total / nodes, worst);
+    if (total / nodes < 0.40) mar_log::error($sformatf("uniform write rate %0.3f below the 0.40 target", total / nodes));
+  endtask
+
+  task feed_writes(int tile, int cycles);
+    longint stop = mar_probe::mesh_cycle + cycles;
+    int block = 0;
+    mar_axi_txn txn;
+    while (mar_probe::mesh_cycle < stop) begin
+      while (env.managers[tile].aw_queue.size() < 4) begin
+        int dest = $urandom_range(nodes - 2);
+        if (dest >= tile) dest++;
+        txn = make(1, 8'(block % 4), mar_ref_model::tile_address(dest, 40'(tile) * 40'h1_0000 + 40'(block % 32) * 256), 15, 4);
+        env.managers[tile].submit(txn);
+        block++;
+      end
+      env.mesh_cycles(8);
+    end
+  endtask
+endclass

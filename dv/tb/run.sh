@@ -1,0 +1,191 @@
+#!/usr/bin/env bash
+# Mesh testbench runner
+set -u
+set -o pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build}/tbv
+jobs=${JOBS:-2}
+mkdir -p "$build/logs"
+
+# Tests as name, mesh size, test task and extra plusargs
+quick_tests=(
+  "smoke_rw 3 smoke_rw"
+  "registers 3 registers"
+  "burst_kinds 3 burst_kinds"
+  "narrow_sparse 3 narrow_sparse"
+  "random_local 3 random_local"
+  "random_dp 3 random_dp"
+  "random_oe 3 random_oe"
+  "random_xy 3 random_xy"
+  "random_slow_tiles 3 random_ratio +TILE_RATIO=1.7"
+  "random_fast_tiles 3 random_ratio +TILE_RATIO=0.6"
+  "same_column 3 same_column"
+  "split_last_first 3 split_last_first"
+  "group_flip 3 group_flip"
+  "tile_reset_reads 3 tile_reset_reads"
+  "dr2_exclusive 3 dr2_exclusive"
+  "dr4_stalled_responses 3 dr4_stalled_responses"
+  "dr10_change_mid_burst 3 dr10_change_mid_burst"
+  "dr11_tile_reset_mid_write 3 dr11_tile_reset_mid_write"
+  "dr12_mesh_reset_mid_burst 3 dr12_mesh_reset_mid_burst"
+  "dr14_decerr_order 3 dr14_decerr_order"
+  "dr15_target_mode_change 3 dr15_target_mode_change"
+  "mesh_reset_alone 3 mesh_reset_alone"
+  "tile_reset_alone 3 tile_reset_alone"
+  "mesh_reset_hold 3 mesh_reset_hold"
+  "mesh_reset_aw_held 3 mesh_reset_aw_held"
+  "model_c1 3 model_c1"
+  "model_c2 3 model_c2"
+  "model_c3 3 model_c3"
+  "model_c4 3 model_c4"
+  "model_c5 3 model_c5"
+  "interleave 3 interleave"
+  "error_log 3 error_log"
+  "counters 3 counters"
+)
+full_tests=(
+  "smoke_rw_6x6 6 smoke_rw"
+  "random_full_6x6 6 random_full"
+)
+perf_tests=(
+  "perf_latency 6 perf_latency"
+  "perf_transpose 6 perf_transpose"
+  "perf_uniform 6 perf_uniform"
+)
+
+# Design sources: the shipped file list, or TB_RTL for a stand-in
+rtl_sources() {
+  if [ -n "${TB_RTL:-}" ]; then
+    echo "$TB_RTL"
+  elif [ -f "$root/rtl/mesh.f" ]; then
+    echo "-f $root/rtl/mesh.f"
+  else
+    find "$root/rtl" -name '*.v' ! -path '*/lint/*' | sort | tr '\n' ' '
+  fi
+}
+
+build_mesh() {
+  local size=$1
+  local dir="$build/mesh$size"
+  if [ -n "${SKIP_BUILD:-}" ] && [ -x "$dir/mar_tb" ]; then
+    echo "tbv: using the existing ${size}x${size} testbench in $dir"
+    return 0
+  fi
+  echo "tbv: building the ${size}x${size} testbench in $dir"
+  (cd "$root" && timeout 3600 verilator --binary --timing --assert -j "$jobs" \
+    -MAKEFLAGS "OPT_FAST=${TB_OPT:--O1} OPT_GLOBAL=${TB_OPT:--O1}" \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+    -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD \
+    +incdir+"$root/rtl/include" -GMESH_X="$size" -GMESH_Y="$size" \
+    --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
+    $(rtl_sources) \
+    dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
+    dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
+    dv/tb/mar_tb_top.sv +incdir+"$root/dv/tb") > "$build/logs/build$size.log" 2>&1
+  local status=$?
+  if [ $status -ne 0 ]; then
+    grep -E '%Error' "$build/logs/build$size.log" | head -20
+    echo "tbv: build of the ${size}x${size} testbench failed (log in $build/logs/build$size.log)"
+  fi
+  return $status
+}
+
+declare -A built
+
+# Run one test and write its summary, ending with the verdict line
+run_one() {
+  local name=$1 size=$2 task=$3
+  shift 3
+  local seed
+  local log="$build/logs/$name.log"
+  local summary="$build/logs/$name.summary"
+  seed=$(( $(echo -n "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))
+  {
+    echo "tbv: running $name (${size}x${size}, seed $seed)"
+    (cd "$build" && timeout "${TEST_TIMEOUT:-900}" "$build/mesh$size/mar_tb" +TEST="$task" +LABEL="$name" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
+    grep -E '^\[|^\|| rate | latency|transpose|uniform' "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -80
+    grep -E 'ERROR' "$log" | head -5 | sed 's/^/  /'
+    if grep -qE "^PASS $name\$" "$log"; then
+      echo "PASS $name"
+    else
+      local reason
+      reason=$(grep -E "^FAIL " "$log" | head -1 | sed -E 's/^FAIL [^:]*: //')
+      [ -z "$reason" ] && reason="no verdict, exit status or crash (log in $log)"
+      echo "FAIL $name: $reason"
+    fi
+  } > "$summary"
+  echo "tbv: $(tail -1 "$summary" | cut -c1-100)" | sed -E 's/^tbv: (PASS|FAIL) /tbv: finished /'
+}
+
+select_tests() {
+  local wanted=$1
+  local entry
+  for entry in "${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}"; do
+    [ "${entry%% *}" = "$wanted" ] && echo "$entry"
+  done
+}
+
+failed=0
+case "${1:-quick}" in
+  quick) selected=("${quick_tests[@]}") ;;
+  perf) selected=("${perf_tests[@]}") ;;
+  full) selected=("${full_tests[@]}") ;;
+  all) selected=("${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}") ;;
+  *)
+    selected=()
+    for wanted in "$@"; do
+      entry=$(select_tests "$wanted")
+      if [ -z "$entry" ]; then
+        echo "FAIL $wanted: no such test"
+        failed=$((failed + 1))
+      else
+        selected+=("$entry")
+      fi
+    done
+    ;;
+esac
+
+# Build each mesh size once
+for entry in "${selected[@]}"; do
+  read -r name size _ <<< "$entry"
+  if [ -z "${built[$size]:-}" ]; then
+    if build_mesh "$size"; then built[$size]=ok; else built[$size]=bad; fi
+  fi
+done
+
+# Run the tests, two at a time by default
+running=0
+for entry in "${selected[@]}"; do
+  read -r name size _ <<< "$entry"
+  if [ "${built[$size]}" != ok ]; then
+    echo "FAIL $name: the ${size}x${size} testbench did not build" > "$build/logs/$name.summary"
+    continue
+  fi
+  rm -f "$build/logs/$name.summary"
+  echo "tbv: starting $name"
+  # shellcheck disable=SC2086
+  run_one $entry &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# Report in test order
+passed=0
+for entry in "${selected[@]}"; do
+  read -r name _ <<< "$entry"
+  cat "$build/logs/$name.summary"
+  if tail -1 "$build/logs/$name.summary" | grep -qE '^PASS '; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
