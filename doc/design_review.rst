@@ -28,7 +28,8 @@ named.
      - High
      - Loose packets can fall back at every router, the source included.
        The budget states the load of each cut link.
-     - Top-level ``perf_transpose``
+     - Top-level ``perf_transpose``, which still misses its target (see
+       the known issues in the README)
    * - DR-2
      - An exclusive read and its exclusive write get different remapped
        IDs. The memory monitor sees two IDs, answers OKAY and drops the
@@ -163,7 +164,8 @@ named.
        that output, and a packet falls back only when the other output is
        less congested.
      - Router ``fallback_parked`` and ``fallback_parked_other``,
-       top-level ``perf_transpose``
+       top-level ``perf_transpose``, which still misses its target (see
+       the known issues in the README)
    * - R2-3
      - The AXI port reopens while the mesh is still held in reset, because
        the crossing's handshake completes before the reset ends.

@@ -346,6 +346,15 @@ module mar_tb_top;
   // Count mesh cycles for the probes
   always @(posedge mesh_clk) mar_probe::mesh_cycle <= mar_probe::mesh_cycle + 1;
 
+  // Hold the bound assertions off until the first reset has reached every flop.
+  // Flops start from random values, so nothing holds before the synchronized resets assert.
+  initial begin
+    $assertoff;
+    wait (u_mesh.rst_n === 1'b0);
+    repeat (16) @(posedge mesh_clk);
+    $asserton;
+  end
+
   // End a hung test as a failure
   string test_name = "smoke_rw";
   initial begin

@@ -65,6 +65,11 @@ rtl_sources() {
   fi
 }
 
+# Unit checkers carry their own bind statements
+unit_checkers() {
+  (cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker | tr '\n' ' ')
+}
+
 build_mesh() {
   local size=$1
   local dir="$build/mesh$size"
@@ -82,6 +87,7 @@ build_mesh() {
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
+    $(unit_checkers) \
     dv/tb/mar_tb_top.sv +incdir+"$root/dv/tb") > "$build/logs/build$size.log" 2>&1
   local status=$?
   if [ $status -ne 0 ]; then
