@@ -139,6 +139,20 @@ def run_one(row, work):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+    # Prove a mutant equivalent where the table's row has an equivalence check
+    check = os.path.join(ROOT, "dv", "mutants", "equivalence", "m%s.eqy" % row["id"])
+    if os.path.exists(check):
+        with open(check) as handle:
+            text = handle.read().replace("{root}", ROOT).replace("{copy}", copy)
+        config = os.path.join(work, "m%s.eqy" % row["id"])
+        with open(config, "w") as handle:
+            handle.write(text)
+        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "m%s_eqy" % row["id"])],
+                                capture_output=True, text=True, timeout=1800)
+        with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "error"
+
     suite, _, test = row["test"].partition(" ")
     command = ["bash", "dv/%s/run.sh" % suite] + ([test] if test else [])
     env = dict(os.environ, BUILD=os.path.join(copy, "build"))
@@ -169,7 +183,7 @@ def run(arguments):
     rows = [row for row in read_table() if row["unit"] in enabled]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0}
+    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0, "equivalent": 0}
     jobs = max(1, int(os.environ.get("JOBS", "2")))
     print("mutants: running %d rows, %d at a time" % (len(rows), jobs), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -177,13 +191,16 @@ def run(arguments):
     for row, outcome in zip(rows, outcomes):
         print("mutants: %s %s:%s against %s" % (row["id"], row["file"], row["line"], row["test"]), flush=True)
         counts[outcome] += 1
+        if outcome == "equivalent":
+            print("PASS mutant-%s: proved equivalent with eqy" % row["id"], flush=True)
+            continue
         if outcome == "survived" and row["id"] in waived:
             counts["waived"] += 1
             print("PASS mutant-%s: survived, waived: %s" % (row["id"], waived[row["id"]]), flush=True)
             continue
         print("%s mutant-%s: %s" % ("PASS" if outcome == "killed" else "FAIL", row["id"], outcome), flush=True)
     print("mutants: %d rows of units %s" % (len(rows), " ".join(sorted(enabled)) or "(none)"))
-    good = counts["killed"] + counts["waived"]
+    good = counts["killed"] + counts["waived"] + counts["equivalent"]
     print("%d passed, %d failed" % (good, len(rows) - good))
     return 0 if good == len(rows) else 1
 
