@@ -160,8 +160,17 @@ def run_one(row, work):
     output = result.stdout + result.stderr
     with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
         handle.write(output)
-    if re.search(r"^FAIL ", output, re.M):
-        return "killed"
+    # A failure counts as a kill only when a check fired, not when a run was cut off by wall-clock time
+    for line in re.findall(r"^FAIL .*$", output, re.M):
+        logged = re.search(r"\(log in (\S+)\)", line)
+        if not logged:
+            return "killed"
+        path = logged.group(1)
+        if os.path.exists(path):
+            with open(path, errors="replace") as handle:
+                if re.search(r"Assertion failed|%Error|ERROR|watchdog", handle.read()):
+                    return "killed"
+
     if result.returncode != 0:
         return "error"
     return "survived"
