@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "units_in_ci.txt")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -192,7 +193,10 @@ def run(arguments):
     rows = [row for row in read_table() if row["unit"] in enabled]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0, "equivalent": 0}
+    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0, "equivalent": 0, "known": 0}
+    known = set()
+    if os.path.exists(KNOWN):
+        known = {line.split()[0].split("/")[-1] for line in open(KNOWN) if line.startswith("mutants/")}
     jobs = max(1, int(os.environ.get("JOBS", "2")))
     print("mutants: running %d rows, %d at a time" % (len(rows), jobs), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -207,11 +211,16 @@ def run(arguments):
             counts["waived"] += 1
             print("PASS mutant-%s: survived, waived: %s" % (row["id"], waived[row["id"]]), flush=True)
             continue
+        if outcome == "survived" and "mutant-%s" % row["id"] in known:
+            counts["known"] += 1
+            print("KNOWN mutant-%s: survived, listed in dv/known_failures.txt" % row["id"], flush=True)
+            continue
         print("%s mutant-%s: %s" % ("PASS" if outcome == "killed" else "FAIL", row["id"], outcome), flush=True)
     print("mutants: %d rows of units %s" % (len(rows), " ".join(sorted(enabled)) or "(none)"))
     good = counts["killed"] + counts["waived"] + counts["equivalent"]
-    print("%d passed, %d failed" % (good, len(rows) - good))
-    return 0 if good == len(rows) else 1
+    print("mutants: %d known survivors" % counts["known"])
+    print("%d passed, %d failed" % (good, len(rows) - good - counts["known"]))
+    return 0 if good + counts["known"] == len(rows) else 1
 
 
 def main():

@@ -94,4 +94,4 @@ The synthesis figures come from Yosys and OpenROAD timing before placement, with
 | The clock-crossing testbench does not apply B and R backpressure | A duplicated-beat fault in the crossing was found by the top-level tests, not by the unit testbench. |
 | Whole-router proofs are bounded | `make formal` proves the whole router at depth 9 to 10 only; pdr did not converge. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
-| Two mutant rows are waived and one is proved equivalent | Rows 7 and 9 change reset values that are never observed; row 12 is proved equivalent with eqy. |
+| Two mutant rows are waived, one is proved equivalent and two survive | Rows 7 and 9 change reset values that are never observed and are waived; row 12 is proved equivalent with eqy. Rows 18 and 28 also change reset values that are never observed, but no proof exists yet, so they are listed as surviving in `dv/known_failures.txt`. |
