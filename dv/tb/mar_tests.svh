@@ -150,6 +150,7 @@ class mar_tests;
       "interleave": interleave();
       "error_log": error_log();
       "counters": counters();
+      "regulator": regulator();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose();
       "perf_uniform": perf_uniform();
@@ -780,6 +781,97 @@ class mar_tests;
                                    offsets[index], data, expected));
       end
     end
+  endtask
+
+  // Keep a stream of 256-byte bursts with four IDs queued at one tile
+  bit streaming = 0;
+
+  task feed_stream(int tile, int dest, bit write, bit [39:0] base);
+    int block = 0;
+    while (streaming) begin
+      if (write) begin
+        while (env.managers[tile].aw_queue.size() < 4) begin
+          env.managers[tile].submit(make(1, 8'(block % 4), mar_ref_model::tile_address(dest, base + 40'(block % 64) * 256), 15, 4));
+          block++;
+        end
+      end else begin
+        while (env.managers[tile].ar_queue.size() < 4) begin
+          env.managers[tile].submit(make(0, 8'(block % 4), mar_ref_model::tile_address(dest, base + 40'(block % 64) * 256), 15, 4));
+          block++;
+        end
+      end
+      env.mesh_cycles(8);
+    end
+  endtask
+
+  // Count data flits of one direction at tile 0
+  function longint stream_flits(bit write);
+    if (write) return mar_probe::in_flits[0][0][0] - mar_probe::in_heads[0][0][0];
+    return mar_probe::out_data_flits[0][0][1];
+  endfunction
+
+  // Run one stream phase and return the data flits seen in the window
+  task stream_phase(bit write, int dest, bit [39:0] base, int warmup, int window, output longint flits);
+    bit idle;
+    longint start;
+    streaming = 1;
+    fork
+      feed_stream(0, dest, write, base);
+    join_none
+    env.mesh_cycles(warmup);
+    start = stream_flits(write);
+    env.mesh_cycles(window);
+    flits = stream_flits(write) - start;
+    streaming = 0;
+    env.wait_idle(idle_limit, idle);
+    env.mesh_cycles(50);
+  endtask
+
+  // Check one regulator against its token bound, then with it disabled
+  task regulator_direction(bit write, bit [11:0] offset, int dest, bit [39:0] base);
+    string name = write ? "WR_REGULATOR" : "RD_REGULATOR";
+    int rate = 'h10;
+    int depth = 8;
+    int warmup = 600;
+    int window = 4000;
+    real allowed;
+    real configured;
+    longint regulated;
+    longint free;
+
+    env.progress($sformatf("%s: EN 1, RATE 0x%02h, DEPTH %0d", name, rate, depth));
+    env.write_register(0, offset, {4'd0, 12'(depth), 8'(rate), 7'd0, 1'b1});
+    stream_phase(write, dest, base, warmup, window, regulated);
+
+    env.progress($sformatf("%s: EN 0", name));
+    env.write_register(0, offset, {4'd0, 12'(depth), 8'(rate), 7'd0, 1'b0});
+    stream_phase(write, dest, base, warmup, window, free);
+
+    // Compare with the token bound over the window
+    configured = real'(window) * rate / 256.0;
+    allowed = depth + 8 + configured;
+    $display("%s: data flits per cycle over %0d cycles", name, window);
+    $display("| regulator | flits | flits per cycle | limit           |");
+    $display("| enabled   | %5d | %15.4f | at most %7.1f |", regulated, real'(regulated) / window, allowed);
+    $display("| disabled  | %5d | %15.4f | at least %6.1f |", free, real'(free) / window, 2.0 * configured);
+    if (regulated > allowed)
+      mar_log::error($sformatf("%s enabled: %0d data flits in %0d cycles, at most %0.1f allowed", name, regulated,
+                               window, allowed));
+
+    // A stalled stream would pass the bound without testing it
+    if (regulated < configured / 2)
+      mar_log::error($sformatf("%s enabled: only %0d data flits in %0d cycles, under half of %0.1f", name, regulated,
+                               window, configured));
+    if (free < 2.0 * configured || free < 2 * regulated)
+      mar_log::error($sformatf("%s disabled: %0d data flits in %0d cycles, expected at least twice %0.1f and %0d",
+                               name, free, window, configured, regulated));
+  endtask
+
+  // Throttle tile 0 writes, then reads of the same blocks
+  task regulator();
+    int far = nodes - 1;
+    regulator_direction(1, `MAR_REG_WR_REGULATOR, far, 40'hC_0000);
+    regulator_direction(0, `MAR_REG_RD_REGULATOR, far, 40'hC_0000);
   endtask
 
   // Measure zero-load latency for every hop count

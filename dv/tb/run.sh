@@ -43,6 +43,7 @@ quick_tests=(
   "interleave 3 interleave"
   "error_log 3 error_log"
   "counters 3 counters"
+  "regulator 3 regulator"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
