@@ -27,7 +27,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots reserved at issue, per-ID release, split-burst merging, B merging | built, own testbench passes |
 | Target side: depacketizer, AXI4 manager, response packetization, SLVERR and DECERR | built, tested at the top level |
 | Clock crossings: ten Gray-coded FIFOs with a freeze-and-acknowledge reset handshake, tile isolation, mesh-reset record | built, own testbenches pass |
-| Registers (APB4) and QoS regulators | built, tested at the top level |
+| Registers (APB4) and QoS regulators | built, tested at the top level (`registers`, `error_log`, `counters`, `regulator`) |
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Layout (`make pnr`) | not written yet |
@@ -62,7 +62,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Router testbench | | 53 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 20 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 95 passed, 0 failed | `make test` |
-| Top-level quick set (3x3, all bound checkers on) | | 32 passed, 1 known failure | `make test` |
+| Top-level quick set (3x3, all bound checkers on) | | 33 passed, 1 known failure | `make test` |
 | Top-level 6x6 functional runs | | 2 passed, 0 failed | `bash dv/tb/run.sh full` |
 | SymbiYosys proofs | | 10 passed: allocator exclusivity and release order unbounded; whole-router credit conservation, exclusivity and order bounded at depth 9 to 10; release progress bounded at depth 11 | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
@@ -75,7 +75,7 @@ The synthesis figures come from Yosys and OpenROAD timing before placement, with
 | item | reason |
 | --- | --- |
 | Transpose target missed (0.071 against 0.22) | The north and south links of columns 2 and 3 in the middle rows run at 0.81 to 0.87 flits per cycle, and the west half of the mesh receives less than the east half. Not yet diagnosed further. |
-| Uniform random write target missed (0.237 against 0.40) | Every tile sits between 0.22 and 0.26, which points to a per-tile issue limit in the interface's write path rather than to congestion. Not yet diagnosed. |
+| Uniform random write target missed (0.237 against 0.40) | Every tile sits between 0.22 and 0.26. A single tile writing alone reaches 0.50 data flits per cycle (the `regulator` test with the regulator disabled), so the limit appears only under mesh-wide load. Not yet diagnosed. |
 | Interface misses 2.353 ns by 81 ps before placement | Found by `make synth`; the failing path is not yet analysed. Only the mesh clock is constrained in that run, so tile-clock paths are not timed. |
 | Router and interface are about twice the planned cell count | Each flit-buffer bit needs a write multiplexer because the library has no enable flop. Not yet reduced. |
 | `make pnr` is not written | No layout has been run. |
