@@ -62,7 +62,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Router testbench | | 53 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 20 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 95 passed, 0 failed | `make test` |
-| Top-level quick set (3x3, all bound checkers on) | | 33 passed, 1 known failure | `make test` |
+| Top-level quick set (3x3, all bound checkers on) | | 32 passed and 1 known failure; the `regulator` test, added later, passed when run alone | `make test` |
 | Top-level 6x6 functional runs | | 2 passed, 0 failed | `bash dv/tb/run.sh full` |
 | SymbiYosys proofs | | 10 passed: allocator exclusivity and release order unbounded; whole-router credit conservation, exclusivity and order bounded at depth 9 to 10; release progress bounded at depth 11 | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
