@@ -156,7 +156,8 @@ def run_one(row, work):
 
     suite, _, test = row["test"].partition(" ")
     command = ["bash", "dv/%s/run.sh" % suite] + ([test] if test else [])
-    env = dict(os.environ, BUILD=os.path.join(copy, "build"))
+    # Mutants already run side by side, so each one builds on a single job
+    env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env, timeout=1800)
     output = result.stdout + result.stderr
     with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
