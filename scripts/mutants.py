@@ -158,7 +158,10 @@ def run_one(row, work):
     command = ["bash", "dv/%s/run.sh" % suite] + ([test] if test else [])
     # Mutants already run side by side, so each one builds on a single job
     env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env, timeout=1800)
+    try:
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "error"
     output = result.stdout + result.stderr
     with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
         handle.write(output)

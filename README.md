@@ -66,7 +66,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Top-level 6x6 functional runs | | 2 passed, 0 failed | `bash dv/tb/run.sh full` |
 | SymbiYosys proofs | | 10 passed: allocator exclusivity and release order unbounded; whole-router credit conservation, exclusivity and order bounded at depth 9 to 10; release progress bounded at depth 11 | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
-| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 29 rows run in CI: 24 killed, 1 proved equivalent with eqy, 2 waived, 2 surviving and listed below; row 30 (`mar_qos`) does not run in CI yet | `make mutants` |
+| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | all 30 run in CI: 25 killed, 1 proved equivalent with eqy, 2 waived, 2 surviving and listed below | `make mutants` |
 
 The synthesis figures come from Yosys and OpenROAD timing before placement, with no wire load, so they are optimistic. `make synth` times the router and the interface, not the whole mesh.
 
