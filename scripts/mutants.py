@@ -148,8 +148,11 @@ def run_one(row, work):
         config = os.path.join(work, "m%s.eqy" % row["id"])
         with open(config, "w") as handle:
             handle.write(text)
-        result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "m%s_eqy" % row["id"])],
-                                capture_output=True, text=True, timeout=1800)
+        try:
+            result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "m%s_eqy" % row["id"])],
+                                    capture_output=True, text=True, timeout=1800)
+        except subprocess.TimeoutExpired:
+            return "error"
         with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
             handle.write(result.stdout + result.stderr)
         return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "error"
@@ -165,7 +168,9 @@ def run_one(row, work):
     output = result.stdout + result.stderr
     with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
         handle.write(output)
-    # A failure counts as a kill only when a check fired, not when a run was cut off by wall-clock time
+    # A failure counts as a kill only when a check fired, not when the copy failed to build or ran out of time
+    if re.search(r"^FAIL build", output, re.M):
+        return "error"
     for line in re.findall(r"^FAIL .*$", output, re.M):
         logged = re.search(r"\(log in (\S+)\)", line)
         if not logged:
