@@ -236,7 +236,7 @@ Write response   1       Head only
 Head flit
 ---------
 
-The head fields are placed as follows. Bits 287:133 of a head are zero.
+The head fields are placed as follows. Bits 287:149 of a head are zero.
 
 =========  =======  ===================================================
 Field      Bits     Meaning
@@ -267,10 +267,19 @@ CACHE      121:118  AXI cache
 PROT       124:122  AXI prot
 QOS        128:125  AXI QoS
 REGION     132:129  AXI region
+TIME       148:133  Mesh time at injection, written by the source router
 =========  =======  ===================================================
 
 ADDR to REGION carry the request's piece of the AXI burst. A response
 carries no meaning in them, and a checker must ignore them there.
+
+Every router keeps a 16-bit count of mesh cycles, cleared by the mesh reset,
+so all routers hold the same time. The interface sends TIME as zero, and the
+router of the source node writes its own time into TIME when the head enters
+from the injection link. A packet's age in a router is that router's time
+minus TIME, modulo 65,536. TIME on the ejection link is therefore the
+injection time, and a checker that compares heads across hops must ignore
+TIME on the injection link.
 
 The sender of a head writes SET for the router the head enters. The interface
 computes it for the router of its node, with that node as the current node.

@@ -83,11 +83,15 @@
 `define MAR_H_REGION 132:129
 `define MAR_H_USED_W 133
 
+// Injection time, written by the source router above the interface's fields
+`define MAR_H_TIME 148:133
+
 // Head field widths
 `define MAR_TYPE_W 3
 `define MAR_RID_W 4
 `define MAR_TAG_W 12
 `define MAR_PKT_NUM_W 8
+`define MAR_TIME_W 16
 
 // Packet types
 `define MAR_PKT_RD_REQ 3'd0
