@@ -663,12 +663,23 @@ Outstanding read transactions              32
 Outstanding write transactions             32
 AXI IDs in flight per direction            16
 Read reorder buffer                        4 KB (128 flits)
+Read packets in the reorder buffer         128
+Write data buffered ahead of injection     1 KB (32 flits)
 =========================================  =========================
 
 A split burst counts as one transaction. A request that would exceed a limit
-waits, and its channel stalls, until an entry frees. A read packet issues
-only once reorder buffer space for all its data flits is reserved, so a
-single 4 KB read burst fills the whole buffer.
+waits, and its channel stalls, until an entry frees. AW and AR each accept
+one request per mesh clock cycle while nothing stalls them, and up to two
+accepted requests per channel can wait for an outstanding entry.
+
+A read packet issues only once reorder buffer space for all its data flits
+is reserved, so a single 4 KB read burst fills the whole buffer. The space
+of a packet is given back as soon as the packet has left on R, whatever the
+state of older packets of other groups. A group whose responses are delayed
+therefore holds only its own space, and other groups keep reading in the
+rest at full rate. A decode-error read reserves no data space, because no
+data returns for it, but each of its packets counts against the 128 read
+packets.
 
 Ordering rules
 ==============
@@ -805,9 +816,13 @@ Error log and interrupt
 -----------------------
 
 The requester logs each transaction that returns SLVERR or DECERR on
-``s_axi``, once per transaction. The first one is captured in
-``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO``, with the
-AxADDR of the transaction as the address. Later ones only increment
+``s_axi``, once per transaction, when the response of its last packet
+lands. ``ERR_STATUS.RESP`` is the most severe response of all the packets of
+the transaction (DECERR above SLVERR), which is the BRESP of a write and the
+most severe RRESP of a read, whatever order the packets land in. The first
+logged transaction is captured in ``ERR_STATUS``, ``ERR_ADDR_LO``,
+``ERR_ADDR_HI`` and ``ERR_INFO``, with the AxADDR of the transaction as the
+address. Later ones only increment
 ``ERR_STATUS.COUNT``, which saturates at 0xFFFF. Writing 1 to
 ``ERR_STATUS.VALID`` clears the log and the count. An error in the same
 cycle as the clearing write can be captured or lost. ``irq`` is asserted

@@ -13,13 +13,18 @@ rtl/cdc/mar_cdc.v
 rtl/ni/mar_regs.v
 rtl/ni/mar_qos.v
 rtl/ni/mar_ni_req_decode.v
+rtl/ni/mar_ni_req_accept.v
 rtl/ni/mar_ni_req_split.v
+rtl/ni/mar_ni_req_buffer.v
 rtl/ni/mar_ni_req_pack.v
 rtl/ni/mar_ni_req_table.v
 rtl/ni/mar_ni_req_group.v
+rtl/ni/mar_ni_req_rd.v
+rtl/ni/mar_ni_req_wr.v
 rtl/ni/mar_ni_req.v
 rtl/ni/mar_ni_rob_unpack.v
 rtl/ni/mar_ni_rob_order.v
+rtl/ni/mar_ni_rob_alloc.v
 rtl/ni/mar_ni_rob.v
 rtl/ni/mar_ni_tgt_wdata.v
 rtl/ni/mar_ni_tgt_wtab.v

@@ -95,8 +95,10 @@ module mar_ni_reqrob_tb;
   wire [2:0] rd_issue_size;
   wire rd_issue_fixed;
   wire rd_issue_last;
-  wire [7:0] rob_free_slots;
-  wire [6:0] rob_next_slot;
+  wire [3:0] rd_want_slots;
+  wire [3:0] rob_slot_run;
+  wire rob_handle_ready;
+  wire [6:0] rob_next_handle;
   wire rsp_land_valid;
   wire rsp_land_write;
   wire [4:0] rsp_land_entry;
@@ -189,8 +191,10 @@ module mar_ni_reqrob_tb;
       .rd_issue_size(rd_issue_size),
       .rd_issue_fixed(rd_issue_fixed),
       .rd_issue_last(rd_issue_last),
-      .rob_free_slots(rob_free_slots),
-      .rob_next_slot(rob_next_slot),
+      .rd_want_slots(rd_want_slots),
+      .rob_slot_run(rob_slot_run),
+      .rob_handle_ready(rob_handle_ready),
+      .rob_next_handle(rob_next_handle),
       .rsp_land_valid(rsp_land_valid),
       .rsp_land_write(rsp_land_write),
       .rsp_land_entry(rsp_land_entry),
@@ -234,8 +238,10 @@ module mar_ni_reqrob_tb;
       .rd_issue_size(rd_issue_size),
       .rd_issue_fixed(rd_issue_fixed),
       .rd_issue_last(rd_issue_last),
-      .rob_free_slots(rob_free_slots),
-      .rob_next_slot(rob_next_slot),
+      .rd_want_slots(rd_want_slots),
+      .rob_slot_run(rob_slot_run),
+      .rob_handle_ready(rob_handle_ready),
+      .rob_next_handle(rob_next_handle),
       .rsp_land_valid(rsp_land_valid),
       .rsp_land_write(rsp_land_write),
       .rsp_land_entry(rsp_land_entry),
@@ -268,6 +274,8 @@ module mar_ni_reqrob_tb;
   int read_charge;
   int read_flits_seen;
   int isolated_requests;
+  bit inject_errors;
+  bit in_order_reads;
 
   // Port model state
   beat_t expected_r[256][$];
@@ -275,6 +283,12 @@ module mar_ni_reqrob_tb;
   byte unsigned reference[longint];
   int outstanding_b;
   int error_events;
+  bit last_err_write;
+  logic [1:0] last_err_resp;
+  logic [39:0] last_err_addr;
+  logic [7:0] last_err_id;
+  longint ar_cycles[$];
+  longint aw_cycles[$];
   longint cycle;
   int errors;
   int test_errors;
@@ -357,6 +371,26 @@ module mar_ni_reqrob_tb;
     return int'((address >> 28) & 63);
   endfunction
 
+  // Memory response of a 256-byte window when errors are injected: in the aperture of tile 12,
+  // window 1 of every 4 KB page answers SLVERR and window 2 answers DECERR
+  function automatic logic [1:0] memory_resp(longint address);
+    if (!inject_errors || destination(address) != 12) return 2'b00;
+    if (((address >> 8) & 15) == 1) return 2'b10;
+    if (((address >> 8) & 15) == 2) return 2'b11;
+    return 2'b00;
+  endfunction
+
+  // Most severe response of a burst, as the port must return it
+  function automatic logic [1:0] burst_resp(longint start, int size, int len, int burst);
+    logic [1:0] worst = 2'b00;
+    if (destination(start) < 0) return 2'b11;
+    for (int n = 0; n <= len; n++) begin
+      logic [1:0] resp = memory_resp(beat_address(start, size, len, burst, n));
+      if (resp > worst) worst = resp;
+    end
+    return worst;
+  endfunction
+
   // Target: execute a request packet and queue its response
   task automatic execute(packet_t packet);
     flit_t head = packet[0];
@@ -389,11 +423,12 @@ module mar_ni_reqrob_tb;
     answer[`MAR_H_AXI_ID] = head[`MAR_H_AXI_ID];
     answer[`MAR_H_RID] = head[`MAR_H_RID];
     answer[`MAR_H_PKT_NUM] = head[`MAR_H_PKT_NUM];
+    if (resp == 0) resp = memory_resp(address);
     answer[`MAR_H_RESP] = resp;
 
     if (head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ) begin
       if (packet.size() - 1 != flits) report_error("write data flits differ from FLITS");
-      if (resp == 0 && flits != rule_flits(address, size, len, burst))
+      if (head[`MAR_H_RESP] == 0 && flits != rule_flits(address, size, len, burst))
         report_error(
             $sformatf(
             "write of %0d flits, the rule gives %0d", flits, rule_flits(address, size, len, burst)
@@ -509,7 +544,7 @@ module mar_ni_reqrob_tb;
             end
           end else if (l == 1 && read_pool.size() > 0 && ($urandom % 2) == 0) begin
             int pick;
-            pick = int'($urandom % read_pool.size());
+            pick = in_order_reads ? 0 : int'($urandom % read_pool.size());
             lane_packet[1] = read_pool[pick];
             read_pool.delete(pick);
           end
@@ -543,7 +578,15 @@ module mar_ni_reqrob_tb;
     if (rst_n && tile_isolated && (rvalid || bvalid)) report_error("R or B valid while isolated");
     if (rst_n && rvalid && rready) check_r(int'(rid), rdata, rresp, rlast);
     if (rst_n && bvalid && bready) check_b(int'(bid), bresp);
-    if (rst_n && err_valid) error_events++;
+    if (rst_n && err_valid) begin
+      error_events++;
+      last_err_write = err_write;
+      last_err_resp = err_resp;
+      last_err_addr = err_addr;
+      last_err_id = err_id;
+    end
+    if (rst_n && arvalid && arready) ar_cycles.push_back(cycle);
+    if (rst_n && awvalid && awready) aw_cycles.push_back(cycle);
   end
 
   function automatic void check_r(int id, logic [127:0] data, logic [1:0] resp, logic last);
@@ -591,7 +634,7 @@ module mar_ni_reqrob_tb;
     while (!awready) @(posedge clk);
     @(negedge clk);
     awvalid = 1'b0;
-    expected_b[id].push_back((destination(start) < 0) ? 2'b11 : 2'b00);
+    expected_b[id].push_back(burst_resp(start, size, len, burst));
     outstanding_b++;
   endtask
 
@@ -606,7 +649,7 @@ module mar_ni_reqrob_tb;
       wvalid = 1'b1;
       @(posedge clk);
       while (!wready) @(posedge clk);
-      if (!decode_error) begin
+      if (!decode_error && memory_resp(address) == 0) begin
         for (int k = 0; k < 16; k++) begin
           if (wstrb[k]) reference[(address&~64'hF)+k] = wdata[8*k+:8];
         end
@@ -627,11 +670,11 @@ module mar_ni_reqrob_tb;
       beat_t  beat;
       longint address = beat_address(start, size, len, burst, n);
       beat.lanes = beat_lanes(start, size, n, address);
-      beat.resp  = decode_error ? 2'b11 : 2'b00;
+      beat.resp  = decode_error ? 2'b11 : memory_resp(address);
       beat.last  = n == len;
       for (int k = 0; k < 16; k++) begin
         longint b = (address & ~64'hF) + k;
-        beat.data[8*k+:8] = decode_error ?
+        beat.data[8*k+:8] = (beat.resp != 0) ?
             8'h00 : (reference.exists(b) ? reference[b] : initial_byte(b));
       end
       expected_r[id].push_back(beat);
@@ -671,6 +714,10 @@ module mar_ni_reqrob_tb;
     end
   endtask
 
+  function automatic bit rob_empty();
+    return u_rob.u_alloc.used_reg == 0 && u_rob.u_alloc.handle_busy_reg == '0;
+  endfunction
+
   task automatic wait_idle(int limit);
     int waited = 0;
     bit busy = 1;
@@ -686,7 +733,7 @@ module mar_ni_reqrob_tb;
     repeat (20) @(negedge clk);
     if (busy) report_error("traffic did not drain");
     if (!req_idle) report_error("request side not idle");
-    if (rob_free_slots != `MAR_ROB_SLOTS) report_error("reorder slots still held");
+    if (!rob_empty()) report_error("reorder slots still held");
   endtask
 
   task automatic start_test(string name);
@@ -720,6 +767,10 @@ module mar_ni_reqrob_tb;
     read_charge = 0;
     read_flits_seen = 0;
     isolated_requests = 0;
+    inject_errors = 0;
+    in_order_reads = 0;
+    ar_cycles.delete();
+    aw_cycles.delete();
   endtask
 
   task automatic end_test(string name);
@@ -908,7 +959,7 @@ module mar_ni_reqrob_tb;
     begin
       int waited;
       waited = 0;
-      while ((!req_idle || rob_free_slots != `MAR_ROB_SLOTS) && waited < 20000) begin
+      while ((!req_idle || !rob_empty()) && waited < 20000) begin
         @(negedge clk);
         waited++;
       end
@@ -923,6 +974,81 @@ module mar_ni_reqrob_tb;
     read(6, 64'h00_3000_3000, 4, 3, 1);
     wait_idle(20000);
     end_test("isolation_mid_write");
+
+    // Single-beat reads and writes back to back, each channel accepting one request per cycle
+    start_test("back_to_back_accept");
+    request_ready_percent = 100;
+    rready_percent = 100;
+    bready_percent = 100;
+    repeat (20) @(negedge clk);
+    for (int t = 0; t < 16; t++) read(t % 4, 64'h00_4000_0000 + 16 * t, 4, 0, 1);
+    wait_idle(20000);
+    for (int t = 1; t < ar_cycles.size(); t++) begin
+      if (ar_cycles[t] != ar_cycles[t-1] + 1)
+        report_error(
+            $sformatf(
+            "AR %0d accepted %0d cycles after the one before", t, ar_cycles[t] - ar_cycles[t-1]));
+    end
+    if (ar_cycles.size() != 16) report_error($sformatf("%0d ARs seen", ar_cycles.size()));
+    fork
+      for (int t = 0; t < 6; t++) send_aw(t % 4, 64'h00_4000_1000 + 16 * t, 4, 0, 1);
+      for (int t = 0; t < 6; t++) send_w(64'h00_4000_1000 + 16 * t, 4, 0, 1);
+    join
+    wait_idle(20000);
+    for (int t = 1; t < aw_cycles.size(); t++) begin
+      if (aw_cycles[t] != aw_cycles[t-1] + 1)
+        report_error(
+            $sformatf(
+            "AW %0d accepted %0d cycles after the one before", t, aw_cycles[t] - aw_cycles[t-1]));
+    end
+    if (aw_cycles.size() != 6) report_error($sformatf("%0d AWs seen", aw_cycles.size()));
+    for (int t = 0; t < 6; t++) read(1, 64'h00_4000_1000 + 16 * t, 4, 0, 1);
+    wait_idle(20000);
+    $display("  16 ARs over %0d cycles, 6 AWs over %0d cycles", ar_cycles[15] - ar_cycles[0] + 1,
+             aw_cycles[5] - aw_cycles[0] + 1);
+    end_test("back_to_back_accept");
+
+    // The error log takes the most severe response of a split burst, once.
+    // SLVERR windows land before DECERR windows, so a log of the first failure would differ.
+    start_test("error_log_severity");
+    inject_errors  = 1;
+    in_order_reads = 1;
+    begin
+      struct {
+        bit write;
+        int id;
+        longint start;
+        int len;
+        logic [1:0] resp;
+      } cases[4] = '{
+          '{0, 21, 64'h00_C000_0000, 47, 2'b11},
+          '{1, 22, 64'h00_C000_1000, 47, 2'b11},
+          '{0, 23, 64'h00_C000_2080, 15, 2'b10},
+          '{1, 24, 64'h00_C000_3000, 15, 2'b00}
+      };
+      foreach (cases[c]) begin
+        error_events = 0;
+        if (cases[c].write) write(cases[c].id, cases[c].start, 4, cases[c].len, 1);
+        else read(cases[c].id, cases[c].start, 4, cases[c].len, 1);
+        wait_idle(20000);
+        if (cases[c].resp == 2'b00) begin
+          if (error_events != 0) report_error("error logged for an OKAY burst");
+        end else if (error_events != 1) begin
+          report_error($sformatf("case %0d logged %0d errors, expected 1", c, error_events));
+        end else if (last_err_resp !== cases[c].resp || last_err_addr !== cases[c].start[39:0] ||
+                     last_err_id !== cases[c].id[7:0] || last_err_write !== cases[c].write) begin
+          report_error($sformatf(
+                       "case %0d logged resp %0d addr %h id %0d write %0b",
+                       c,
+                       last_err_resp,
+                       last_err_addr,
+                       last_err_id,
+                       last_err_write
+                       ));
+        end
+      end
+    end
+    end_test("error_log_severity");
 
     // Odd-even mode keeps every path bit at zero
     start_test("odd_even_mode");

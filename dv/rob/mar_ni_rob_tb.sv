@@ -31,6 +31,7 @@ module mar_ni_rob_tb;
     logic [255:0] word[8];
     int sent;
     int hold;
+    bit parked;
   endclass
 
   logic clk = 1'b0;
@@ -63,8 +64,10 @@ module mar_ni_rob_tb;
   logic [`MAR_SIZE_W-1:0] rd_issue_size = '0;
   logic rd_issue_fixed = 1'b0;
   logic rd_issue_last = 1'b0;
-  logic [`MAR_ROB_SLOT_W:0] rob_free_slots;
-  logic [`MAR_ROB_SLOT_W-1:0] rob_next_slot;
+  logic [`MAR_FLITS_W-1:0] rd_want_slots = '0;
+  logic [`MAR_FLITS_W-1:0] rob_slot_run;
+  logic rob_handle_ready;
+  logic [`MAR_ROB_SLOT_W-1:0] rob_next_handle;
   logic rsp_land_valid;
   logic rsp_land_write;
   logic [`MAR_OST_W-1:0] rsp_land_entry;
@@ -107,8 +110,10 @@ module mar_ni_rob_tb;
       .rd_issue_size(rd_issue_size),
       .rd_issue_fixed(rd_issue_fixed),
       .rd_issue_last(rd_issue_last),
-      .rob_free_slots(rob_free_slots),
-      .rob_next_slot(rob_next_slot),
+      .rd_want_slots(rd_want_slots),
+      .rob_slot_run(rob_slot_run),
+      .rob_handle_ready(rob_handle_ready),
+      .rob_next_handle(rob_next_handle),
       .rsp_land_valid(rsp_land_valid),
       .rsp_land_write(rsp_land_write),
       .rsp_land_entry(rsp_land_entry),
@@ -145,6 +150,8 @@ module mar_ni_rob_tb;
   int hold_max;
   int rready_percent;
   int next_entry;
+  bit decode_error_reads;
+  int park_id;
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin
@@ -244,19 +251,26 @@ module mar_ni_rob_tb;
       packet.beats = stop - first;
       packet.write = 0;
       packet.resp = (p == error_piece) ? ((($urandom % 2) == 0) ? 2'b10 : 2'b11) : 2'b00;
-      packet.sent = 0;
-      packet.hold = (hold_max > 0) ? int'($urandom % hold_max) : 0;
+      if (decode_error_reads) packet.resp = 2'b11;
+      packet.parked = id == park_id;
+      packet.sent   = 0;
+      packet.hold   = (hold_max > 0) ? int'($urandom % hold_max) : 0;
       for (int f = 0; f < 8; f++) begin
         packet.word[f] = {
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         };
       end
 
-      // Wait for slots, then reserve them
-      while (rob_free_slots < packet.flits) @(negedge clk);
-      packet.slot = rob_next_slot;
-      rd_issue_valid = 1'b1;
-      rd_issue_slots = packet.flits[`MAR_FLITS_W-1:0];
+      // Wait for slots and a handle, then reserve them; a decode error reserves no slot
+      begin
+        int slots = decode_error_reads ? 0 : packet.flits;
+        rd_want_slots = slots[`MAR_FLITS_W-1:0];
+        while (rob_slot_run < slots || !rob_handle_ready) @(negedge clk);
+        rd_want_slots = '0;
+        packet.slot = rob_next_handle;
+        rd_issue_valid = 1'b1;
+        rd_issue_slots = slots[`MAR_FLITS_W-1:0];
+      end
       rd_issue_rid = packet.rid[`MAR_RID_W-1:0];
       rd_issue_id = id[`MAR_AXI_ID_W-1:0];
       rd_issue_entry = entry[`MAR_OST_W-1:0];
@@ -312,9 +326,12 @@ module mar_ni_rob_tb;
     candidates.delete();
     if (rst_n && !network_paused) begin
       for (int l = 0; l < 2; l++) begin
-        if (lane_packet[l] == null && pool.size() > 0) begin
+        int unparked[$];
+        unparked.delete();
+        foreach (pool[i]) if (!pool[i].parked) unparked.push_back(i);
+        if (lane_packet[l] == null && unparked.size() > 0) begin
           int pick;
-          pick = in_order_delivery ? 0 : int'($urandom % pool.size());
+          pick = in_order_delivery ? unparked[0] : unparked[$urandom%unparked.size()];
           if (pool[pick].hold > 0) begin
             pool[pick].hold--;
           end else begin
@@ -351,6 +368,30 @@ module mar_ni_rob_tb;
       end
     end
   end
+
+  // Slots in use must grow by exactly what each issue reserves
+  int used_expected;
+  always @(posedge clk) begin
+    int freed;
+    freed = dut.u_alloc.free_valid ? int'(dut.u_alloc.free_slots) : 0;
+    if (!rst_n) begin
+      used_expected <= 0;
+    end else begin
+      if (slots_used() != used_expected)
+        report_error($sformatf("%0d slots in use, %0d reserved", slots_used(), used_expected));
+      used_expected <= used_expected - freed + (rd_issue_valid ? (decode_error_reads ? 0 : int'(rd_issue_slots)) : 0);
+      if (rd_issue_valid && decode_error_reads && rd_issue_slots != 0)
+        report_error("decode error read reserved slots");
+    end
+  end
+
+  function automatic int slots_used();
+    return int'(dut.u_alloc.used_reg);
+  endfunction
+
+  function automatic bit rob_empty();
+    return dut.u_alloc.used_reg == 0 && dut.u_alloc.handle_busy_reg == '0;
+  endfunction
 
   // Take credits back
   always @(posedge clk) begin
@@ -448,6 +489,8 @@ module mar_ni_rob_tb;
     open_id = -1;
     next_entry = 0;
     beats_seen = 0;
+    park_id = -1;
+    decode_error_reads = 0;
   endtask
 
   // Wait for every expected beat, landing and release
@@ -463,7 +506,7 @@ module mar_ni_rob_tb;
     repeat (8) @(negedge clk);
 
     // Retirement walks one packet per cycle behind the oldest hole
-    while (rob_free_slots != SLOTS && waited < limit) begin
+    while (!rob_empty() && waited < limit) begin
       @(negedge clk);
       waited++;
     end
@@ -479,8 +522,7 @@ module mar_ni_rob_tb;
                      releases_expected[i]
                      ));
     end
-    if (rob_free_slots != SLOTS)
-      report_error($sformatf("%0d slots free after drain", rob_free_slots));
+    if (!rob_empty()) report_error($sformatf("%0d slots still in use after drain", slots_used()));
   endtask
 
   task automatic start_test(string name);
@@ -618,6 +660,70 @@ module mar_ni_rob_tb;
     in_order_delivery = 0;
     end_test("stream_16_byte");
 
+    // A group whose responses are held keeps its slots, and another group streams around them.
+    // The fast group must return one 32-byte read (two R beats) every two cycles.
+    start_test("slow_group_holds_slots");
+    park_id = 7;
+    for (int t = 0; t < 8; t++) issue_read(7, 64'h60_0000_0000 + 256 * t, 4, 15, 1, -1);
+    in_order_delivery = 1;
+    begin
+      longint first_cycle;
+      int held;
+      first_cycle = cycle;
+      for (int t = 0; t < 200; t++) issue_read(2, 64'h61_0000_0000 + 32 * t, 4, 1, 1, -1);
+      while (expected[2].size() > 0 && cycle - first_cycle < 4000) @(negedge clk);
+      held = slots_used();
+      $display("  fast group: %0d beats in %0d cycles with %0d slots held by the slow group",
+               beats_seen, last_beat_cycle - first_cycle, held);
+      if (last_beat_cycle - first_cycle > 2 * 200 + 40)
+        report_error("fast group did not return a 32-byte read every two cycles");
+      if (held != 64) report_error($sformatf("slow group holds %0d slots, expected 64", held));
+      if (expected[7].size() != 8 * 16)
+        report_error("slow group released while its packets were held");
+    end
+    park_id = -1;
+    foreach (pool[i]) pool[i].parked = 0;
+    drain(20000);
+    in_order_delivery = 0;
+    end_test("slow_group_holds_slots");
+
+    // Decode error reads reserve no slot, even with every slot held, and keep group order
+    start_test("decode_error_no_slots");
+    park_id = 3;
+    for (int t = 0; t < 16; t++) issue_read(3, 64'h70_0000_0000 + 256 * t, 4, 15, 1, -1);
+    if (slots_used() != SLOTS)
+      report_error($sformatf("%0d slots used, expected all", slots_used()));
+    decode_error_reads = 1;
+    park_id = -1;
+    issue_read(5, 64'h71_0000_0000, 4, 255, 1, -1);
+    issue_read(6, 64'h71_0000_0F00, 2, 9, 0, -1);
+    decode_error_reads = 0;
+    begin
+      int waited;
+      waited = 0;
+      while ((expected[5].size() > 0 || expected[6].size() > 0) && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (expected[5].size() > 0 || expected[6].size() > 0)
+      report_error("decode error reads did not return while every slot was held");
+    foreach (pool[i]) pool[i].parked = 0;
+    drain(20000);
+
+    // Same group: an ordinary read, a decode error read, another ordinary read, landing in reverse
+    reverse_delivery = 1;
+    network_paused   = 1;
+    issue_read(9, 64'h72_0000_0000, 4, 31, 1, -1);
+    decode_error_reads = 1;
+    issue_read(9, 64'h72_0000_0200, 4, 20, 1, -1);
+    decode_error_reads = 0;
+    issue_read(9, 64'h72_0000_0400, 4, 3, 1, -1);
+    network_paused = 0;
+    drain(20000);
+    reverse_delivery = 0;
+    end_test("decode_error_no_slots");
+
     // Isolation drops R and B but frees everything
     start_test("isolation_discard");
     for (int t = 0; t < 40; t++) random_read(4, 0);
@@ -632,14 +738,14 @@ module mar_ni_rob_tb;
     begin
       int waited;
       waited = 0;
-      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || rob_free_slots != SLOTS) && waited < 20000) begin
+      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || !rob_empty()) && waited < 20000) begin
         @(negedge clk);
         waited++;
       end
     end
     repeat (20) @(negedge clk);
-    if (rob_free_slots != SLOTS)
-      report_error($sformatf("%0d slots free after isolation", rob_free_slots));
+    if (!rob_empty())
+      report_error($sformatf("%0d slots still in use after isolation", slots_used()));
     tile_isolated = 1'b0;
     end_test("isolation_discard");
 

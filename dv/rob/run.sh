@@ -16,17 +16,23 @@ common=(
   rtl/common/mar_ram_sp.v
   rtl/common/mar_route_set.v
   rtl/ni/mar_ni_rob_order.v
+  rtl/ni/mar_ni_rob_alloc.v
   rtl/ni/mar_ni_rob_unpack.v
   rtl/ni/mar_ni_rob.v
   dv/sva/mar_ni_rob_checker.sv
   dv/sva/mar_ni_rob_order_checker.sv
+  dv/sva/mar_ni_rob_alloc_checker.sv
 )
 request=(
   rtl/ni/mar_ni_req_decode.v
+  rtl/ni/mar_ni_req_accept.v
   rtl/ni/mar_ni_req_split.v
+  rtl/ni/mar_ni_req_buffer.v
   rtl/ni/mar_ni_req_pack.v
   rtl/ni/mar_ni_req_group.v
   rtl/ni/mar_ni_req_table.v
+  rtl/ni/mar_ni_req_rd.v
+  rtl/ni/mar_ni_req_wr.v
   rtl/ni/mar_ni_req.v
   dv/sva/mar_ni_req_checker.sv
 )

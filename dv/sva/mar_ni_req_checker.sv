@@ -31,13 +31,23 @@ module mar_ni_req_checker (
     input logic wr_admit_allowed,
     input logic rd_issue_valid,
     input logic [`MAR_FLITS_W-1:0] rd_issue_slots,
-    input logic [`MAR_ROB_SLOT_W:0] rob_free_slots,
+    input logic [`MAR_FLITS_W-1:0] rob_slot_run,
+    input logic rob_handle_ready,
+    input logic rd_issue_decerr,
     input logic data_push,
     input logic data_room,
     input logic packet_push,
     input logic packet_room,
     input logic data_pop,
     input logic data_valid,
+    input logic ahead_push,
+    input logic ahead_room,
+    input logic bank_write,
+    input logic bank_read,
+    input logic bank_write_odd,
+    input logic bank_read_odd,
+    input logic [5:0] buffer_stored,
+    input logic [5:0] buffer_level,
     input logic rd_free_now,
     input logic rd_free_active,
     input logic wr_free_now,
@@ -155,8 +165,9 @@ module mar_ni_req_checker (
   else $error("B order queue overflow");
 
   a_rob_room :
-  assert property (rd_issue_valid |-> (rd_issue_slots != 0) && (rob_free_slots >= rd_issue_slots))
-  else $error("read issued without reorder slots");
+  assert property (rd_issue_valid |-> rob_handle_ready && (rob_slot_run >= rd_issue_slots) &&
+      ((rd_issue_slots == 0) == rd_issue_decerr))
+  else $error("read issued without reorder slots, or a decode error with slots");
 
   a_data_overflow :
   assert property (data_push |-> data_room)
@@ -170,6 +181,18 @@ module mar_ni_req_checker (
   assert property (data_pop |-> data_valid)
   else $error("write data buffer underflow");
 
+  a_ahead_overflow :
+  assert property (ahead_push |-> ahead_room)
+  else $error("write data read ahead without room");
+
+  a_buffer_bank_conflict :
+  assert property (bank_write && bank_read |-> bank_write_odd != bank_read_odd)
+  else $error("write data bank written and read in one cycle");
+
+  a_buffer_level :
+  assert property ((buffer_stored <= buffer_level) && (buffer_level <= 32))
+  else $error("write data buffer count out of range");
+
 endmodule
 
 bind mar_ni_req mar_ni_req_checker u_req_checker (
@@ -182,7 +205,7 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .s_axi_wvalid(s_axi_wvalid),
     .s_axi_wready(s_axi_wready),
     .s_axi_wlast(s_axi_wlast),
-    .pack_last_beat(u_pack.last_beat && u_pack.record_reg[R_LAST]),
+    .pack_last_beat(u_wr.u_pack.last_beat && u_wr.u_pack.record_reg[u_wr.R_LAST]),
     .m_flit_valid(m_flit_valid),
     .m_flit_ready(m_flit_ready),
     .m_flit_lane(m_flit_lane),
@@ -195,29 +218,39 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .m_b_resp(m_b_resp),
     .rd_send(rd_send),
     .wr_send(wr_send),
-    .rd_admit(rd_admit),
-    .rd_admit_allowed(rd_admit_allowed),
-    .wr_admit(wr_admit),
-    .wr_admit_allowed(wr_admit_allowed),
+    .rd_admit(u_rd.rd_admit),
+    .rd_admit_allowed(u_rd.rd_admit_allowed),
+    .wr_admit(u_wr.wr_admit),
+    .wr_admit_allowed(u_wr.wr_admit_allowed),
     .rd_issue_valid(rd_issue_valid),
     .rd_issue_slots(rd_issue_slots),
-    .rob_free_slots(rob_free_slots),
-    .data_push(u_pack.flit_push),
-    .data_room(u_pack.data_ready),
-    .packet_push(u_pack.pkt_push),
-    .packet_room(u_pack.pkt_ready),
+    .rob_slot_run(rob_slot_run),
+    .rob_handle_ready(rob_handle_ready),
+    .rd_issue_decerr(u_rd.rd_decerr_reg),
+    .data_push(u_wr.u_pack.flit_push),
+    .data_room(u_wr.u_pack.data_ready),
+    .packet_push(u_wr.u_pack.pkt_push),
+    .packet_room(u_wr.u_pack.pkt_ready),
     .data_pop(data_ready),
     .data_valid(data_valid),
-    .rd_free_now(u_rd_table.free_now),
-    .rd_free_active(u_rd_table.active_reg[u_rd_table.free_index]),
-    .wr_free_now(u_wr_table.free_now),
-    .wr_free_active(u_wr_table.active_reg[u_wr_table.free_index]),
-    .b_push(u_wr_table.b_push),
-    .b_room(u_wr_table.b_ready),
-    .rd_group_free(u_rd_table.free_now),
-    .rd_group_held(u_rd_table.u_group.valid_reg[u_rd_table.retire_rid] &&
-                   (u_rd_table.u_group.count_reg[u_rd_table.retire_rid] != 0)),
-    .wr_group_free(u_wr_table.free_now),
-    .wr_group_held(u_wr_table.u_group.valid_reg[u_wr_table.retire_rid] &&
-                   (u_wr_table.u_group.count_reg[u_wr_table.retire_rid] != 0))
+    .ahead_push(u_wr.u_pack.u_buffer.fetch_reg || u_wr.u_pack.u_buffer.bypass),
+    .ahead_room(u_wr.u_pack.u_buffer.ahead_ready),
+    .bank_write(u_wr.u_pack.u_buffer.ram_write),
+    .bank_read(u_wr.u_pack.u_buffer.ram_read),
+    .bank_write_odd(u_wr.u_pack.u_buffer.write_ptr_reg[0]),
+    .bank_read_odd(u_wr.u_pack.u_buffer.read_ptr_reg[0]),
+    .buffer_stored(6'(u_wr.u_pack.u_buffer.stored_reg)),
+    .buffer_level(u_wr.u_pack.u_buffer.level_reg),
+    .rd_free_now(u_rd.u_rd_table.free_now),
+    .rd_free_active(u_rd.u_rd_table.active_reg[u_rd.u_rd_table.free_index]),
+    .wr_free_now(u_wr.u_wr_table.free_now),
+    .wr_free_active(u_wr.u_wr_table.active_reg[u_wr.u_wr_table.free_index]),
+    .b_push(u_wr.u_wr_table.b_push),
+    .b_room(u_wr.u_wr_table.b_ready),
+    .rd_group_free(u_rd.u_rd_table.free_now),
+    .rd_group_held(u_rd.u_rd_table.u_group.valid_reg[u_rd.u_rd_table.retire_rid] &&
+                   (u_rd.u_rd_table.u_group.count_reg[u_rd.u_rd_table.retire_rid] != 0)),
+    .wr_group_free(u_wr.u_wr_table.free_now),
+    .wr_group_held(u_wr.u_wr_table.u_group.valid_reg[u_wr.u_wr_table.retire_rid] &&
+                   (u_wr.u_wr_table.u_group.count_reg[u_wr.u_wr_table.retire_rid] != 0))
 );

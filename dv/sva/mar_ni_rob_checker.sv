@@ -24,26 +24,21 @@ module mar_ni_rob_checker (
     input logic s_axi_bready,
     input logic rd_issue_valid,
     input logic [`MAR_FLITS_W-1:0] rd_issue_slots,
-    input logic [`MAR_ROB_SLOT_W:0] rob_free_slots,
-    input logic [`MAR_ROB_SLOT_W:0] used_reg,
+    input logic [`MAR_FLITS_W-1:0] rob_slot_run,
+    input logic rob_handle_ready,
     input logic ram_write,
     input logic [`MAR_ROB_SLOT_W-1:0] data_slot,
     input logic ram_read_valid,
     input logic [`MAR_ROB_SLOT_W-1:0] ram_read_slot,
     input logic land_now,
     input logic land_read,
-    input logic [`MAR_ROB_SLOT_W-1:0] land_slot,
+    input logic [`MAR_ROB_SLOT_W-1:0] land_handle,
     input logic [`MAR_ROB_SLOTS-1:0] done_reg,
-    input logic [`MAR_ROB_SLOTS-1:0] released_reg,
-    input logic unpack_done_valid,
-    input logic [`MAR_ROB_SLOT_W-1:0] unpack_done_slot,
-    input logic retire,
-    input logic [`MAR_FLITS_W-1:0] retire_slots,
     input logic r_push,
     input logic r_ready,
     input logic order_valid,
     input logic order_ready,
-    input logic [`MAR_ROB_SLOT_W-1:0] order_slot,
+    input logic [`MAR_ROB_SLOT_W-1:0] order_handle,
     input logic order_pop,
     input logic order_count_nonzero
 );
@@ -104,29 +99,17 @@ module mar_ni_rob_checker (
 
   // Slot accounting
   a_issue_room :
-  assert property (rd_issue_valid |-> (rd_issue_slots != 0) && (rd_issue_slots <= `MAR_PKT_FLITS) &&
-      (rob_free_slots >= rd_issue_slots))
+  assert property (rd_issue_valid |-> (rd_issue_slots <= `MAR_PKT_FLITS) &&
+      (rob_slot_run >= rd_issue_slots) && rob_handle_ready)
   else $error("read issued without room in the reorder buffer");
 
-  a_used_bound :
-  assert property (used_reg <= `MAR_ROB_SLOTS)
-  else $error("more slots in use than exist");
-
-  a_retire_bound :
-  assert property (retire |-> used_reg >= retire_slots)
-  else $error("retired more slots than in use");
-
   a_landed_once :
-  assert property (land_now && land_read |-> !done_reg[land_slot])
+  assert property (land_now && land_read |-> !done_reg[land_handle])
   else $error("read packet landed twice");
 
   a_read_complete :
-  assert property (order_valid && order_ready |-> done_reg[order_slot])
+  assert property (order_valid && order_ready |-> done_reg[order_handle])
   else $error("packet read out before it was complete");
-
-  a_freed_once :
-  assert property (unpack_done_valid |-> !released_reg[unpack_done_slot])
-  else $error("slot freed twice");
 
   a_order_underflow :
   assert property (order_pop |-> order_count_nonzero)
@@ -161,26 +144,21 @@ bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
     .s_axi_bready(s_axi_bready),
     .rd_issue_valid(rd_issue_valid),
     .rd_issue_slots(rd_issue_slots),
-    .rob_free_slots(rob_free_slots),
-    .used_reg(used_reg),
+    .rob_slot_run(rob_slot_run),
+    .rob_handle_ready(rob_handle_ready),
     .ram_write(ram_write),
     .data_slot(data_slot),
     .ram_read_valid(ram_read_valid),
     .ram_read_slot(ram_read_slot),
     .land_now(land_now),
     .land_read(!(pop_head && pop_write)),
-    .land_slot(land_slot),
+    .land_handle(land_handle),
     .done_reg(done_reg),
-    .released_reg(released_reg),
-    .unpack_done_valid(unpack_done_valid),
-    .unpack_done_slot(unpack_done_slot),
-    .retire(retire),
-    .retire_slots(retire_slots),
     .r_push(u_unpack.tok_valid_reg),
     .r_ready(u_unpack.r_ready),
     .order_valid(order_valid),
     .order_ready(order_ready),
-    .order_slot(order_slot),
+    .order_handle(order_handle),
     .order_pop(u_order.pop),
     .order_count_nonzero(u_order.count_reg[u_order.pick] != 0)
 );

@@ -524,8 +524,10 @@ module mar_ni #(
   wire [`MAR_SIZE_W-1:0] rd_issue_size;
   wire rd_issue_fixed;
   wire rd_issue_last;
-  wire [`MAR_ROB_SLOT_W:0] rob_free_slots;
-  wire [`MAR_ROB_SLOT_W-1:0] rob_next_slot;
+  wire [`MAR_FLITS_W-1:0] rd_want_slots;
+  wire [`MAR_FLITS_W-1:0] rob_slot_run;
+  wire rob_handle_ready;
+  wire [`MAR_ROB_SLOT_W-1:0] rob_next_handle;
   wire rsp_land_valid;
   wire rsp_land_write;
   wire [`MAR_OST_W-1:0] rsp_land_entry;
@@ -619,8 +621,10 @@ module mar_ni #(
       .rd_issue_size(rd_issue_size),
       .rd_issue_fixed(rd_issue_fixed),
       .rd_issue_last(rd_issue_last),
-      .rob_free_slots(rob_free_slots),
-      .rob_next_slot(rob_next_slot),
+      .rd_want_slots(rd_want_slots),
+      .rob_slot_run(rob_slot_run),
+      .rob_handle_ready(rob_handle_ready),
+      .rob_next_handle(rob_next_handle),
       .rsp_land_valid(rsp_land_valid),
       .rsp_land_write(rsp_land_write),
       .rsp_land_entry(rsp_land_entry),
@@ -665,8 +669,10 @@ module mar_ni #(
       .rd_issue_size(rd_issue_size),
       .rd_issue_fixed(rd_issue_fixed),
       .rd_issue_last(rd_issue_last),
-      .rob_free_slots(rob_free_slots),
-      .rob_next_slot(rob_next_slot),
+      .rd_want_slots(rd_want_slots),
+      .rob_slot_run(rob_slot_run),
+      .rob_handle_ready(rob_handle_ready),
+      .rob_next_handle(rob_next_handle),
       .rsp_land_valid(rsp_land_valid),
       .rsp_land_write(rsp_land_write),
       .rsp_land_entry(rsp_land_entry),

@@ -39,8 +39,8 @@ module mar_ni_req_pack #(
   localparam WORD_LSB = 5;
   localparam HALF_BIT = 4;
   localparam LANE_W = 4;
-  localparam BUFFER_FLITS = 16;
-  localparam BUFFER_COUNT_W = 5;
+  localparam BUFFER_FLITS = 32;
+  localparam BUFFER_COUNT_W = 6;
   localparam PKT_DEPTH = 4;
   localparam PKT_COUNT_W = 3;
   localparam PKT_W = REC_W + `MAR_FLITS_W + 1;
@@ -86,9 +86,6 @@ module mar_ni_req_pack #(
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire data_ready;
-  wire strb_ready;
-  wire strb_valid;
-  wire [BUFFER_COUNT_W-1:0] strb_level;
   wire pkt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -169,37 +166,22 @@ module mar_ni_req_pack #(
     end
   end
 
-  // Packed data flits
-  mar_fifo #(
-      .WIDTH  (`MAR_DATA_W),
-      .DEPTH  (BUFFER_FLITS),
+  // Packed data flits, in RAM banks behind a short register queue
+  assign data_ready = flit_level != BUFFER_FLITS[BUFFER_COUNT_W-1:0];
+
+  mar_ni_req_buffer #(
+      .FLITS  (BUFFER_FLITS),
       .COUNT_W(BUFFER_COUNT_W)
-  ) u_data (
+  ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(flit_push),
-      .s_ready(data_ready),
       .s_data(merged_data),
+      .s_strb(merged_strb),
       .m_valid(m_flit_valid),
       .m_ready(m_flit_ready),
-      .m_data(m_flit_data[`MAR_F_DATA]),
+      .m_flit(m_flit_data),
       .level(flit_level)
-  );
-
-  mar_fifo #(
-      .WIDTH  (`MAR_STRB_W),
-      .DEPTH  (BUFFER_FLITS),
-      .COUNT_W(BUFFER_COUNT_W)
-  ) u_strb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(flit_push),
-      .s_ready(strb_ready),
-      .s_data(merged_strb),
-      .m_valid(strb_valid),
-      .m_ready(m_flit_ready),
-      .m_data(m_flit_data[`MAR_F_STRB]),
-      .level(strb_level)
   );
 
   // Packets whose data is all buffered

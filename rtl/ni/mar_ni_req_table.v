@@ -49,7 +49,6 @@ module mar_ni_req_table #(
   reg [ENTRIES-1:0] active_reg;
   reg [ENTRIES-1:0] all_issued_reg;
   reg [ENTRIES-1:0] waiting_b_reg;
-  reg [ENTRIES-1:0] logged_reg;
   reg [COUNT_W-1:0] issued_reg[0:ENTRIES-1];
   reg [COUNT_W-1:0] landed_reg[0:ENTRIES-1];
   reg [COUNT_W-1:0] released_reg[0:ENTRIES-1];
@@ -208,7 +207,6 @@ module mar_ni_req_table #(
   always @(posedge clk) begin
     if (!rst_n) begin
       all_issued_reg <= {ENTRIES{1'b0}};
-      logged_reg <= {ENTRIES{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         issued_reg[i]   <= {COUNT_W{1'b0}};
         landed_reg[i]   <= {COUNT_W{1'b0}};
@@ -217,7 +215,6 @@ module mar_ni_req_table #(
     end else begin
       if (admit_valid) begin
         all_issued_reg[free_entry] <= 1'b0;
-        logged_reg[free_entry] <= 1'b0;
         issued_reg[free_entry] <= {COUNT_W{1'b0}};
         landed_reg[free_entry] <= {COUNT_W{1'b0}};
         released_reg[free_entry] <= {COUNT_W{1'b0}};
@@ -232,9 +229,6 @@ module mar_ni_req_table #(
       end
       if (land_valid) begin
         landed_reg[land_entry] <= landed_reg[land_entry] + 1'b1;
-        if (land_resp[1]) begin
-          logged_reg[land_entry] <= 1'b1;
-        end
       end
       if (release_valid) begin
         released_reg[release_entry] <= released_reg[release_entry] + 1'b1;
@@ -242,18 +236,18 @@ module mar_ni_req_table #(
     end
   end
 
-  // Log the first failed packet of each transaction
+  // Log a failed transaction once, on the landing that completes it, with its most severe response
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
     end else begin
-      err_valid <= land_valid && land_resp[1] && !logged_reg[land_entry];
+      err_valid <= land_complete && worst_next[1];
     end
   end
 
   always @(posedge clk) begin
-    if (land_valid) begin
-      err_resp <= land_resp;
+    if (land_complete) begin
+      err_resp <= worst_next;
       err_addr <= addr_reg[land_entry];
       err_id   <= id_reg[land_entry];
       err_node <= node_reg[land_entry];

@@ -35,8 +35,10 @@ module mar_ni_rob #(
     input wire [`MAR_SIZE_W-1:0] rd_issue_size,
     input wire rd_issue_fixed,
     input wire rd_issue_last,
-    output wire [`MAR_ROB_SLOT_W:0] rob_free_slots,
-    output wire [`MAR_ROB_SLOT_W-1:0] rob_next_slot,
+    input wire [`MAR_FLITS_W-1:0] rd_want_slots,
+    output wire [`MAR_FLITS_W-1:0] rob_slot_run,
+    output wire rob_handle_ready,
+    output wire [`MAR_ROB_SLOT_W-1:0] rob_next_handle,
     output wire rsp_land_valid,
     output wire rsp_land_write,
     output wire [`MAR_OST_W-1:0] rsp_land_entry,
@@ -67,20 +69,18 @@ module mar_ni_rob #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lane context of the read packet being received
-  reg [`MAR_ROB_SLOT_W-1:0] lane_slot_reg[0:1];
+  reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
+  reg [`MAR_ROB_SLOT_W-1:0] lane_base_reg[0:1];
   reg [INDEX_W-1:0] lane_index_reg[0:1];
   reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
   reg last_lane_reg;
 
-  // Slot ring
-  reg [`MAR_ROB_SLOT_W-1:0] alloc_ptr_reg;
-  reg [`MAR_ROB_SLOT_W-1:0] retire_ptr_reg;
-  reg [`MAR_ROB_SLOT_W:0] used_reg;
+  // Landed packets, by handle
   reg [`MAR_ROB_SLOTS-1:0] done_reg;
-  reg [`MAR_ROB_SLOTS-1:0] released_reg;
 
-  // Packet descriptors, indexed by first slot
+  // Packet descriptors, by handle
+  reg [`MAR_ROB_SLOT_W-1:0] desc_base_reg[0:`MAR_ROB_SLOTS-1];
   reg [`MAR_FLITS_W-1:0] desc_slots_reg[0:`MAR_ROB_SLOTS-1];
   reg [WINDOW_W-1:0] desc_addr_reg[0:`MAR_ROB_SLOTS-1];
   reg [`MAR_LEN_W-1:0] desc_len_reg[0:`MAR_ROB_SLOTS-1];
@@ -109,7 +109,7 @@ module mar_ni_rob #(
   wire pop_write;
   wire [TAG_W-1:0] pop_tag;
   wire [`MAR_OST_W-1:0] pop_entry;
-  wire [`MAR_ROB_SLOT_W-1:0] head_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] head_handle;
   wire [`MAR_ROB_SLOT_W-1:0] data_slot0;
   wire [`MAR_ROB_SLOT_W-1:0] data_slot1;
   wire [`MAR_ROB_SLOT_W-1:0] data_slot;
@@ -117,19 +117,18 @@ module mar_ni_rob #(
   wire [1:0] eligible;
   wire ram_write;
   wire land_now;
-  wire [`MAR_ROB_SLOT_W-1:0] land_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] land_handle;
   wire [`MAR_RESP_W-1:0] land_resp;
-  wire retire;
-  wire [`MAR_FLITS_W-1:0] retire_slots;
+  wire [`MAR_ROB_SLOT_W-1:0] alloc_base;
   wire order_valid;
   wire order_ready;
-  wire [`MAR_ROB_SLOT_W-1:0] order_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] order_handle;
   wire ram_read_valid;
   wire [`MAR_ROB_SLOT_W-1:0] ram_read_slot;
   wire [`MAR_DATA_W-1:0] bank0_rdata;
   wire [`MAR_DATA_W-1:0] bank1_rdata;
   wire unpack_done_valid;
-  wire [`MAR_ROB_SLOT_W-1:0] unpack_done_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] unpack_done_handle;
   integer i;
 
   // Buffer each lane
@@ -166,8 +165,8 @@ module mar_ni_rob #(
   );
 
   // Keep data flits off the bank being read this cycle
-  assign data_slot0 = lane_slot_reg[0] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[0]};
-  assign data_slot1 = lane_slot_reg[1] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[1]};
+  assign data_slot0 = lane_base_reg[0] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[0]};
+  assign data_slot1 = lane_base_reg[1] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[1]};
   assign blocked[0] = !eject_data0[EJECT_W-1] && ram_read_valid && (data_slot0[0] == ram_read_slot[0]);
   assign blocked[1] = !eject_data1[EJECT_W-1] && ram_read_valid && (data_slot1[0] == ram_read_slot[0]);
   assign eligible = eject_valid & ~blocked;
@@ -186,14 +185,14 @@ module mar_ni_rob #(
   assign pop_flit = pop_data[`MAR_FLIT_W-1:0];
   assign pop_write = pop_flit[`MAR_H_TYPE] == `MAR_PKT_WR_RSP;
   assign pop_tag = pop_flit[`MAR_H_TAG];
-  assign head_slot = pop_tag[TAG_W-1:TAG_SLOT_LSB];
+  assign head_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
   assign pop_entry = pop_tag[`MAR_OST_W-1:0];
   assign data_slot = pop_lane ? data_slot1 : data_slot0;
   assign ram_write = pop_valid && !pop_head;
 
   // Mark a read packet complete on its tail
   assign land_now = pop_valid && pop_tail;
-  assign land_slot = pop_head ? head_slot : lane_slot_reg[pop_lane];
+  assign land_handle = pop_head ? head_handle : lane_handle_reg[pop_lane];
   assign land_resp = pop_head ? pop_flit[`MAR_H_RESP] : lane_resp_reg[pop_lane];
 
   always @(posedge clk) begin
@@ -220,9 +219,10 @@ module mar_ni_rob #(
 
   always @(posedge clk) begin
     if (pop_valid && pop_head) begin
-      lane_slot_reg[pop_lane]  <= head_slot;
-      lane_entry_reg[pop_lane] <= pop_entry;
-      lane_resp_reg[pop_lane]  <= pop_flit[`MAR_H_RESP];
+      lane_handle_reg[pop_lane] <= head_handle;
+      lane_base_reg[pop_lane]   <= desc_base_reg[head_handle];
+      lane_entry_reg[pop_lane]  <= pop_entry;
+      lane_resp_reg[pop_lane]   <= pop_flit[`MAR_H_RESP];
     end
   end
 
@@ -275,74 +275,59 @@ module mar_ni_rob #(
       .rdata(bank1_rdata)
   );
 
+  // Reserve slots and a handle at issue, give them back once read out
+  mar_ni_rob_alloc u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_valid(rd_issue_valid),
+      .issue_slots(rd_issue_slots),
+      .want_slots(rd_want_slots),
+      .free_valid(unpack_done_valid),
+      .free_handle(unpack_done_handle),
+      .free_base(desc_base_reg[unpack_done_handle]),
+      .free_slots(desc_slots_reg[unpack_done_handle]),
+      .slot_run(rob_slot_run),
+      .slot_base(alloc_base),
+      .handle_ready(rob_handle_ready),
+      .handle_next(rob_next_handle)
+  );
+
   // Record descriptors at issue
   always @(posedge clk) begin
     if (rd_issue_valid) begin
-      desc_slots_reg[alloc_ptr_reg] <= rd_issue_slots;
-      desc_addr_reg[alloc_ptr_reg]  <= rd_issue_addr;
-      desc_len_reg[alloc_ptr_reg]   <= rd_issue_len;
-      desc_size_reg[alloc_ptr_reg]  <= rd_issue_size;
-      desc_id_reg[alloc_ptr_reg]    <= rd_issue_id;
-      desc_entry_reg[alloc_ptr_reg] <= rd_issue_entry;
+      desc_base_reg[rob_next_handle]  <= alloc_base;
+      desc_slots_reg[rob_next_handle] <= rd_issue_slots;
+      desc_addr_reg[rob_next_handle]  <= rd_issue_addr;
+      desc_len_reg[rob_next_handle]   <= rd_issue_len;
+      desc_size_reg[rob_next_handle]  <= rd_issue_size;
+      desc_id_reg[rob_next_handle]    <= rd_issue_id;
+      desc_entry_reg[rob_next_handle] <= rd_issue_entry;
     end
     if (land_now && !(pop_head && pop_write)) begin
-      desc_resp_reg[land_slot] <= land_resp;
+      desc_resp_reg[land_handle] <= land_resp;
     end
   end
 
   always @(posedge clk) begin
     if (rd_issue_valid) begin
-      desc_fixed_reg[alloc_ptr_reg] <= rd_issue_fixed;
-      desc_last_reg[alloc_ptr_reg]  <= rd_issue_last;
+      desc_fixed_reg[rob_next_handle] <= rd_issue_fixed;
+      desc_last_reg[rob_next_handle]  <= rd_issue_last;
     end
   end
 
-  // Track completion and read-out per first slot
+  // Mark packets complete on landing
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= {`MAR_ROB_SLOTS{1'b0}};
-      released_reg <= {`MAR_ROB_SLOTS{1'b0}};
     end else begin
       if (rd_issue_valid) begin
-        done_reg[alloc_ptr_reg] <= 1'b0;
+        done_reg[rob_next_handle] <= 1'b0;
       end
       if (land_now && !(pop_head && pop_write)) begin
-        done_reg[land_slot] <= 1'b1;
-      end
-      if (unpack_done_valid) begin
-        released_reg[unpack_done_slot] <= 1'b1;
-      end
-      if (retire) begin
-        released_reg[retire_ptr_reg] <= 1'b0;
+        done_reg[land_handle] <= 1'b1;
       end
     end
   end
-
-  // Retire the oldest packet once read out.
-  // Slots free in allocation order, so a packet read out early waits behind the oldest one.
-  assign retire = (used_reg != {(`MAR_ROB_SLOT_W + 1) {1'b0}}) && released_reg[retire_ptr_reg];
-  assign retire_slots = desc_slots_reg[retire_ptr_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_ptr_reg <= {`MAR_ROB_SLOT_W{1'b0}};
-      retire_ptr_reg <= {`MAR_ROB_SLOT_W{1'b0}};
-      used_reg <= {(`MAR_ROB_SLOT_W + 1) {1'b0}};
-    end else begin
-      if (rd_issue_valid) begin
-        alloc_ptr_reg <= alloc_ptr_reg + {{(`MAR_ROB_SLOT_W - `MAR_FLITS_W) {1'b0}}, rd_issue_slots};
-      end
-      if (retire) begin
-        retire_ptr_reg <= retire_ptr_reg + {{(`MAR_ROB_SLOT_W - `MAR_FLITS_W) {1'b0}}, retire_slots};
-      end
-      used_reg <= used_reg
-          + (rd_issue_valid ? {{(`MAR_ROB_SLOT_W + 1 - `MAR_FLITS_W) {1'b0}}, rd_issue_slots} : {(`MAR_ROB_SLOT_W + 1) {1'b0}})
-          - (retire ? {{(`MAR_ROB_SLOT_W + 1 - `MAR_FLITS_W) {1'b0}}, retire_slots} : {(`MAR_ROB_SLOT_W + 1) {1'b0}});
-    end
-  end
-
-  assign rob_free_slots = `MAR_ROB_SLOTS - used_reg;
-  assign rob_next_slot  = alloc_ptr_reg;
 
   // Release order
   mar_ni_rob_order u_order (
@@ -350,11 +335,11 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .push_valid(rd_issue_valid),
       .push_rid(rd_issue_rid),
-      .push_slot(alloc_ptr_reg),
+      .push_slot(rob_next_handle),
       .done(done_reg),
       .m_valid(order_valid),
       .m_ready(order_ready),
-      .m_slot(order_slot)
+      .m_slot(order_handle)
   );
 
   // Read out and unpack
@@ -366,21 +351,22 @@ module mar_ni_rob #(
       .tile_isolated(tile_isolated),
       .pkt_valid(order_valid),
       .pkt_ready(order_ready),
-      .pkt_slot(order_slot),
-      .pkt_addr(desc_addr_reg[order_slot]),
-      .pkt_len(desc_len_reg[order_slot]),
-      .pkt_size(desc_size_reg[order_slot]),
-      .pkt_fixed(desc_fixed_reg[order_slot]),
-      .pkt_last(desc_last_reg[order_slot]),
-      .pkt_id(desc_id_reg[order_slot]),
-      .pkt_entry(desc_entry_reg[order_slot]),
-      .pkt_resp(desc_resp_reg[order_slot]),
+      .pkt_handle(order_handle),
+      .pkt_base(desc_base_reg[order_handle]),
+      .pkt_addr(desc_addr_reg[order_handle]),
+      .pkt_len(desc_len_reg[order_handle]),
+      .pkt_size(desc_size_reg[order_handle]),
+      .pkt_fixed(desc_fixed_reg[order_handle]),
+      .pkt_last(desc_last_reg[order_handle]),
+      .pkt_id(desc_id_reg[order_handle]),
+      .pkt_entry(desc_entry_reg[order_handle]),
+      .pkt_resp(desc_resp_reg[order_handle]),
       .ram_read_valid(ram_read_valid),
       .ram_read_slot(ram_read_slot),
       .bank0_rdata(bank0_rdata),
       .bank1_rdata(bank1_rdata),
       .done_valid(unpack_done_valid),
-      .done_slot(unpack_done_slot),
+      .done_handle(unpack_done_handle),
       .release_valid(rd_release_valid),
       .release_entry(rd_release_entry),
       .s_axi_rid(s_axi_rid),

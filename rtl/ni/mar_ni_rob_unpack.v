@@ -10,7 +10,8 @@ module mar_ni_rob_unpack #(
     input wire tile_isolated,
     input wire pkt_valid,
     output wire pkt_ready,
-    input wire [`MAR_ROB_SLOT_W-1:0] pkt_slot,
+    input wire [`MAR_ROB_SLOT_W-1:0] pkt_handle,
+    input wire [`MAR_ROB_SLOT_W-1:0] pkt_base,
     input wire [WINDOW_W-1:0] pkt_addr,
     input wire [`MAR_LEN_W-1:0] pkt_len,
     input wire [`MAR_SIZE_W-1:0] pkt_size,
@@ -24,7 +25,7 @@ module mar_ni_rob_unpack #(
     input wire [`MAR_DATA_W-1:0] bank0_rdata,
     input wire [`MAR_DATA_W-1:0] bank1_rdata,
     output wire done_valid,
-    output wire [`MAR_ROB_SLOT_W-1:0] done_slot,
+    output wire [`MAR_ROB_SLOT_W-1:0] done_handle,
     output wire release_valid,
     output wire [`MAR_OST_W-1:0] release_entry,
     output wire [`MAR_AXI_ID_W-1:0] s_axi_rid,
@@ -44,7 +45,8 @@ module mar_ni_rob_unpack #(
 
   // Packet being read out
   reg cur_valid_reg;
-  reg [`MAR_ROB_SLOT_W-1:0] cur_slot_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] cur_handle_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] cur_base_reg;
   reg [WINDOW_W-1:0] cur_addr_reg;
   reg [WORD_W-1:0] cur_word0_reg;
   reg [WORD_W-1:0] cur_word_reg;
@@ -101,7 +103,7 @@ module mar_ni_rob_unpack #(
   // Locate the beat in the stored words
   assign word = cur_fixed_reg ? cur_beat_reg[WORD_W-1:0] : cur_addr_reg[WINDOW_W-1:WORD_LSB] - cur_word0_reg;
   assign need_read = !cur_error && ((cur_beat_reg == {`MAR_LEN_W{1'b0}}) || cur_fixed_reg || (word != cur_word_reg));
-  assign word_slot = cur_slot_reg + {{(`MAR_ROB_SLOT_W - WORD_W) {1'b0}}, word};
+  assign word_slot = cur_base_reg + {{(`MAR_ROB_SLOT_W - WORD_W) {1'b0}}, word};
   assign ram_read_valid = emit && need_read;
   assign ram_read_slot = word_slot;
 
@@ -110,7 +112,7 @@ module mar_ni_rob_unpack #(
   assign next_addr = (cur_addr_reg & ~size_mask) + size_mask + 1'b1;
 
   assign done_valid = emit && last_beat;
-  assign done_slot = cur_slot_reg;
+  assign done_handle = cur_handle_reg;
 
   // Load the next packet or step the current one
   always @(posedge clk) begin
@@ -123,7 +125,8 @@ module mar_ni_rob_unpack #(
 
   always @(posedge clk) begin
     if (pkt_ready && pkt_valid) begin
-      cur_slot_reg  <= pkt_slot;
+      cur_handle_reg <= pkt_handle;
+      cur_base_reg  <= pkt_base;
       cur_addr_reg  <= pkt_addr;
       cur_word0_reg <= pkt_addr[WINDOW_W-1:WORD_LSB];
       cur_word_reg  <= {WORD_W{1'b0}};

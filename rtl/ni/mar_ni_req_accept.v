@@ -1,0 +1,162 @@
+// Address channel acceptance
+
+`include "mar_defs.vh"
+
+module mar_ni_req_accept #(
+    parameter MESH_X  = 6,
+    parameter MESH_Y  = 6,
+    parameter SHIFT_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [`MAR_COORD_W-1:0] node_x,
+    input wire [`MAR_COORD_W-1:0] node_y,
+    input wire cfg_tile_win_en,
+    input wire [`MAR_ADDR_W-1:0] cfg_tile_base,
+    input wire [SHIFT_W-1:0] cfg_tile_shift,
+    input wire cfg_ilv_en,
+    input wire [`MAR_ADDR_W-1:0] cfg_ilv_base,
+    input wire [SHIFT_W-1:0] cfg_ilv_shift,
+    input wire [4*`MAR_NODE_W-1:0] cfg_ilv_tiles,
+    input wire [1:0] cfg_ilv_count,
+    input wire cfg_pending,
+    input wire tile_isolated,
+    input wire [`MAR_AXI_ID_W-1:0] s_axi_axid,
+    input wire [`MAR_ADDR_W-1:0] s_axi_axaddr,
+    input wire [`MAR_LEN_W-1:0] s_axi_axlen,
+    input wire [`MAR_SIZE_W-1:0] s_axi_axsize,
+    input wire [`MAR_BURST_W-1:0] s_axi_axburst,
+    input wire s_axi_axlock,
+    input wire [`MAR_CACHE_W-1:0] s_axi_axcache,
+    input wire [`MAR_PROT_W-1:0] s_axi_axprot,
+    input wire [`MAR_QOS_W-1:0] s_axi_axqos,
+    input wire [`MAR_REGION_W-1:0] s_axi_axregion,
+    input wire s_axi_axvalid,
+    output wire s_axi_axready,
+    output wire m_valid,
+    input wire m_ready,
+    output wire [`MAR_AXI_ID_W-1:0] m_id,
+    output wire [`MAR_ADDR_W-1:0] m_addr,
+    output wire [`MAR_LEN_W-1:0] m_len,
+    output wire [`MAR_SIZE_W-1:0] m_size,
+    output wire [`MAR_BURST_W-1:0] m_burst,
+    output wire m_lock,
+    output wire [`MAR_CACHE_W-1:0] m_cache,
+    output wire [`MAR_PROT_W-1:0] m_prot,
+    output wire [`MAR_QOS_W-1:0] m_qos,
+    output wire [`MAR_REGION_W-1:0] m_region,
+    output wire [`MAR_COORD_W-1:0] m_dst_x,
+    output wire [`MAR_COORD_W-1:0] m_dst_y,
+    output wire [`MAR_NODE_W-1:0] m_node,
+    output wire m_decerr,
+    output wire busy
+);
+
+  // Staged request fields, low to high
+  localparam S_DECERR = 0;
+  localparam S_NODE = S_DECERR + 1;
+  localparam S_DST_Y = S_NODE + `MAR_NODE_W;
+  localparam S_DST_X = S_DST_Y + `MAR_COORD_W;
+  localparam S_REGION = S_DST_X + `MAR_COORD_W;
+  localparam S_QOS = S_REGION + `MAR_REGION_W;
+  localparam S_PROT = S_QOS + `MAR_QOS_W;
+  localparam S_CACHE = S_PROT + `MAR_PROT_W;
+  localparam S_LOCK = S_CACHE + `MAR_CACHE_W;
+  localparam S_BURST = S_LOCK + 1;
+  localparam S_SIZE = S_BURST + `MAR_BURST_W;
+  localparam S_LEN = S_SIZE + `MAR_SIZE_W;
+  localparam S_ADDR = S_LEN + `MAR_LEN_W;
+  localparam S_ID = S_ADDR + `MAR_ADDR_W;
+  localparam STAGE_W = S_ID + `MAR_AXI_ID_W;
+  localparam STAGE_DEPTH = 2;
+  localparam STAGE_COUNT_W = 2;
+
+  wire [`MAR_COORD_W-1:0] decode_x;
+  wire [`MAR_COORD_W-1:0] decode_y;
+  wire [`MAR_NODE_W-1:0] decode_node;
+  wire decode_error;
+  wire stage_ready;
+  wire stage_valid;
+  wire [STAGE_W-1:0] stage_data;
+  // READY and VALID say enough, the count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [STAGE_COUNT_W-1:0] stage_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode on acceptance, the map cannot change while a request is staged
+  mar_ni_req_decode #(
+      .MESH_X (MESH_X),
+      .MESH_Y (MESH_Y),
+      .SHIFT_W(SHIFT_W)
+  ) u_decode (
+      .node_x(node_x),
+      .node_y(node_y),
+      .addr(s_axi_axaddr),
+      .cfg_tile_win_en(cfg_tile_win_en),
+      .cfg_tile_base(cfg_tile_base),
+      .cfg_tile_shift(cfg_tile_shift),
+      .cfg_ilv_en(cfg_ilv_en),
+      .cfg_ilv_base(cfg_ilv_base),
+      .cfg_ilv_shift(cfg_ilv_shift),
+      .cfg_ilv_tiles(cfg_ilv_tiles),
+      .cfg_ilv_count(cfg_ilv_count),
+      .dst_x(decode_x),
+      .dst_y(decode_y),
+      .dst_node(decode_node),
+      .decode_error(decode_error)
+  );
+
+  // Stage two requests so that one can be accepted while the other is admitted.
+  // READY comes from the registered count only, to keep it off the admission path.
+  assign s_axi_axready = stage_ready && !cfg_pending && !tile_isolated;
+
+  mar_fifo #(
+      .WIDTH  (STAGE_W),
+      .DEPTH  (STAGE_DEPTH),
+      .COUNT_W(STAGE_COUNT_W)
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_axi_axvalid && s_axi_axready),
+      .s_ready(stage_ready),
+      .s_data({
+        s_axi_axid,
+        s_axi_axaddr,
+        s_axi_axlen,
+        s_axi_axsize,
+        s_axi_axburst,
+        s_axi_axlock,
+        s_axi_axcache,
+        s_axi_axprot,
+        s_axi_axqos,
+        s_axi_axregion,
+        decode_x,
+        decode_y,
+        decode_node,
+        decode_error
+      }),
+      .m_valid(stage_valid),
+      .m_ready(m_ready || tile_isolated),
+      .m_data(stage_data),
+      .level(stage_level)
+  );
+
+  // Drop staged requests while the tile is isolated
+  assign m_valid = stage_valid && !tile_isolated;
+  assign m_id = stage_data[S_ID+:`MAR_AXI_ID_W];
+  assign m_addr = stage_data[S_ADDR+:`MAR_ADDR_W];
+  assign m_len = stage_data[S_LEN+:`MAR_LEN_W];
+  assign m_size = stage_data[S_SIZE+:`MAR_SIZE_W];
+  assign m_burst = stage_data[S_BURST+:`MAR_BURST_W];
+  assign m_lock = stage_data[S_LOCK];
+  assign m_cache = stage_data[S_CACHE+:`MAR_CACHE_W];
+  assign m_prot = stage_data[S_PROT+:`MAR_PROT_W];
+  assign m_qos = stage_data[S_QOS+:`MAR_QOS_W];
+  assign m_region = stage_data[S_REGION+:`MAR_REGION_W];
+  assign m_dst_x = stage_data[S_DST_X+:`MAR_COORD_W];
+  assign m_dst_y = stage_data[S_DST_Y+:`MAR_COORD_W];
+  assign m_node = stage_data[S_NODE+:`MAR_NODE_W];
+  assign m_decerr = stage_data[S_DECERR];
+  assign busy = stage_valid;
+
+endmodule
