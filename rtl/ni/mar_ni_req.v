@@ -147,6 +147,8 @@ module mar_ni_req #(
   wire [`MAR_NODE_W-1:0] head_node;
   wire [`MAR_SET_W-1:0] head_set;
   wire [`MAR_PKT_NUM_W-1:0] head_pkt_num;
+  wire [`MAR_PKT_NUM_W-1:0] rd_next_pkt_num;
+  wire [`MAR_PKT_NUM_W-1:0] wr_next_pkt_num;
   wire rd_err_valid;
   wire [`MAR_RESP_W-1:0] rd_err_resp;
   wire [`MAR_ADDR_W-1:0] rd_err_addr;
@@ -382,19 +384,29 @@ module mar_ni_req #(
   end
 
   assign m_flit_valid = out_valid_reg;
-  assign m_flit_lane  = out_lane_reg;
-  assign m_flit_head  = out_head_reg;
-  assign m_flit_tail  = out_tail_reg;
-  assign m_flit_data  = out_data_reg;
+  assign m_flit_lane = out_lane_reg;
+  assign m_flit_head = out_head_reg;
+  assign m_flit_tail = out_tail_reg;
+  assign m_flit_data = out_data_reg;
 
-  // Number packets per destination
+  // Number packets per destination.
+  // Both next numbers are formed from registers, so the send decision only selects one.
+  assign rd_next_pkt_num = pkt_num_reg[rd_node] + 1'b1;
+  assign wr_next_pkt_num = pkt_num_reg[pkt_node] + 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (n = 0; n < NODES; n = n + 1) begin
         pkt_num_reg[n] <= {`MAR_PKT_NUM_W{1'b0}};
       end
-    end else if (rd_send || wr_send) begin
-      pkt_num_reg[head_node] <= head_pkt_num + 1'b1;
+    end else begin
+      for (n = 0; n < NODES; n = n + 1) begin
+        if (rd_send && (rd_node == n[`MAR_NODE_W-1:0])) begin
+          pkt_num_reg[n] <= rd_next_pkt_num;
+        end else if (wr_send && (pkt_node == n[`MAR_NODE_W-1:0])) begin
+          pkt_num_reg[n] <= wr_next_pkt_num;
+        end
+      end
     end
   end
 

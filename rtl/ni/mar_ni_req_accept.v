@@ -78,7 +78,7 @@ module mar_ni_req_accept #(
   wire stage_ready;
   wire stage_valid;
   wire [STAGE_W-1:0] stage_data;
-  // READY and VALID say enough, the count is not needed
+  // The stage needs no count outside the FIFO
   /* verilator lint_off UNUSEDSIGNAL */
   wire [STAGE_COUNT_W-1:0] stage_level;
   /* verilator lint_on UNUSEDSIGNAL */

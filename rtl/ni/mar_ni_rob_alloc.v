@@ -67,8 +67,8 @@ module mar_ni_rob_alloc (
     end
   end
 
-  // Find where the pointer goes when the run is too short: the first free
-  // slot past a busy one gap_offset the window, else the next free slot beyond it
+  // Skip a run too short for the waiting read, to the first free slot after a
+  // busy one in the window or else to the next free slot beyond the window
   always @(*) begin
     gap_offset = {SLOT_W{1'b0}};
     gap_found  = 1'b0;
