@@ -674,8 +674,8 @@ accepted requests per channel can wait for an outstanding entry.
 
 A read packet issues only once reorder buffer space for all its data flits
 is reserved, so a single 4 KB read burst fills the whole buffer. The space
-of a packet is given back as soon as the packet has left on R, whatever the
-state of older packets of other groups. A group whose responses are delayed
+of a packet is given back as soon as its beats have been read out toward R,
+whatever the state of older packets of other groups. A group whose responses are delayed
 therefore holds only its own space, and other groups keep reading in the
 rest at full rate. A decode-error read reserves no data space, because no
 data returns for it, but each of its packets counts against the 128 read
@@ -822,11 +822,11 @@ the transaction (DECERR above SLVERR), which is the BRESP of a write and the
 most severe RRESP of a read, whatever order the packets land in. The first
 logged transaction is captured in ``ERR_STATUS``, ``ERR_ADDR_LO``,
 ``ERR_ADDR_HI`` and ``ERR_INFO``, with the AxADDR of the transaction as the
-address. Later ones only increment
-``ERR_STATUS.COUNT``, which saturates at 0xFFFF. Writing 1 to
-``ERR_STATUS.VALID`` clears the log and the count. An error in the same
-cycle as the clearing write can be captured or lost. ``irq`` is asserted
-while ``ERR_STATUS.VALID`` and ``IRQ_ENABLE.ERR`` are both 1.
+address. Later ones only increment ``ERR_STATUS.COUNT``, which saturates at
+0xFFFF. Writing 1 to ``ERR_STATUS.VALID`` clears the log and the count. An
+error in the same cycle as the clearing write can be captured or lost.
+``irq`` is asserted while ``ERR_STATUS.VALID`` and ``IRQ_ENABLE.ERR`` are
+both 1.
 
 Resets
 ======

@@ -289,6 +289,7 @@ module mar_ni_reqrob_tb;
   logic [7:0] last_err_id;
   longint ar_cycles[$];
   longint aw_cycles[$];
+  longint w_cycles[$];
   longint cycle;
   int errors;
   int test_errors;
@@ -587,6 +588,7 @@ module mar_ni_reqrob_tb;
     end
     if (rst_n && arvalid && arready) ar_cycles.push_back(cycle);
     if (rst_n && awvalid && awready) aw_cycles.push_back(cycle);
+    if (rst_n && wvalid && wready) w_cycles.push_back(cycle);
   end
 
   function automatic void check_r(int id, logic [127:0] data, logic [1:0] resp, logic last);
@@ -771,6 +773,7 @@ module mar_ni_reqrob_tb;
     in_order_reads = 0;
     ar_cycles.delete();
     aw_cycles.delete();
+    w_cycles.delete();
   endtask
 
   task automatic end_test(string name);
@@ -1006,6 +1009,18 @@ module mar_ni_reqrob_tb;
     wait_idle(20000);
     $display("  16 ARs over %0d cycles, 6 AWs over %0d cycles", ar_cycles[15] - ar_cycles[0] + 1,
              aw_cycles[5] - aw_cycles[0] + 1);
+
+    // Full 256-byte writes back to back: the link drains each packet while the next one's
+    // beats arrive, so W must take all 64 beats in consecutive cycles
+    w_cycles.delete();
+    fork
+      for (int t = 0; t < 4; t++) send_aw(5, 64'h00_4000_2000 + 256 * t, 4, 15, 1);
+      for (int t = 0; t < 4; t++) send_w(64'h00_4000_2000 + 256 * t, 4, 15, 1);
+    join
+    wait_idle(20000);
+    $display("  64 W beats over %0d cycles", w_cycles[63] - w_cycles[0] + 1);
+    if (w_cycles.size() != 64 || w_cycles[63] - w_cycles[0] != 63)
+      report_error("W beats of back-to-back 256-byte writes were stalled");
     end_test("back_to_back_accept");
 
     // The error log takes the most severe response of a split burst, once.
