@@ -22,6 +22,7 @@ module mar_route_checker (
     int port;
     logic [`MAR_VC_W-1:0] vc;
     longint cycle;
+    logic [`MAR_TIME_W-1:0] stamp;
   } entry_t;
 
   // Track heads inside the router, keyed by every head bit above SET
@@ -92,9 +93,14 @@ module mar_route_checker (
     logic [31:0] group_key;
     entry_t entry;
 
-    if (head[`MAR_FLIT_W-1:`MAR_H_USED_W] != 0)
+    if (head[`MAR_FLIT_W-1:`MAR_H_USED_W+`MAR_TIME_W] != 0)
       mar_log::error($sformatf("router (%0d,%0d) port %0d: head bits above the used fields set: %s",
                                cur_x, cur_y, port, describe(head)));
+
+    // The interface sends TIME as zero, and the source router writes it
+    if (port == `MAR_PORT_LOCAL && head[`MAR_H_TIME] != 0)
+      mar_log::error($sformatf("router (%0d,%0d): injected head carries TIME 0x%0h: %s", cur_x, cur_y,
+                               head[`MAR_H_TIME], describe(head)));
     if (mode == 3)
       mar_log::error($sformatf("router (%0d,%0d) port %0d: reserved mode: %s", cur_x, cur_y, port,
                                describe(head)));
@@ -150,6 +156,7 @@ module mar_route_checker (
     entry.port = port;
     entry.vc = vc;
     entry.cycle = mar_probe::mesh_cycle;
+    entry.stamp = head[`MAR_H_TIME];
     present[head[`MAR_H_USED_W-1:`MAR_SET_W]].push_back(entry);
     held_heads++;
     mar_probe::router_heads[int'(node_y) * mar_probe::mesh_x + int'(node_x)] = held_heads;
@@ -181,6 +188,10 @@ module mar_route_checker (
     held_heads--;
     mar_probe::router_heads[int'(node_y) * mar_probe::mesh_x + int'(node_x)] = held_heads;
     mar_probe::heads_checked++;
+
+    if (entry.port != `MAR_PORT_LOCAL && head[`MAR_H_TIME] != entry.stamp)
+      mar_log::error($sformatf("router (%0d,%0d): TIME changed from 0x%0h to 0x%0h in transit: %s", cur_x, cur_y,
+                               entry.stamp, head[`MAR_H_TIME], describe(head)));
 
     taken = `MAR_SET_W'(1) << port;
     allowed = admissible(mode, cur_x, cur_y, src_x, dst_x, dst_y);
