@@ -2,6 +2,7 @@
 
 `timescale 1ps / 1ps
 `include "mar_defs.vh"
+`include "mar_axi_checker.sv"
 
 module mar_tb_top;
   import mar_tb_pkg::*;
@@ -143,6 +144,25 @@ module mar_tb_top;
 
       assign s_axi.rst_n = resets.tile_rst_n[tile];
       assign m_axi.rst_n = resets.tile_rst_n[tile];
+
+      // Check the AXI rules on both ports of every tile
+      mar_axi_checker #(
+          .ID_W(8),
+          .MANAGER_PORT(0)
+      ) u_s_axi_checker (
+          .port(s_axi),
+          .mesh_rst_n(resets.mesh_rst_n),
+          .tile(tile)
+      );
+
+      mar_axi_checker #(
+          .ID_W(14),
+          .MANAGER_PORT(1)
+      ) u_m_axi_checker (
+          .port(m_axi),
+          .mesh_rst_n(resets.mesh_rst_n),
+          .tile(tile)
+      );
 
       assign s_axi_awid[tile*`MAR_AXI_ID_W+:`MAR_AXI_ID_W] = s_axi.awid;
       assign s_axi_awaddr[tile*`MAR_ADDR_W+:`MAR_ADDR_W] = s_axi.awaddr;
