@@ -118,6 +118,35 @@ class mar_axi_txn;
     end
   endfunction
 
+  // Count packets by the splitting rules
+  function int packets();
+    bit [39:0] lowest;
+    bit [39:0] highest;
+    bit [39:0] total;
+    if (burst == `MAR_BURST_FIXED) return (beats() + 7) / 8;
+    if (burst == `MAR_BURST_WRAP) begin
+      total = 40'(bytes_per_beat()) * 40'(beats());
+      return addr % total == 0 ? 1 : 2;
+    end
+    byte_range(lowest, highest);
+    return int'(highest >> 8) - int'(lowest >> 8) + 1;
+  endfunction
+
+  // Find a strobe low inside the active lanes of a beat
+  function bit sparse();
+    int lower;
+    int upper;
+    foreach (wstrb[beat]) begin
+      beat_lanes(beat, lower, upper);
+      for (int lane = lower; lane <= upper; lane++) if (!wstrb[beat][lane]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit narrow_unaligned();
+    return size < 4 && addr % 16 != 0;
+  endfunction
+
   function string describe();
     return $sformatf("%s tile %0d id 0x%0h addr 0x%010h len %0d size %0d burst %0d lock %0d",
                      write ? "write" : "read", tile, id, addr, len, size, burst, lock);

@@ -1,5 +1,8 @@
 // Checkers bound to every router
 
+`include "mar_defs.vh"
+`include "mar_cover_monitor.sv"
+
 bind mar_router mar_route_checker u_route_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -34,4 +37,21 @@ bind mar_router mar_link_checker u_link_checker (
     .m_flit_data(m_flit_data),
     .m_credit_valid(m_credit_valid),
     .m_credit_vc(m_credit_vc)
+);
+
+bind mar_router mar_cover_monitor u_cover_monitor (
+    .clk(clk),
+    .rst_n(rst_n),
+    .node_x(node_x),
+    .node_y(node_y),
+    .s_flit_valid(s_flit_valid),
+    .s_flit_vc(s_flit_vc),
+    .s_flit_head(s_flit_head),
+    .s_flit_data(s_flit_data),
+    .s_credit_valid(s_credit_valid),
+    .s_credit_vc(s_credit_vc),
+    .m_flit_valid(m_flit_valid),
+    .m_flit_vc(m_flit_vc),
+    .m_flit_head(m_flit_head),
+    .m_flit_data(m_flit_data)
 );

@@ -25,6 +25,45 @@ package mar_tb_pkg;
     endfunction
   endclass
 
+  // Name one read packet by its requester, AXI ID and burst
+  typedef struct {
+    int serial;
+    int pieces;
+  } mar_burst_info_t;
+
+  typedef struct {
+    int serial;
+    int pieces;
+    bit last;
+    bit [7:0] packet_number;
+  } mar_read_packet_t;
+
+  // Count hits of the cover points, reported in a fixed order
+  class mar_cover;
+    static longint hits[string];
+    static string names[$];
+
+    static function void define(string name);
+      if (hits.exists(name)) return;
+      hits[name] = 0;
+      names.push_back(name);
+    endfunction
+
+    static function void hit(string name, longint count = 1);
+      if (!hits.exists(name)) define(name);
+      hits[name] += count;
+    endfunction
+
+    static function longint count(string name);
+      return hits.exists(name) ? hits[name] : 0;
+    endfunction
+
+    // Print one line per point for the coverage merge
+    static function void report();
+      foreach (names[index]) $display("COVER %s %0d", names[index], hits[names[index]]);
+    endfunction
+  endclass
+
   // Share mesh size and probe counts with the bound checkers
   class mar_probe;
     static int mesh_x = 3;
@@ -57,6 +96,48 @@ package mar_tb_pkg;
     // Count request packets in flight per ordering group, with the group's path and lane
     static int group_packets[bit [31:0]];
     static bit [1:0] group_route[bit [31:0]];
+
+    // Follow read bursts from the AR handshake to their packets, per {tile, AXI ID}
+    static mar_burst_info_t read_bursts[bit [15:0]][$];
+    static int pieces_injected[bit [15:0]];
+    static mar_read_packet_t read_packets[bit [15:0]][$];
+
+    // Follow request packets per group {write, tile, AXI ID} until their responses land
+    static int group_in_flight[bit [16:0]];
+    static longint group_landed_cycle[bit [16:0]];
+    static bit [1:0] group_landed_route[bit [16:0]];
+
+    // Track the credits of the injection link per node and VC
+    static int injection_held[64][4];
+    static int lane_stall_run[64][2];
+    static int lane_stall_longest[64][2];
+    static longint lane_stall_cycles[64][2];
+    static longint other_lane_heads[64][2];
+
+    // Count protocol checks on the AXI ports
+    static longint axi_handshakes = 0;
+
+    // Forget what a reset drops
+    static function void forget_tile(int tile);
+      bit [15:0] keys[$];
+      bit [16:0] groups[$];
+      foreach (read_bursts[key]) if (int'(key[15:8]) == tile) keys.push_back(key);
+      foreach (read_packets[key]) if (int'(key[15:8]) == tile) keys.push_back(key);
+      foreach (keys[index]) begin
+        read_bursts.delete(keys[index]);
+        pieces_injected.delete(keys[index]);
+        read_packets.delete(keys[index]);
+      end
+      foreach (group_in_flight[key]) if (int'(key[15:8]) == tile) groups.push_back(key);
+      foreach (groups[index]) group_in_flight.delete(groups[index]);
+    endfunction
+
+    static function void forget_all();
+      read_bursts.delete();
+      pieces_injected.delete();
+      read_packets.delete();
+      group_in_flight.delete();
+    endfunction
 
     static function void clear_counts();
       foreach (out_flits[node, port, class_index]) begin
