@@ -29,6 +29,17 @@ class mar_axi_manager;
   bit in_reset = 0;
   bit trace = 0;
 
+  // Count handshakes for the rate tests
+  longint aw_handshakes = 0;
+  longint ar_handshakes = 0;
+
+  // Allow the R beat and B held at the port when a mesh reset dropped their transactions
+  bit stale_r = 0;
+  bit stale_b = 0;
+  bit [7:0] stale_rid;
+  bit [7:0] stale_bid;
+  int stale_taken = 0;
+
   function new(int tile, virtual mar_axi_if #(.ID_W(8)) vif, mar_ref_model model);
     int traced = -1;
     void'($value$plusargs("EARLY_W_PERCENT=%d", early_w_percent));
@@ -86,18 +97,43 @@ class mar_axi_manager;
     writes_out = 0;
   endfunction
 
-  // Forget issued transactions that a mesh reset lost, keep the port handshakes going
-  function void abandon_issued();
-    foreach (reads_by_id[id]) foreach (reads_by_id[id][index]) reads_by_id[id][index].abandoned = 1;
-    foreach (writes_by_id[id])
-      foreach (writes_by_id[id][index]) begin
-        writes_by_id[id][index].abandoned = 1;
-        model.write_abandoned(writes_by_id[id][index]);
+  // Forget transactions issued before a mesh reset, keep the port handshakes going
+  function void abandon_issued(time cutoff = 0);
+    mar_axi_txn kept[$];
+    bit dropped_reads[bit [7:0]];
+    bit dropped_writes[bit [7:0]];
+    if (cutoff == 0) cutoff = $time;
+    foreach (reads_by_id[id]) begin
+      kept.delete();
+      foreach (reads_by_id[id][index]) begin
+        if (reads_by_id[id][index].issue_time < cutoff) begin
+          dropped_reads[id] = 1;
+          reads_by_id[id][index].abandoned = 1;
+          reads_out--;
+        end else begin
+          kept.push_back(reads_by_id[id][index]);
+        end
       end
-    reads_out -= count_queued(reads_by_id);
-    writes_out -= count_queued(writes_by_id);
-    reads_by_id.delete();
-    writes_by_id.delete();
+      reads_by_id[id] = kept;
+    end
+    foreach (writes_by_id[id]) begin
+      kept.delete();
+      foreach (writes_by_id[id][index]) begin
+        if (writes_by_id[id][index].issue_time < cutoff) begin
+          dropped_writes[id] = 1;
+          writes_by_id[id][index].abandoned = 1;
+          model.write_abandoned(writes_by_id[id][index]);
+          writes_out--;
+        end else begin
+          kept.push_back(writes_by_id[id][index]);
+        end
+      end
+      writes_by_id[id] = kept;
+    end
+    stale_r = vif.rvalid === 1'b1 && dropped_reads.exists(vif.rid);
+    stale_rid = vif.rid;
+    stale_b = vif.bvalid === 1'b1 && dropped_writes.exists(vif.bid);
+    stale_bid = vif.bid;
   endfunction
 
   // Cancel transactions not yet presented
@@ -127,6 +163,7 @@ class mar_axi_manager;
       if (current != null && vif.awvalid && vif.awready) begin
         current.issue_time = $time;
         current.issued = 1;
+        aw_handshakes++;
         model.write_issued(current);
         if (trace) mar_log::info($sformatf("AW %s", current.describe()));
         writes_by_id[current.id].push_back(current);
@@ -200,6 +237,13 @@ class mar_axi_manager;
       if (current != null && vif.arvalid && vif.arready) begin
         current.issue_time = $time;
         current.issued = 1;
+        ar_handshakes++;
+        begin
+          mar_burst_info_t info;
+          info.serial = current.serial;
+          info.pieces = current.packets();
+          mar_probe::read_bursts[{8'(tile), current.id}].push_back(info);
+        end
         model.read_issued(current);
         if (trace) mar_log::info($sformatf("AR %s", current.describe()));
         reads_by_id[current.id].push_back(current);
@@ -230,6 +274,32 @@ class mar_axi_manager;
     end
   endtask
 
+  static function string resp_name(string channel, bit [1:0] resp);
+    case (resp)
+      `MAR_RESP_OKAY: return {channel, "_okay"};
+      `MAR_RESP_EXOKAY: return {channel, "_exokay"};
+      `MAR_RESP_SLVERR: return {channel, "_slverr"};
+      default: return {channel, "_decerr"};
+    endcase
+  endfunction
+
+  // Count burst kinds and narrow bursts as they complete
+  function void cover_done(mar_axi_txn txn);
+    string direction = txn.write ? "write" : "read";
+    bit okay;
+    case (txn.burst)
+      `MAR_BURST_FIXED: mar_cover::hit({"burst_fixed_", direction});
+      `MAR_BURST_WRAP: mar_cover::hit({"burst_wrap_", direction});
+      default: mar_cover::hit({"burst_incr_", direction});
+    endcase
+    if (txn.packets() > 1) mar_cover::hit({"burst_split_", direction});
+    okay = txn.write ? txn.bresp == `MAR_RESP_OKAY : txn.rresp.size() > 0 && txn.rresp[0] == `MAR_RESP_OKAY;
+    if (okay && txn.dest >= 0 && txn.narrow_unaligned()) begin
+      if (!txn.write) mar_cover::hit("cc_narrow_unaligned_read");
+      else if (txn.sparse()) mar_cover::hit("cc_narrow_sparse_write");
+    end
+  endfunction
+
   function bit loose(mar_axi_txn txn);
     return txn.dest >= 0 && model.overlaps_isolation(txn.dest, txn.issue_time, txn.done_time);
   endfunction
@@ -244,7 +314,11 @@ class mar_axi_manager;
         if (trace)
           mar_log::info($sformatf("tile %0d R id 0x%0h resp %0d last %0d data 0x%032h", tile, vif.rid,
                                   vif.rresp, vif.rlast, vif.rdata));
-        if (!reads_by_id.exists(vif.rid) || reads_by_id[vif.rid].size() == 0) begin
+        mar_cover::hit(resp_name("rresp", vif.rresp));
+        if (stale_r && vif.rid == stale_rid) begin
+          stale_r = 0;
+          stale_taken++;
+        end else if (!reads_by_id.exists(vif.rid) || reads_by_id[vif.rid].size() == 0) begin
           mar_log::error($sformatf("tile %0d: R beat with ID 0x%0h and no read outstanding", tile,
                                    vif.rid));
         end else begin
@@ -260,6 +334,7 @@ class mar_axi_manager;
             txn.done = 1;
             reads_out--;
             reads_done++;
+            cover_done(txn);
             if (txn.rdata.size() == txn.beats()) model.check_read(txn, loose(txn));
           end
         end
@@ -275,7 +350,11 @@ class mar_axi_manager;
       @(posedge vif.clk);
       if (vif.bvalid && vif.bready && !in_reset) begin
         if (trace) mar_log::info($sformatf("tile %0d B id 0x%0h resp %0d", tile, vif.bid, vif.bresp));
-        if (!writes_by_id.exists(vif.bid) || writes_by_id[vif.bid].size() == 0) begin
+        mar_cover::hit(resp_name("bresp", vif.bresp));
+        if (stale_b && vif.bid == stale_bid) begin
+          stale_b = 0;
+          stale_taken++;
+        end else if (!writes_by_id.exists(vif.bid) || writes_by_id[vif.bid].size() == 0) begin
           mar_log::error($sformatf("tile %0d: B with ID 0x%0h and no write outstanding", tile,
                                    vif.bid));
         end else begin
@@ -285,6 +364,7 @@ class mar_axi_manager;
           txn.done = 1;
           writes_out--;
           writes_done++;
+          cover_done(txn);
           model.write_done(txn, loose(txn));
           model.check_write(txn, loose(txn));
         end

@@ -156,14 +156,27 @@ class mar_env;
     end
   endtask
 
+  // Count reads that other tiles have outstanding to a tile
+  function int reads_toward(int tile);
+    int count = 0;
+    foreach (managers[other])
+      if (other != tile)
+        foreach (managers[other].reads_by_id[id])
+          foreach (managers[other].reads_by_id[id][index])
+            if (managers[other].reads_by_id[id][index].dest == tile) count++;
+    return count;
+  endfunction
+
   // Reset one tile domain
   task reset_tile(int tile, int hold_cycles);
     mar_window_t window;
     window.start = $time;
     window.finish = 0;
     model.isolation[tile].push_back(window);
+    if (reads_toward(tile) > 0) mar_cover::hit("cc_tile_reset_reads");
     managers[tile].in_reset = 1;
     managers[tile].drop_all();
+    mar_probe::forget_tile(tile);
     resets.tile_rst_n[tile] <= 1'b0;
     mesh_cycles(hold_cycles);
     resets.tile_rst_n[tile] <= 1'b1;
@@ -187,11 +200,28 @@ class mar_env;
   // Responses already in the tile half may still leave while the reset passes the synchronizers
   task reset_mesh(int hold_cycles);
     resets.mesh_rst_n <= 1'b0;
-    mesh_cycles(12);
-    foreach (managers[tile]) managers[tile].abandon_issued();
-    mesh_cycles(hold_cycles - 12);
-    for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
-    resets.mesh_rst_n <= 1'b1;
+    mar_probe::forget_all();
+    if (hold_cycles >= 12) begin
+      mesh_cycles(12);
+      foreach (managers[tile]) managers[tile].abandon_issued();
+      mesh_cycles(hold_cycles - 12);
+      for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
+      resets.mesh_rst_n <= 1'b1;
+    end else begin
+      time released;
+      mesh_cycles(hold_cycles);
+      for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
+      resets.mesh_rst_n <= 1'b1;
+      released = $time;
+
+      // Give responses already in the tile halves the same window as a long reset
+      fork
+        begin
+          mesh_cycles(12 - hold_cycles);
+          foreach (managers[tile]) managers[tile].abandon_issued(released);
+        end
+      join_none
+    end
   endtask
 
   // Compare memory images with the model
