@@ -106,6 +106,8 @@ class mar_tests;
     end
     env.check_memories();
     env.progress($sformatf("%0d heads checked by the route checkers", mar_probe::heads_checked));
+    env.progress($sformatf("%0d AXI handshakes checked by the protocol checkers", mar_probe::axi_handshakes));
+    mar_cover::report();
     if (mar_log::errors == 0) $display("PASS %s", name);
     else $display("FAIL %s: %0d errors, first: %s", name, mar_log::errors, mar_log::first_error);
   endtask
@@ -142,6 +144,14 @@ class mar_tests;
       "tile_reset_alone": tile_reset_alone();
       "mesh_reset_hold": mesh_reset_hold();
       "mesh_reset_aw_held": mesh_reset_aw_held();
+      "mesh_reset_rvalid_held": mesh_reset_rvalid_held();
+      "reset_short_pulses": reset_short_pulses();
+      "r3_5_lane_stall": r3_5_lane_stall();
+      "slow_target_writes": slow_target_writes();
+      "single_beat_rate": single_beat_rate();
+      "rob_fast_group": rob_fast_group();
+      "decerr_read_in_group": decerr_read_in_group();
+      "error_log_severity": error_log_severity();
       "model_c1": model_c1();
       "model_c2": model_c2();
       "model_c3": model_c3();
@@ -346,29 +356,68 @@ class mar_tests;
     end
   endtask
 
-  // Delay a long split read behind congestion on its Y-first path
-  task split_last_first();
-    int target = nodes - 1;
-    int reader = 0;
-    int column = env.mesh_x - 1;
-    mar_axi_txn txn;
-    add_backpressure(10);
-    for (int round = 0; round < 6; round++) begin
+  // Keep bursts of one kind queued at a tile while feeding is set
+  bit feeding = 0;
 
-      // Load the target's column and row 0, which only the even packets of the reader use
-      for (int y = 0; y < env.mesh_y - 1; y++)
-        for (int index = 0; index < 6; index++)
-          env.managers[env.node(column, y)].submit(make(0, 8'h5, mar_ref_model::tile_address(target, 40'h4_0000 + 40'(index * 256)), 15, 4));
-      for (int x = 1; x < column; x++)
-        for (int index = 0; index < 12; index++)
-          env.managers[env.node(x, 0)].submit(make(0, 8'h6, mar_ref_model::tile_address(env.node(column, 0), 40'h4_8000 + 40'(index * 256)), 15, 4));
-      txn = make(0, 8'h7, mar_ref_model::tile_address(target, 40'h5_0000), 255, 4);
-      env.managers[reader].submit(txn);
-      env.managers[reader].submit(make(0, 8'h7, mar_ref_model::tile_address(target, 40'h5_1000), 63, 4));
-      wait_done(txn);
+  task feed(int tile, bit write, bit [39:0] base, int first_id, int ids, int len, int depth = 4);
+    int block = 0;
+    while (feeding) begin
+      while ((write ? env.managers[tile].aw_queue.size() : env.managers[tile].ar_queue.size()) < depth) begin
+        env.managers[tile].submit(make(write, 8'(first_id + block % ids), base + 40'(block % 32) * 40'((len + 1) * 16), len, 4));
+        block++;
+      end
+      env.mesh_cycles(4);
     end
-    env.progress($sformatf("%0d read packets overtook an earlier packet of their group", mar_probe::packets_overtaken));
-    if (mar_probe::packets_overtaken == 0) mar_log::error("no read packet overtook an earlier one, so the case was not reached");
+  endtask
+
+  // Start one feeder in the background
+  task start_feed(int tile, bit write, bit [39:0] base, int first_id, int ids, int len, int depth = 4);
+    fork
+      feed(tile, write, base, first_id, ids, len, depth);
+    join_none
+  endtask
+
+  // Delay the first packet of two-packet reads behind traffic on its path
+  task split_last_first();
+    int east = env.mesh_x - 1;
+    int top = env.mesh_y - 1;
+    int reader = env.node(0, 0);
+    int target = env.node(east, top);
+    int below = env.node(east, top - 1);
+    int corner = env.node(east, 0);
+    int beside = env.node(east - 1, 0);
+    longint hits_before = mar_cover::count("cc_split_last_first");
+    longint overtaken;
+    mar_axi_txn txn;
+
+    // Keep the first packet on its Y-first path by turning fallback off where it could leave
+    env.write_register(target, `MAR_REG_THRESH, 0);
+    env.write_register(below, `MAR_REG_THRESH, 0);
+
+    env.progress("load the south links of the last column and the west links of row 0");
+    feeding = 1;
+    start_feed(corner, 0, mar_ref_model::tile_address(target, 40'h4_0000), 1, 3, 15);
+    start_feed(below, 1, mar_ref_model::tile_address(corner, 40'h4_8000), 1, 2, 15);
+    start_feed(corner, 0, mar_ref_model::tile_address(below, 40'h4_C000), 4, 2, 15);
+    start_feed(corner, 1, mar_ref_model::tile_address(beside, 40'h5_0000), 1, 2, 15);
+    start_feed(beside, 0, mar_ref_model::tile_address(corner, 40'h5_4000), 1, 2, 15);
+    env.mesh_cycles(600);
+
+    // Read 256 bytes from offset 0x10, so one full packet is followed by a one-flit packet
+    for (int round = 0; round < 24; round++) begin
+      int length = round % 3 == 2 ? 31 : 15;
+      txn = make(0, 8'h7, mar_ref_model::tile_address(target, 40'h6_0000 + 40'(round * 512) + (length == 15 ? 40'h10 : 40'h0)),
+                 length, 4);
+      transfer(reader, txn);
+      if (txn.rdata.size() != txn.beats())
+        mar_log::error($sformatf("%s: %0d of %0d beats", txn.describe(), txn.rdata.size(), txn.beats()));
+    end
+    feeding = 0;
+
+    overtaken = mar_cover::count("cc_split_last_first") - hits_before;
+    env.progress($sformatf("%0d of 24 two-packet reads had their last packet land first, %0d packets overtook in all",
+                           overtaken, mar_cover::count("read_packet_overtook")));
+    if (overtaken == 0) mar_log::error("no split read had its last packet land first, so the case was not reached");
   endtask
 
   // Reuse one ID toward one target with growing gaps
@@ -578,14 +627,403 @@ class mar_tests;
     env.memories[far].hold_awready = 1;
     env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'h1_4000), 3, 4));
     env.mesh_cycles(200);
+
+    // Check that the AW waits at the memory with all its W beats already taken
+    if (env.memories[far].vif.awvalid !== 1'b1 || env.memories[far].w_beats.size() != 4)
+      mar_log::error($sformatf("m_axi AWVALID %b with %0d W beats taken before the reset, so the case was not reached",
+                               env.memories[far].vif.awvalid, env.memories[far].w_beats.size()));
     env.progress("mesh reset with AW held at the memory");
     env.reset_mesh(40);
     env.mesh_cycles(20);
+    if (env.memories[far].vif.awvalid !== 1'b1)
+      mar_log::error("m_axi AWVALID fell during the mesh reset while AWREADY was held low");
     env.memories[far].hold_awready = 0;
     txn = make(1, 8'h2, mar_ref_model::tile_address(far, 40'h1_5000), 3, 4);
     env.managers[0].submit(txn);
     wait_done(txn);
     transfer(0, make(0, 8'h2, mar_ref_model::tile_address(far, 40'h1_5000), 3, 4));
+  endtask
+
+  // Reset the mesh alone while RVALID and BVALID wait for READY
+  task mesh_reset_rvalid_held();
+    int far = nodes - 1;
+    int waited = 0;
+    mar_axi_txn read_txn;
+    mar_axi_txn write_txn;
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[0].vif;
+    env.managers[0].rready_percent = 0;
+    env.managers[0].bready_percent = 0;
+    read_txn = make(0, 8'h3, mar_ref_model::tile_address(far, 40'h1_6000), 15, 4);
+    write_txn = make(1, 8'h4, mar_ref_model::tile_address(far, 40'h1_7000), 0, 4);
+    env.managers[0].submit(read_txn);
+    env.managers[0].submit(write_txn);
+
+    // Wait until both responses are presented and held
+    while (!(port.rvalid === 1'b1 && port.bvalid === 1'b1) && waited < 4000) begin
+      env.mesh_cycles(1);
+      waited++;
+    end
+    if (port.rvalid !== 1'b1 || port.bvalid !== 1'b1) begin
+      mar_log::error($sformatf("RVALID %b BVALID %b after %0d cycles, so the case was not reached", port.rvalid,
+                               port.bvalid, waited));
+      return;
+    end
+
+    env.progress("mesh reset with RVALID and BVALID held by READY low");
+    env.reset_mesh(40);
+    env.mesh_cycles(8);
+    if (port.rvalid !== 1'b1 || port.bvalid !== 1'b1)
+      mar_log::error($sformatf("RVALID %b BVALID %b after the mesh reset, both were presented and waiting for READY",
+                               port.rvalid, port.bvalid));
+
+    // Take the held beat and B, then access the port again
+    env.managers[0].rready_percent = 100;
+    env.managers[0].bready_percent = 100;
+    env.mesh_cycles(100);
+    if (env.managers[0].stale_taken != 2)
+      mar_log::error($sformatf("%0d of the two held responses were taken after the reset", env.managers[0].stale_taken));
+    env.progress("write and read back after the reset");
+    transfer(0, make(1, 8'h5, mar_ref_model::tile_address(far, 40'h1_7100), 3, 4));
+    transfer(0, make(0, 8'h5, mar_ref_model::tile_address(far, 40'h1_7100), 3, 4));
+  endtask
+
+  // Pulse each reset for one and two cycles in mid traffic, with an access right after
+  task reset_short_pulses();
+    int target = nodes / 2;
+    longint mesh_before;
+    longint tile_before;
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
+    for (int pulse = 1; pulse <= 2; pulse++) begin
+      random_traffic(`MAR_MODE_DP, 8, 10);
+      env.mesh_cycles(250);
+      env.progress($sformatf("mesh reset of %0d cycles", pulse));
+      mesh_before = mar_cover::count("reset_mesh_alone_first_cycle_access");
+      env.reset_mesh(pulse);
+      foreach (env.managers[tile]) begin
+        env.managers[tile].submit(make(0, 8'h20, mar_ref_model::tile_address((tile + 1) % nodes, 40'h1_A000 + 40'(pulse * 256)), 3, 4));
+        env.managers[tile].submit(make(1, 8'h21, mar_ref_model::tile_address((tile + 2) % nodes, 40'h1_B000 + 40'(tile * 512 + pulse * 64)), 3, 4));
+      end
+      env.mesh_cycles(40);
+      if (mar_cover::count("reset_mesh_alone_first_cycle_access") == mesh_before)
+        mar_log::error($sformatf("no busy port saw an access in its first cycle after the %0d-cycle mesh reset", pulse));
+
+      random_traffic(`MAR_MODE_DP, 8, 10);
+      env.mesh_cycles(250);
+      env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse));
+      tile_before = mar_cover::count("reset_tile_alone_first_cycle_access");
+      env.reset_tile(target, pulse);
+      env.managers[target].submit(make(0, 8'h22, mar_ref_model::tile_address(0, 40'h1_C000 + 40'(pulse * 256)), 3, 4));
+      env.managers[target].submit(make(1, 8'h23, mar_ref_model::tile_address(0, 40'h1_D000 + 40'(pulse * 256)), 3, 4));
+      env.mesh_cycles(8);
+      if (mar_cover::count("reset_tile_alone_first_cycle_access") == tile_before)
+        mar_log::error($sformatf("tile %0d saw no access in its first cycle after its %0d-cycle reset", target, pulse));
+      env.wait_isolation_end(target);
+    end
+  endtask
+
+  // Stall one response lane at a target behind a saturated west link while the other lane runs
+  task r3_5_lane_stall();
+    int target = env.node(1, 1);
+    int west = env.node(0, 1);
+    int east = env.node(2, 1);
+    int stalled;
+    int longest;
+    foreach (env.managers[tile]) env.managers[tile].max_writes = 24;
+
+    // Saturate the link west of the target and the west tile's ejection
+    env.progress("load the target's west link, then write to the target from both sides");
+    feeding = 1;
+    start_feed(east, 1, mar_ref_model::tile_address(west, 40'h2_0000), 1, 2, 15);
+    start_feed(west, 0, mar_ref_model::tile_address(east, 40'h2_4000), 2, 2, 15);
+    start_feed(env.node(2, 0), 1, mar_ref_model::tile_address(west, 40'h2_8000), 1, 2, 15);
+    start_feed(env.node(2, 2), 1, mar_ref_model::tile_address(west, 40'h2_C000), 1, 2, 15);
+    env.mesh_cycles(300);
+
+    // One westbound group, and eastbound groups on both lanes
+    start_feed(west, 1, mar_ref_model::tile_address(target, 40'h3_0000), 1, 1, 0, 8);
+    start_feed(east, 1, mar_ref_model::tile_address(target, 40'h3_4000), 4, 2, 0, 4);
+    start_feed(east, 0, mar_ref_model::tile_address(target, 40'h3_4000), 6, 1, 3, 4);
+    env.mesh_cycles(3000);
+    feeding = 0;
+
+    stalled = mar_probe::lane_stall_longest[target][1] > mar_probe::lane_stall_longest[target][0] ? 1 : 0;
+    longest = mar_probe::lane_stall_longest[target][stalled];
+    $display("response lanes at the injection link of tile %0d", target);
+    $display("| lane | cycles with no credit | longest stall | other lane's heads meanwhile |");
+    for (int lane = 0; lane < 2; lane++)
+      $display("| %4d | %21d | %13d | %28d |", lane, mar_probe::lane_stall_cycles[target][lane],
+               mar_probe::lane_stall_longest[target][lane], mar_probe::other_lane_heads[target][lane]);
+    if (longest < 32)
+      mar_log::error($sformatf("longest response-lane stall at tile %0d was %0d cycles, so the case was not reached",
+                               target, longest));
+    else if (mar_probe::other_lane_heads[target][stalled] == 0)
+      mar_log::error($sformatf("lane %0d stalled for %0d cycles and no response head left on lane %0d meanwhile",
+                               stalled, mar_probe::lane_stall_cycles[target][stalled], 1 - stalled));
+  endtask
+
+  // Measure the read beats that a set of tiles take over a window
+  task read_rates(int tiles[], int warmup, int window, output real rates[]);
+    longint start[];
+    start = new[tiles.size()];
+    rates = new[tiles.size()];
+    env.mesh_cycles(warmup);
+    foreach (tiles[index]) start[index] = env.managers[tiles[index]].read_beats;
+    env.mesh_cycles(window);
+    foreach (tiles[index]) rates[index] = real'(env.managers[tiles[index]].read_beats - start[index]) / window;
+  endtask
+
+  // Write to one slow target from several tiles while reads cross the region
+  task slow_target_writes();
+    int target = env.node(2, 0);
+    int readers[3];
+    int sources[3];
+    int writers[4];
+    real alone[];
+    real loaded[];
+    bit idle;
+    longint written;
+    readers = '{target, env.node(1, 0), env.node(0, 0)};
+    sources = '{env.node(0, 0), env.node(1, 2), env.node(0, 2)};
+    writers = '{env.node(0, 0), env.node(1, 0), env.node(0, 1), env.node(1, 1)};
+
+    // Measure the crossing reads alone
+    env.progress("crossing reads alone");
+    feeding = 1;
+    foreach (readers[index]) start_feed(readers[index], 0, mar_ref_model::tile_address(sources[index], 40'h5_0000 + 40'(index * 40'h2000)), 1, 2, 15);
+    read_rates(readers, 300, 1500, alone);
+
+    // Slow the target's write data and load it from four tiles
+    env.progress("four tiles write to a target whose memory takes one W beat in ten");
+    env.memories[target].wready_percent = 10;
+    written = env.memories[target].write_bursts;
+    foreach (writers[index]) start_feed(writers[index], 1, mar_ref_model::tile_address(target, 40'h6_0000 + 40'(index * 40'h2000)), 1, 2, 15);
+    read_rates(readers, 800, 1500, loaded);
+    feeding = 0;
+    written = env.memories[target].write_bursts - written;
+
+    // Responses never wait behind requests, and these reads' requests avoid the writers' links
+    $display("crossing reads, R beats per cycle, loaded at least half of alone");
+    $display("| reader | source | alone | loaded |");
+    foreach (readers[index]) begin
+      $display("| %6d | %6d | %5.3f | %6.3f |%s", readers[index], sources[index], alone[index], loaded[index],
+               loaded[index] < alone[index] / 2 ? " missed" : "");
+      if (alone[index] < 0.2)
+        mar_log::error($sformatf("tile %0d read only %0.3f beats per cycle alone, so the measurement has no base", readers[index], alone[index]));
+      else if (loaded[index] < alone[index] / 2)
+        mar_log::error($sformatf("tile %0d read %0.3f beats per cycle beside the slow target, under half of %0.3f alone",
+                                 readers[index], loaded[index], alone[index]));
+    end
+    env.progress($sformatf("the slow target's memory completed %0d write bursts meanwhile", written));
+    if (written == 0) mar_log::error("the slow target completed no write, so it was not loaded");
+    env.memories[target].wready_percent = 100;
+  endtask
+
+  // Stream single-beat transfers from tile 0 and compare the rate with the limits
+  task single_beat_phase(string name, bit write, bit [39:0] base, real link_bound);
+    int warmup = 400;
+    int window = 1200;
+    longint start;
+    longint count;
+    real latency = 0;
+    int samples = 0;
+    real rate;
+    real bound;
+    mar_axi_txn sent[$];
+    mar_axi_manager manager = env.managers[0];
+    bit idle;
+    int block = 0;
+    longint stop;
+    longint window_start;
+
+    stop = mar_probe::mesh_cycle + warmup + window;
+    window_start = mar_probe::mesh_cycle + warmup;
+    start = -1;
+    while (mar_probe::mesh_cycle < stop) begin
+      while ((write ? manager.aw_queue.size() : manager.ar_queue.size()) < 16) begin
+        mar_axi_txn txn = make(write, 8'(block % 16), base + 40'(block % 256) * 16, 0, 4);
+        manager.submit(txn);
+        sent.push_back(txn);
+        block++;
+      end
+      if (start < 0 && mar_probe::mesh_cycle >= window_start)
+        start = write ? manager.aw_handshakes : manager.ar_handshakes;
+      env.mesh_cycles(1);
+    end
+    count = (write ? manager.aw_handshakes : manager.ar_handshakes) - start;
+    env.wait_idle(idle_limit, idle);
+
+    // Apply Little's law to the limit of 32 outstanding transactions
+    foreach (sent[index])
+      if (sent[index].done && sent[index].issue_time >= time'(window_start) * 2353) begin
+        latency += real'(sent[index].done_time - sent[index].issue_time) / 2353.0;
+        samples++;
+      end
+    if (samples > 0) latency /= samples;
+    rate = real'(count) / window;
+    bound = link_bound;
+    if (samples > 0 && 32.0 / latency < bound) bound = 32.0 / latency;
+    $display("| %-22s | %5.3f | %7.1f | %5.3f |%s", name, rate, latency, bound, rate < 0.95 * bound ? " missed" : "");
+    if (samples == 0) mar_log::error($sformatf("%s: no transfer completed in the window", name));
+    else if (rate < 0.95 * bound)
+      mar_log::error($sformatf("%s: %0.3f accepted per cycle, expected at least 0.95 of %0.3f", name, rate, bound));
+  endtask
+
+  // Accept single-beat writes and reads back to back at a tile clock ratio of 1.0
+  task single_beat_rate();
+    int neighbor = 1;
+    env.managers[0].max_writes = 48;
+    env.managers[0].max_reads = 48;
+    env.managers[0].early_w_percent = 100;
+    env.memories[neighbor].latency = 1;
+    $display("single-beat transfers accepted per cycle at s_axi of tile 0");
+    $display("| traffic                | rate  | latency | bound |");
+
+    // A decode error moves one flit each way, so only the port, the crossing and the limits bound the rate
+    single_beat_phase("unmapped writes", 1, 40'h20_0000_0000, 1.0);
+    single_beat_phase("unmapped reads", 0, 40'h20_0000_0000, 1.0);
+
+    // A mapped single-beat packet is two flits, so the injection or ejection link bounds it at 0.5
+    single_beat_phase("writes to tile 1", 1, mar_ref_model::tile_address(neighbor, 40'h7_0000), 0.5);
+    single_beat_phase("reads from tile 1", 0, mar_ref_model::tile_address(neighbor, 40'h7_0000), 0.5);
+  endtask
+
+  // Stream reads of one group past another group held by a slow memory
+  task rob_fast_group();
+    int slow = nodes - 1;
+    int fast = 1;
+    int waited = 0;
+    int held;
+    real rates[];
+    int readers[1] = '{0};
+    bit [15:0] slow_group = {8'd0, 8'h1};
+    mar_axi_txn slow_reads[$];
+    env.managers[0].max_reads = 40;
+    env.memories[slow].latency = 3000;
+
+    // Hold 2 KB of reorder slots with four 512-byte reads
+    env.progress("four 512-byte reads wait on a memory of 3000 cycles");
+    for (int index = 0; index < 4; index++) begin
+      slow_reads.push_back(make(0, 8'h1, mar_ref_model::tile_address(slow, 40'h8_0000 + 40'(index * 512)), 31, 4));
+      env.managers[0].submit(slow_reads[index]);
+    end
+    while (waited < 2000 && !(mar_probe::read_packets.exists(slow_group) && mar_probe::read_packets[slow_group].size() == 8)) begin
+      env.mesh_cycles(4);
+      waited += 4;
+    end
+
+    env.progress("512-byte reads of another ID stream from a fast memory");
+    feeding = 1;
+    start_feed(0, 0, mar_ref_model::tile_address(fast, 40'h8_4000), 2, 1, 31);
+    read_rates(readers, 400, 1500, rates);
+    feeding = 0;
+    held = mar_probe::read_packets.exists(slow_group) ? mar_probe::read_packets[slow_group].size() : 0;
+    foreach (slow_reads[index])
+      if (slow_reads[index].done) held = 0;
+
+    // R carries one 16-byte beat per tile cycle
+    env.progress($sformatf("fast group read %0.3f beats per cycle with %0d slow packets held, at least 0.9 expected",
+                           rates[0], held));
+    if (held != 8) mar_log::error($sformatf("%0d of the slow group's 8 packets were in flight through the window, so the case was not reached", held));
+    if (rates[0] < 0.9)
+      mar_log::error($sformatf("fast group read %0.3f beats per cycle beside the held slots, expected at least 0.9", rates[0]));
+  endtask
+
+  // Put a decode-error read between two reads of one ID, with its DECERR beats held
+  task decerr_read_in_group();
+    int far = nodes - 1;
+    int waited = 0;
+    int pieces;
+    int bursts_before;
+    mar_axi_txn first;
+    mar_axi_txn unmapped;
+    mar_axi_txn whole;
+    mar_axi_txn second;
+    first = make(0, 8'h5, mar_ref_model::tile_address(far, 40'h1_8000), 15, 4);
+    transfer(0, first);
+
+    env.progress("a 4 KB decode-error read waits at R with RREADY low");
+    env.managers[0].rready_percent = 0;
+    unmapped = make(0, 8'h5, 40'h20_0000_0000, 255, 4);
+    env.managers[0].submit(unmapped);
+    env.mesh_cycles(300);
+
+    // A read needing all 4 KB of reorder buffer must still issue every packet
+    bursts_before = env.memories[far].read_bursts;
+    whole = make(0, 8'h6, mar_ref_model::tile_address(far, 40'h1_9000), 255, 4);
+    second = make(0, 8'h5, mar_ref_model::tile_address(far, 40'h1_8100), 15, 4);
+    env.managers[0].submit(whole);
+    env.managers[0].submit(second);
+    while (env.memories[far].read_bursts - bursts_before < 16 && waited < 3000) begin
+      env.mesh_cycles(10);
+      waited += 10;
+    end
+    pieces = env.memories[far].read_bursts - bursts_before;
+    if (!unmapped.issued || unmapped.done)
+      mar_log::error("the decode-error read was not held at R, so the case was not reached");
+    if (pieces < 16)
+      mar_log::error($sformatf("only %0d of the 16 packets of a 4 KB read reached memory while the DECERR beats waited",
+                               pieces));
+    env.managers[0].rready_percent = 100;
+    wait_done(second);
+    wait_done(whole);
+    if (!(first.done_time < unmapped.done_time && unmapped.done_time < second.done_time))
+      mar_log::error("the reads of ID 5 did not complete in issue order");
+    foreach (unmapped.rresp[beat])
+      if (unmapped.rresp[beat] != `MAR_RESP_DECERR) begin
+        mar_log::error($sformatf("decode-error read beat %0d answered %0d", beat, unmapped.rresp[beat]));
+        break;
+      end
+  endtask
+
+  // Read the error log and compare it with one transaction
+  task check_error_log(string what, bit [1:0] resp, bit write, bit [39:0] addr, bit [7:0] id, int tile, int count);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] info;
+    bit error;
+    env.mesh_cycles(20);
+    env.apbs[0].read(`MAR_REG_ERR_STATUS, status, error);
+    env.apbs[0].read(`MAR_REG_ERR_ADDR_LO, low, error);
+    env.apbs[0].read(`MAR_REG_ERR_ADDR_HI, high, error);
+    env.apbs[0].read(`MAR_REG_ERR_INFO, info, error);
+    env.progress($sformatf("%s: ERR_STATUS 0x%08h ERR_ADDR 0x%02h_%08h ERR_INFO 0x%08h", what, status, high[7:0], low, info));
+    if (status[0] != 1 || status[2:1] != resp || status[3] != write || int'(status[31:16]) != count)
+      mar_log::error($sformatf("%s: ERR_STATUS 0x%08h, expected VALID 1 RESP %0d WRITE %0d COUNT %0d", what, status, resp,
+                               write, count));
+    if ({high[7:0], low} != addr || info[7:0] != id || int'(info[13:8]) != tile)
+      mar_log::error($sformatf("%s: logged 0x%02h_%08h ID 0x%0h tile %0d, expected 0x%010h ID 0x%0h tile %0d", what,
+                               high[7:0], low, info[7:0], info[13:8], addr, id, tile));
+  endtask
+
+  // Log split bursts whose packets answer differently, and a decode error
+  task error_log_severity();
+    int far = nodes - 1;
+    mar_range_t range;
+    mar_axi_txn txn;
+    range.lowest = mar_ref_model::tile_address(far, 40'h2_1100);
+    range.highest = range.lowest + 40'hFF;
+    env.model.error_ranges[far].push_back(range);
+
+    // Error in the first packet of a write, OKAY in the second
+    txn = make(1, 8'h31, range.lowest, 31, 4);
+    transfer(0, txn);
+    check_error_log("write, SLVERR then OKAY", `MAR_RESP_SLVERR, 1, txn.addr, 8'h31, far, 0);
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h1);
+
+    // OKAY in the first packet of a read, error in the second
+    txn = make(0, 8'h32, mar_ref_model::tile_address(far, 40'h2_1000), 31, 4);
+    transfer(0, txn);
+    check_error_log("read, OKAY then SLVERR", `MAR_RESP_SLVERR, 0, txn.addr, 8'h32, far, 0);
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h1);
+
+    // Decode error split over two windows, then two more errors counted once each
+    txn = make(0, 8'h33, 40'h20_0000_00F0, 3, 4);
+    transfer(0, txn);
+    check_error_log("split decode-error read", `MAR_RESP_DECERR, 0, txn.addr, 8'h33, 0, 0);
+    transfer(0, make(0, 8'h32, mar_ref_model::tile_address(far, 40'h2_1000), 31, 4));
+    transfer(0, make(1, 8'h31, range.lowest, 31, 4));
+    check_error_log("two more split errors", `MAR_RESP_DECERR, 0, txn.addr, 8'h33, 0, 2);
   endtask
 
   // Hold BREADY low until two same-ID Bs have landed, then take them in AW order
