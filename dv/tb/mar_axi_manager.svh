@@ -285,8 +285,9 @@ class mar_axi_manager;
 
   // Count burst kinds and narrow bursts as they complete
   function void cover_done(mar_axi_txn txn);
-    string direction = txn.write ? "write" : "read";
+    string direction = "read";
     bit okay;
+    if (txn.write) direction = "write";
     case (txn.burst)
       `MAR_BURST_FIXED: mar_cover::hit({"burst_fixed_", direction});
       `MAR_BURST_WRAP: mar_cover::hit({"burst_wrap_", direction});

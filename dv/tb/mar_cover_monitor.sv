@@ -157,9 +157,12 @@ module mar_cover_monitor (
     bit strict = head[`MAR_H_STRICT];
     logic [`MAR_SET_W-1:0] allowed;
     bit preferred;
+    string parity;
 
+    if (cur_x % 2 == 1) parity = "odd";
+    else parity = "even";
     if (port != `MAR_PORT_LOCAL && moving != `MAR_PORT_LOCAL && vertical_port(moving) != vertical_port(port))
-      mar_cover::hit($sformatf("turn_%s_%s_%s", direction(moving), direction(port), cur_x % 2 ? "odd" : "even"));
+      mar_cover::hit({"turn_", direction(moving), "_", direction(port), "_", parity});
 
     // Judge fallback against the preferred axis of the path bit
     allowed = admissible(int'(head[`MAR_H_MODE]), cur_x, cur_y, int'(head[`MAR_H_SRC_X]),
@@ -203,6 +206,7 @@ module mar_cover_monitor (
     if (s_flit_valid[`MAR_PORT_LOCAL] && s_flit_head[`MAR_PORT_LOCAL] &&
         s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+`MAR_VC_CLASS]) begin
       vc = int'(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+`MAR_VC_LANE]);
+      mar_probe::response_heads[node][vc]++;
       if (stalled[1-vc]) mar_probe::other_lane_heads[node][1-vc]++;
     end
   endtask
@@ -223,9 +227,10 @@ module mar_cover_monitor (
         if (!(s_flit_valid[port] && s_flit_head[port])) continue;
         head = s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W];
         entered[head[`MAR_H_USED_W-1:`MAR_SET_W]].push_back(port);
-        if (port != `MAR_PORT_LOCAL)
-          mar_cover::hit($sformatf("link_vc_%s_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_CLASS] ? "rsp" : "req",
-                                   s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
+        if (port != `MAR_PORT_LOCAL && s_flit_vc[port*`MAR_VC_W+`MAR_VC_CLASS])
+          mar_cover::hit($sformatf("link_vc_rsp_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
+        else if (port != `MAR_PORT_LOCAL)
+          mar_cover::hit($sformatf("link_vc_req_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
         if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_REQ, `MAR_PKT_WR_REQ})
           injected(head);
       end

@@ -46,16 +46,25 @@ class mar_env;
     virtual mar_axi_if #(.ID_W(8)) port = managers[tile].vif;
     int tile_reset_cycles = 0;
     int mesh_reset_cycles = 0;
+    bit r_held = 0;
+    bit b_held = 0;
+    bit r_new;
+    bit b_new;
     forever begin
       @(posedge port.clk);
       tile_reset_cycles = resets.tile_rst_n[tile] ? 0 : tile_reset_cycles + 1;
       mesh_reset_cycles = resets.mesh_rst_n ? 0 : mesh_reset_cycles + 1;
 
+      // An R or B presented before a mesh reset stays presented until READY
+      r_new = port.rvalid && !(r_held && mesh_reset_cycles > 0 && tile_reset_cycles == 0);
+      b_new = port.bvalid && !(b_held && mesh_reset_cycles > 0 && tile_reset_cycles == 0);
+
       // Allow a few cycles for the reset to pass its synchronizers
-      if ((tile_reset_cycles > 6 || mesh_reset_cycles > 12) &&
-          (port.awready || port.arready || port.rvalid || port.bvalid))
+      if ((tile_reset_cycles > 6 || mesh_reset_cycles > 12) && (port.awready || port.arready || r_new || b_new))
         mar_log::error($sformatf("tile %0d s_axi open in reset: AWREADY %0d ARREADY %0d RVALID %0d BVALID %0d",
                                  tile, port.awready, port.arready, port.rvalid, port.bvalid));
+      r_held = port.rvalid === 1'b1 && port.rready !== 1'b1;
+      b_held = port.bvalid === 1'b1 && port.bready !== 1'b1;
     end
   endtask
 

@@ -113,6 +113,7 @@ package mar_tb_pkg;
     static int lane_stall_longest[64][2];
     static longint lane_stall_cycles[64][2];
     static longint other_lane_heads[64][2];
+    static longint response_heads[64][2];
 
     // Count protocol checks on the AXI ports
     static longint axi_handshakes = 0;

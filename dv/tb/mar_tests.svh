@@ -394,13 +394,17 @@ class mar_tests;
     env.write_register(target, `MAR_REG_THRESH, 0);
     env.write_register(below, `MAR_REG_THRESH, 0);
 
-    env.progress("load the south links of the last column and the west links of row 0");
+    env.progress("load the south links of the last column, the west links of row 0 and the corner's ejection");
     feeding = 1;
     start_feed(corner, 0, mar_ref_model::tile_address(target, 40'h4_0000), 1, 3, 15);
     start_feed(below, 1, mar_ref_model::tile_address(corner, 40'h4_8000), 1, 2, 15);
     start_feed(corner, 0, mar_ref_model::tile_address(below, 40'h4_C000), 4, 2, 15);
     start_feed(corner, 1, mar_ref_model::tile_address(beside, 40'h5_0000), 1, 2, 15);
     start_feed(beside, 0, mar_ref_model::tile_address(corner, 40'h5_4000), 1, 2, 15);
+
+    // Oversubscribe the corner's ejection link, so the south VCs above it stay taken
+    start_feed(target, 1, mar_ref_model::tile_address(corner, 40'h5_8000), 1, 2, 15);
+    start_feed(env.node(east - 1, 1), 1, mar_ref_model::tile_address(corner, 40'h5_C000), 1, 2, 15);
     env.mesh_cycles(600);
 
     // Read 256 bytes from offset 0x10, so one full packet is followed by a one-flit packet
@@ -726,12 +730,13 @@ class mar_tests;
     int target = env.node(1, 1);
     int west = env.node(0, 1);
     int east = env.node(2, 1);
+    int north = env.node(1, 2);
     int stalled;
     int longest;
     foreach (env.managers[tile]) env.managers[tile].max_writes = 24;
 
     // Saturate the link west of the target and the west tile's ejection
-    env.progress("load the target's west link, then write to the target from both sides");
+    env.progress("load the target's west link, then write to the target from the west and the north");
     feeding = 1;
     start_feed(east, 1, mar_ref_model::tile_address(west, 40'h2_0000), 1, 2, 15);
     start_feed(west, 0, mar_ref_model::tile_address(east, 40'h2_4000), 2, 2, 15);
@@ -739,26 +744,47 @@ class mar_tests;
     start_feed(env.node(2, 2), 1, mar_ref_model::tile_address(west, 40'h2_C000), 1, 2, 15);
     env.mesh_cycles(300);
 
-    // One westbound group, and eastbound groups on both lanes
+    // One group answered westward, and groups answered northward on both lanes
     start_feed(west, 1, mar_ref_model::tile_address(target, 40'h3_0000), 1, 1, 0, 8);
-    start_feed(east, 1, mar_ref_model::tile_address(target, 40'h3_4000), 4, 2, 0, 4);
-    start_feed(east, 0, mar_ref_model::tile_address(target, 40'h3_4000), 6, 1, 3, 4);
+    start_feed(north, 1, mar_ref_model::tile_address(target, 40'h3_4000), 4, 2, 0, 4);
+    start_feed(north, 0, mar_ref_model::tile_address(target, 40'h3_4000), 6, 1, 3, 4);
+    fork
+      watch_memory_responses(target, 3000);
+    join_none
     env.mesh_cycles(3000);
     feeding = 0;
 
     stalled = mar_probe::lane_stall_longest[target][1] > mar_probe::lane_stall_longest[target][0] ? 1 : 0;
     longest = mar_probe::lane_stall_longest[target][stalled];
     $display("response lanes at the injection link of tile %0d", target);
-    $display("| lane | cycles with no credit | longest stall | other lane's heads meanwhile |");
+    $display("| lane | heads | cycles with no credit | longest stall | other lane's heads meanwhile |");
     for (int lane = 0; lane < 2; lane++)
-      $display("| %4d | %21d | %13d | %28d |", lane, mar_probe::lane_stall_cycles[target][lane],
-               mar_probe::lane_stall_longest[target][lane], mar_probe::other_lane_heads[target][lane]);
+      $display("| %4d | %5d | %21d | %13d | %28d |", lane, mar_probe::response_heads[target][lane],
+               mar_probe::lane_stall_cycles[target][lane], mar_probe::lane_stall_longest[target][lane],
+               mar_probe::other_lane_heads[target][lane]);
+    env.progress($sformatf("tile %0d m_axi: %0d cycles with a B waiting for BREADY, %0d with R waiting for RREADY",
+                           target, bready_low_cycles, rready_low_cycles));
     if (longest < 32)
       mar_log::error($sformatf("longest response-lane stall at tile %0d was %0d cycles, so the case was not reached",
                                target, longest));
+    else if (mar_probe::response_heads[target][1-stalled] == 0)
+      mar_log::error($sformatf("no response of tile %0d used lane %0d, so the case was not reached", target, 1 - stalled));
     else if (mar_probe::other_lane_heads[target][stalled] == 0)
       mar_log::error($sformatf("lane %0d stalled for %0d cycles and no response head left on lane %0d meanwhile",
                                stalled, mar_probe::lane_stall_cycles[target][stalled], 1 - stalled));
+  endtask
+
+  // Count cycles in which a tile's memory waits on BREADY or RREADY
+  longint bready_low_cycles = 0;
+  longint rready_low_cycles = 0;
+
+  task watch_memory_responses(int tile, int cycles);
+    virtual mar_axi_if #(.ID_W(14)) port = env.memories[tile].vif;
+    repeat (cycles) begin
+      @(posedge port.clk);
+      if (port.bvalid === 1'b1 && port.bready !== 1'b1) bready_low_cycles++;
+      if (port.rvalid === 1'b1 && port.rready !== 1'b1) rready_low_cycles++;
+    end
   endtask
 
   // Measure the read beats that a set of tiles take over a window
@@ -783,8 +809,8 @@ class mar_tests;
     bit idle;
     longint written;
     readers = '{target, env.node(1, 0), env.node(0, 0)};
-    sources = '{env.node(0, 0), env.node(1, 2), env.node(0, 2)};
-    writers = '{env.node(0, 0), env.node(1, 0), env.node(0, 1), env.node(1, 1)};
+    sources = '{env.node(0, 0), env.node(2, 1), env.node(0, 2)};
+    writers = '{env.node(0, 1), env.node(1, 1), env.node(0, 2), env.node(1, 2)};
 
     // Measure the crossing reads alone
     env.progress("crossing reads alone");
@@ -914,7 +940,9 @@ class mar_tests;
     env.progress("512-byte reads of another ID stream from a fast memory");
     feeding = 1;
     start_feed(0, 0, mar_ref_model::tile_address(fast, 40'h8_4000), 2, 1, 31);
-    read_rates(readers, 400, 1500, rates);
+    env.mesh_cycles(400);
+    env.progress($sformatf("%0d R beats of the fast group in the first 400 cycles", env.managers[0].read_beats));
+    read_rates(readers, 0, 1500, rates);
     feeding = 0;
     held = mar_probe::read_packets.exists(slow_group) ? mar_probe::read_packets[slow_group].size() : 0;
     foreach (slow_reads[index])
