@@ -733,6 +733,14 @@ class mar_tests;
     int north = env.node(1, 2);
     int stalled;
     int longest;
+    longint heads_start[2];
+    longint during_start[2];
+    longint stall_start[2];
+    longint heads[2];
+    longint during[2];
+    longint stall[2];
+    real rate_during;
+    real rate_outside;
     foreach (env.managers[tile]) env.managers[tile].max_writes = 24;
 
     // Saturate the link west of the target and the west tile's ejection
@@ -751,27 +759,45 @@ class mar_tests;
     fork
       watch_memory_responses(target, 3000);
     join_none
+    for (int lane = 0; lane < 2; lane++) begin
+      heads_start[lane] = mar_probe::response_heads[target][lane];
+      during_start[lane] = mar_probe::other_lane_heads[target][lane];
+      stall_start[lane] = mar_probe::lane_stall_cycles[target][lane];
+    end
     env.mesh_cycles(3000);
     feeding = 0;
+    for (int lane = 0; lane < 2; lane++) begin
+      heads[lane] = mar_probe::response_heads[target][lane] - heads_start[lane];
+      during[lane] = mar_probe::other_lane_heads[target][lane] - during_start[lane];
+      stall[lane] = mar_probe::lane_stall_cycles[target][lane] - stall_start[lane];
+    end
 
     stalled = mar_probe::lane_stall_longest[target][1] > mar_probe::lane_stall_longest[target][0] ? 1 : 0;
     longest = mar_probe::lane_stall_longest[target][stalled];
-    $display("response lanes at the injection link of tile %0d", target);
+    $display("response lanes at the injection link of tile %0d over 3000 cycles", target);
     $display("| lane | heads | cycles with no credit | longest stall | other lane's heads meanwhile |");
     for (int lane = 0; lane < 2; lane++)
-      $display("| %4d | %5d | %21d | %13d | %28d |", lane, mar_probe::response_heads[target][lane],
-               mar_probe::lane_stall_cycles[target][lane], mar_probe::lane_stall_longest[target][lane],
-               mar_probe::other_lane_heads[target][lane]);
+      $display("| %4d | %5d | %21d | %13d | %28d |", lane, heads[lane], stall[lane],
+               mar_probe::lane_stall_longest[target][lane], during[lane]);
     env.progress($sformatf("tile %0d m_axi: %0d cycles with a B waiting for BREADY, %0d with R waiting for RREADY",
                            target, bready_low_cycles, rready_low_cycles));
     if (longest < 32)
       mar_log::error($sformatf("longest response-lane stall at tile %0d was %0d cycles, so the case was not reached",
                                target, longest));
-    else if (mar_probe::response_heads[target][1-stalled] == 0)
-      mar_log::error($sformatf("no response of tile %0d used lane %0d, so the case was not reached", target, 1 - stalled));
-    else if (mar_probe::other_lane_heads[target][stalled] == 0)
-      mar_log::error($sformatf("lane %0d stalled for %0d cycles and no response head left on lane %0d meanwhile",
-                               stalled, mar_probe::lane_stall_cycles[target][stalled], 1 - stalled));
+    else if (heads[1-stalled] == 0 || stall[stalled] >= 3000)
+      mar_log::error($sformatf("lane %0d carried no response of tile %0d outside a stall of lane %0d, so the case was not reached",
+                               1 - stalled, target, stalled));
+    else begin
+
+      // The other lane's traffic is independent of the stall, so its rate must not drop while the stall lasts
+      rate_during = real'(during[stalled]) / stall[stalled];
+      rate_outside = real'(heads[1-stalled] - during[stalled]) / (3000 - stall[stalled]);
+      env.progress($sformatf("lane %0d heads per cycle: %0.4f while lane %0d stalled, %0.4f otherwise", 1 - stalled,
+                             rate_during, stalled, rate_outside));
+      if (rate_during < rate_outside / 2)
+        mar_log::error($sformatf("lane %0d sent %0.4f heads per cycle while lane %0d stalled, under half of %0.4f otherwise",
+                                 1 - stalled, rate_during, stalled, rate_outside));
+    end
   endtask
 
   // Count cycles in which a tile's memory waits on BREADY or RREADY
