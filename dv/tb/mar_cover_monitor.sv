@@ -161,7 +161,8 @@ module mar_cover_monitor (
 
     if (cur_x % 2 == 1) parity = "odd";
     else parity = "even";
-    if (port != `MAR_PORT_LOCAL && moving != `MAR_PORT_LOCAL && vertical_port(moving) != vertical_port(port))
+    if (port != `MAR_PORT_LOCAL && moving != `MAR_PORT_LOCAL && vertical_port(moving) != vertical_port(port) &&
+        head[`MAR_H_MODE] != `MAR_MODE_XY)
       mar_cover::hit({"turn_", direction(moving), "_", direction(port), "_", parity});
 
     // Judge fallback against the preferred axis of the path bit
