@@ -145,12 +145,6 @@ class mar_axi_manager;
     w_queue = kept;
   endfunction
 
-  static function int count_queued(ref mar_axi_txn queues[bit [7:0]][$]);
-    int total = 0;
-    foreach (queues[id]) total += queues[id].size();
-    return total;
-  endfunction
-
   function bit take_gap();
     return valid_gap_percent > 0 && int'($urandom_range(99)) < valid_gap_percent;
   endfunction
