@@ -9,6 +9,7 @@ rtl/common/mar_route_set.v
 rtl/cdc/mar_cdc_side.v
 rtl/cdc/mar_cdc_fifo.v
 rtl/cdc/mar_cdc_mgr.v
+rtl/cdc/mar_cdc_sub.v
 rtl/cdc/mar_cdc.v
 rtl/ni/mar_regs.v
 rtl/ni/mar_qos.v

@@ -9,7 +9,7 @@ mkdir -p "$build"
 cd "$root" || exit 2
 
 status=0
-rtl="rtl/common/mar_sync_cell.v rtl/common/mar_rst_sync.v rtl/common/mar_fifo.v rtl/cdc/mar_cdc_side.v rtl/cdc/mar_cdc_fifo.v rtl/cdc/mar_cdc_mgr.v rtl/cdc/mar_cdc.v"
+rtl="rtl/common/mar_sync_cell.v rtl/common/mar_rst_sync.v rtl/common/mar_fifo.v rtl/cdc/mar_cdc_side.v rtl/cdc/mar_cdc_fifo.v rtl/cdc/mar_cdc_mgr.v rtl/cdc/mar_cdc_sub.v rtl/cdc/mar_cdc.v"
 checkers="dv/sva/mar_cdc_fifo_checker.sv dv/sva/mar_cdc_checker.sv"
 
 # Build and run one testbench

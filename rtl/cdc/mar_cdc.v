@@ -171,17 +171,17 @@ module mar_cdc (
       `MAR_CACHE_W + `MAR_PROT_W + `MAR_QOS_W + `MAR_REGION_W;
   localparam AM_W = AS_W - `MAR_AXI_ID_W + `MAR_M_ID_W;
   localparam W_W = `MAR_AXI_DATA_W + `MAR_AXI_STRB_W + 1;
-  localparam BS_W = `MAR_AXI_ID_W + `MAR_RESP_W;
   localparam BM_W = `MAR_M_ID_W + `MAR_RESP_W;
-  localparam RS_W = `MAR_AXI_ID_W + `MAR_AXI_DATA_W + `MAR_RESP_W + 1;
   localparam RM_W = `MAR_M_ID_W + `MAR_AXI_DATA_W + `MAR_RESP_W + 1;
-  localparam OWED_W = 9;
+  localparam SUB_CHANNELS = 5;
   localparam CHANNELS = 10;
 
   // Resets seen in each domain
   wire tile_reset_n;
   wire tile_up_mesh;
   wire mesh_up;
+  wire mesh_running;
+  wire tile_down;
   wire isolated_tile;
   wire tile_port_open;
   reg tile_isolated_reg;
@@ -190,38 +190,10 @@ module mar_cdc (
   wire crossing_clean;
   wire [CHANNELS-1:0] mesh_open;
   wire [CHANNELS-1:0] tile_open;
+  wire [CHANNELS-1:0] mesh_frozen;
+  wire [CHANNELS-1:0] tile_frozen;
 
-  // Subordinate port record
-  reg drop_reg;
-  reg signed [OWED_W-1:0] w_owed_reg;
-  reg signed [OWED_W-1:0] w_owed_next;
-  wire w_owed_pos;
-  wire w_owed_neg;
-  wire aw_handshake;
-  wire wlast_handshake;
-
-  // FIFO handshakes
-  wire saw_s_ready;
-  wire saw_m_valid;
-  wire [AS_W-1:0] saw_m_data;
-  wire sw_s_ready;
-  wire sw_m_valid;
-  wire [W_W-1:0] sw_m_data;
-  wire sar_s_ready;
-  wire sar_m_valid;
-  wire [AS_W-1:0] sar_m_data;
-  wire sb_s_ready;
-  wire sb_m_valid;
-  wire sb_m_ready;
-  reg sb_hold_valid_reg;
-  reg [BS_W-1:0] sb_hold_reg;
-  wire [BS_W-1:0] sb_m_data;
-  wire sr_s_ready;
-  wire sr_m_valid;
-  wire sr_m_ready;
-  reg sr_hold_valid_reg;
-  reg [RS_W-1:0] sr_hold_reg;
-  wire [RS_W-1:0] sr_m_data;
+  // Manager crossings
   wire maw_s_ready;
   wire maw_m_valid;
   wire maw_m_ready;
@@ -282,28 +254,34 @@ module mar_cdc (
       .q(isolated_tile)
   );
 
+  // Also take a frozen crossing half as a reset of the other domain. The freeze is held until
+  // it is acknowledged, so a reset too short for the direct synchronizer is still seen.
+  assign mesh_running = mesh_up && !(|tile_frozen);
+  assign tile_down = !tile_up_mesh || (|mesh_frozen);
+
   // Isolate the tile until its crossing has closed, reopened and the interface has drained
+  // A mesh reset loads the tile reset state, so a mesh reset alone leaves the flag clear.
   assign crossing_clean = &mesh_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tile_isolated_reg <= 1'b1;
-    end else if (!tile_up_mesh) begin
+      tile_isolated_reg <= tile_down;
+    end else if (tile_down) begin
       tile_isolated_reg <= 1'b1;
     end else if (closed_seen_reg && crossing_clean && ni_drained) begin
       tile_isolated_reg <= 1'b0;
     end
   end
 
-  // Require the crossing to close after each new tile reset, so a short reset cannot end the
+  // Require the crossing to freeze after each new tile reset, so a short reset cannot end the
   // isolation before the FIFO handshakes have started
   always @(posedge clk) begin
     if (!rst_n) begin
-      tile_up_last_reg <= 1'b0;
-      closed_seen_reg  <= 1'b1;
+      tile_up_last_reg <= tile_up_mesh;
+      closed_seen_reg  <= tile_up_mesh || (|mesh_frozen);
     end else begin
       tile_up_last_reg <= tile_up_mesh;
-      if (!crossing_clean) begin
+      if (|mesh_frozen) begin
         closed_seen_reg <= 1'b1;
       end else if (!tile_up_mesh && tile_up_last_reg) begin
         closed_seen_reg <= 1'b0;
@@ -311,215 +289,104 @@ module mar_cdc (
     end
   end
 
-  assign tile_isolated = tile_isolated_reg;
+  assign tile_isolated  = tile_isolated_reg;
 
-  // Subordinate port gating
-  assign tile_port_open = tile_reset_n && mesh_up && !isolated_tile && (&tile_open);
+  // Open the subordinate port only when both domains and every crossing half are up
+  assign tile_port_open = tile_reset_n && mesh_running && !isolated_tile && (&tile_open);
 
-  // Count W bursts owed against accepted AWs
-  assign w_owed_pos = w_owed_reg > $signed({OWED_W{1'b0}});
-  assign w_owed_neg = w_owed_reg < $signed({OWED_W{1'b0}});
-  assign aw_handshake = s_axi_awvalid && s_axi_awready;
-  assign wlast_handshake = s_axi_wvalid && s_axi_wready && s_axi_wlast;
-
-  always @(*) begin
-    w_owed_next = w_owed_reg;
-    if (aw_handshake && !wlast_handshake) begin
-      w_owed_next = w_owed_reg + 1'b1;
-    end else if (wlast_handshake && !aw_handshake) begin
-      w_owed_next = w_owed_reg - 1'b1;
-    end
-  end
-
-  // Drop the rest of every burst that was open when the mesh reset
-  always @(posedge tile_clk) begin
-    if (!tile_reset_n) begin
-      w_owed_reg <= {OWED_W{1'b0}};
-      drop_reg   <= 1'b0;
-    end else begin
-      w_owed_reg <= w_owed_next;
-      drop_reg   <= !mesh_up || (drop_reg && (w_owed_next != {OWED_W{1'b0}}));
-    end
-  end
-
-  // Subordinate port ready
-  // While dropping, a W beat is taken without a push when an AW owes it, and an AW is taken
-  // without a push when its W beats were already taken before the reset.
-  assign s_axi_awready = tile_port_open && (drop_reg ? w_owed_neg : saw_s_ready);
-  assign s_axi_wready  = tile_port_open && (drop_reg ? w_owed_pos : sw_s_ready);
-  assign s_axi_arready = tile_port_open && sar_s_ready;
-
-  // Subordinate AW
-  mar_cdc_fifo #(
-      .WIDTH(AS_W)
-  ) u_s_aw (
-      .wr_clk(tile_clk),
-      .wr_rst_n(tile_reset_n),
-      .s_valid(s_axi_awvalid && tile_port_open && !drop_reg),
-      .s_ready(saw_s_ready),
-      .s_data({
-        s_axi_awid,
-        s_axi_awaddr,
-        s_axi_awlen,
-        s_axi_awsize,
-        s_axi_awburst,
-        s_axi_awlock,
-        s_axi_awcache,
-        s_axi_awprot,
-        s_axi_awqos,
-        s_axi_awregion
-      }),
-      .wr_open(tile_open[0]),
-      .rd_clk(clk),
-      .rd_rst_n(rst_n),
-      .m_valid(saw_m_valid),
-      .m_ready(m_req_awready && !tile_isolated_reg),
-      .m_data(saw_m_data),
-      .rd_open(mesh_open[0])
+  mar_cdc_sub #(
+      .CHANNELS(SUB_CHANNELS)
+  ) u_sub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_clk(tile_clk),
+      .tile_rst_n(tile_reset_n),
+      .mesh_running(mesh_running),
+      .port_open(tile_port_open),
+      .tile_isolated(tile_isolated_reg),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot(s_axi_awprot),
+      .s_axi_awqos(s_axi_awqos),
+      .s_axi_awregion(s_axi_awregion),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock(s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot(s_axi_arprot),
+      .s_axi_arqos(s_axi_arqos),
+      .s_axi_arregion(s_axi_arregion),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .m_req_awid(m_req_awid),
+      .m_req_awaddr(m_req_awaddr),
+      .m_req_awlen(m_req_awlen),
+      .m_req_awsize(m_req_awsize),
+      .m_req_awburst(m_req_awburst),
+      .m_req_awlock(m_req_awlock),
+      .m_req_awcache(m_req_awcache),
+      .m_req_awprot(m_req_awprot),
+      .m_req_awqos(m_req_awqos),
+      .m_req_awregion(m_req_awregion),
+      .m_req_awvalid(m_req_awvalid),
+      .m_req_awready(m_req_awready),
+      .m_req_wdata(m_req_wdata),
+      .m_req_wstrb(m_req_wstrb),
+      .m_req_wlast(m_req_wlast),
+      .m_req_wvalid(m_req_wvalid),
+      .m_req_wready(m_req_wready),
+      .m_req_bid(m_req_bid),
+      .m_req_bresp(m_req_bresp),
+      .m_req_bvalid(m_req_bvalid),
+      .m_req_bready(m_req_bready),
+      .m_req_arid(m_req_arid),
+      .m_req_araddr(m_req_araddr),
+      .m_req_arlen(m_req_arlen),
+      .m_req_arsize(m_req_arsize),
+      .m_req_arburst(m_req_arburst),
+      .m_req_arlock(m_req_arlock),
+      .m_req_arcache(m_req_arcache),
+      .m_req_arprot(m_req_arprot),
+      .m_req_arqos(m_req_arqos),
+      .m_req_arregion(m_req_arregion),
+      .m_req_arvalid(m_req_arvalid),
+      .m_req_arready(m_req_arready),
+      .m_req_rid(m_req_rid),
+      .m_req_rdata(m_req_rdata),
+      .m_req_rresp(m_req_rresp),
+      .m_req_rlast(m_req_rlast),
+      .m_req_rvalid(m_req_rvalid),
+      .m_req_rready(m_req_rready),
+      .tile_frozen(tile_frozen[SUB_CHANNELS-1:0]),
+      .tile_open(tile_open[SUB_CHANNELS-1:0]),
+      .mesh_frozen(mesh_frozen[SUB_CHANNELS-1:0]),
+      .mesh_open(mesh_open[SUB_CHANNELS-1:0])
   );
-
-  assign m_req_awvalid = saw_m_valid && !tile_isolated_reg;
-  assign {m_req_awid, m_req_awaddr, m_req_awlen, m_req_awsize, m_req_awburst, m_req_awlock,
-          m_req_awcache, m_req_awprot, m_req_awqos, m_req_awregion} = saw_m_data;
-
-  // Subordinate W
-  mar_cdc_fifo #(
-      .WIDTH(W_W)
-  ) u_s_w (
-      .wr_clk  (tile_clk),
-      .wr_rst_n(tile_reset_n),
-      .s_valid (s_axi_wvalid && tile_port_open && !drop_reg),
-      .s_ready (sw_s_ready),
-      .s_data  ({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
-      .wr_open (tile_open[1]),
-      .rd_clk  (clk),
-      .rd_rst_n(rst_n),
-      .m_valid (sw_m_valid),
-      .m_ready (m_req_wready && !tile_isolated_reg),
-      .m_data  (sw_m_data),
-      .rd_open (mesh_open[1])
-  );
-
-  assign m_req_wvalid = sw_m_valid && !tile_isolated_reg;
-  assign {m_req_wdata, m_req_wstrb, m_req_wlast} = sw_m_data;
-
-  // Subordinate AR
-  mar_cdc_fifo #(
-      .WIDTH(AS_W)
-  ) u_s_ar (
-      .wr_clk(tile_clk),
-      .wr_rst_n(tile_reset_n),
-      .s_valid(s_axi_arvalid && tile_port_open),
-      .s_ready(sar_s_ready),
-      .s_data({
-        s_axi_arid,
-        s_axi_araddr,
-        s_axi_arlen,
-        s_axi_arsize,
-        s_axi_arburst,
-        s_axi_arlock,
-        s_axi_arcache,
-        s_axi_arprot,
-        s_axi_arqos,
-        s_axi_arregion
-      }),
-      .wr_open(tile_open[2]),
-      .rd_clk(clk),
-      .rd_rst_n(rst_n),
-      .m_valid(sar_m_valid),
-      .m_ready(m_req_arready && !tile_isolated_reg),
-      .m_data(sar_m_data),
-      .rd_open(mesh_open[2])
-  );
-
-  assign m_req_arvalid = sar_m_valid && !tile_isolated_reg;
-  assign {m_req_arid, m_req_araddr, m_req_arlen, m_req_arsize, m_req_arburst, m_req_arlock,
-          m_req_arcache, m_req_arprot, m_req_arqos, m_req_arregion} = sar_m_data;
-
-  // Subordinate B
-  // An isolated tile gets no response from before its reset, so they are taken and dropped.
-  assign m_req_bready = rst_n && (tile_isolated_reg || sb_s_ready);
-
-  mar_cdc_fifo #(
-      .WIDTH(BS_W)
-  ) u_s_b (
-      .wr_clk  (clk),
-      .wr_rst_n(rst_n),
-      .s_valid (m_req_bvalid && !tile_isolated_reg),
-      .s_ready (sb_s_ready),
-      .s_data  ({m_req_bid, m_req_bresp}),
-      .wr_open (mesh_open[3]),
-      .rd_clk  (tile_clk),
-      .rd_rst_n(tile_reset_n),
-      .m_valid (sb_m_valid),
-      .m_ready (sb_m_ready),
-      .m_data  (sb_m_data),
-      .rd_open (tile_open[3])
-  );
-
-  // Hold a presented B through a mesh reset, which closes the FIFO behind it
-  assign sb_m_ready = !sb_hold_valid_reg || s_axi_bready;
-
-  always @(posedge tile_clk) begin
-    if (!tile_reset_n) begin
-      sb_hold_valid_reg <= 1'b0;
-    end else if (sb_m_valid && sb_m_ready) begin
-      sb_hold_valid_reg <= 1'b1;
-    end else if (s_axi_bready) begin
-      sb_hold_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge tile_clk) begin
-    if (sb_m_valid && sb_m_ready) begin
-      sb_hold_reg <= sb_m_data;
-    end
-  end
-
-  assign s_axi_bvalid = sb_hold_valid_reg;
-  assign {s_axi_bid, s_axi_bresp} = sb_hold_reg;
-
-  // Subordinate R
-  assign m_req_rready = rst_n && (tile_isolated_reg || sr_s_ready);
-
-  mar_cdc_fifo #(
-      .WIDTH(RS_W)
-  ) u_s_r (
-      .wr_clk  (clk),
-      .wr_rst_n(rst_n),
-      .s_valid (m_req_rvalid && !tile_isolated_reg),
-      .s_ready (sr_s_ready),
-      .s_data  ({m_req_rid, m_req_rdata, m_req_rresp, m_req_rlast}),
-      .wr_open (mesh_open[4]),
-      .rd_clk  (tile_clk),
-      .rd_rst_n(tile_reset_n),
-      .m_valid (sr_m_valid),
-      .m_ready (sr_m_ready),
-      .m_data  (sr_m_data),
-      .rd_open (tile_open[4])
-  );
-
-  // Hold a presented R beat the same way
-  assign sr_m_ready = !sr_hold_valid_reg || s_axi_rready;
-
-  always @(posedge tile_clk) begin
-    if (!tile_reset_n) begin
-      sr_hold_valid_reg <= 1'b0;
-    end else if (sr_m_valid && sr_m_ready) begin
-      sr_hold_valid_reg <= 1'b1;
-    end else if (s_axi_rready) begin
-      sr_hold_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge tile_clk) begin
-    if (sr_m_valid && sr_m_ready) begin
-      sr_hold_reg <= sr_m_data;
-    end
-  end
-
-  assign s_axi_rvalid = sr_hold_valid_reg;
-  assign {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast} = sr_hold_reg;
 
   // Manager AW
   assign s_tgt_awready = maw_s_ready && !tile_isolated_reg;
@@ -543,12 +410,14 @@ module mar_cdc (
         s_tgt_awqos,
         s_tgt_awregion
       }),
+      .wr_frozen(mesh_frozen[5]),
       .wr_open(mesh_open[5]),
       .rd_clk(tile_clk),
       .rd_rst_n(tile_reset_n),
       .m_valid(maw_m_valid),
       .m_ready(maw_m_ready),
       .m_data(maw_m_data),
+      .rd_frozen(tile_frozen[5]),
       .rd_open(tile_open[5])
   );
 
@@ -558,18 +427,20 @@ module mar_cdc (
   mar_cdc_fifo #(
       .WIDTH(W_W)
   ) u_m_w (
-      .wr_clk  (clk),
+      .wr_clk(clk),
       .wr_rst_n(rst_n),
-      .s_valid (s_tgt_wvalid && !tile_isolated_reg),
-      .s_ready (mw_s_ready),
-      .s_data  ({s_tgt_wdata, s_tgt_wstrb, s_tgt_wlast}),
-      .wr_open (mesh_open[6]),
-      .rd_clk  (tile_clk),
+      .s_valid(s_tgt_wvalid && !tile_isolated_reg),
+      .s_ready(mw_s_ready),
+      .s_data({s_tgt_wdata, s_tgt_wstrb, s_tgt_wlast}),
+      .wr_frozen(mesh_frozen[6]),
+      .wr_open(mesh_open[6]),
+      .rd_clk(tile_clk),
       .rd_rst_n(tile_reset_n),
-      .m_valid (mw_m_valid),
-      .m_ready (mw_m_ready),
-      .m_data  (mw_m_data),
-      .rd_open (tile_open[6])
+      .m_valid(mw_m_valid),
+      .m_ready(mw_m_ready),
+      .m_data(mw_m_data),
+      .rd_frozen(tile_frozen[6]),
+      .rd_open(tile_open[6])
   );
 
   // Manager AR
@@ -594,12 +465,14 @@ module mar_cdc (
         s_tgt_arqos,
         s_tgt_arregion
       }),
+      .wr_frozen(mesh_frozen[7]),
       .wr_open(mesh_open[7]),
       .rd_clk(tile_clk),
       .rd_rst_n(tile_reset_n),
       .m_valid(mar_m_valid),
       .m_ready(mar_m_ready),
       .m_data(mar_m_data),
+      .rd_frozen(tile_frozen[7]),
       .rd_open(tile_open[7])
   );
 
@@ -607,18 +480,20 @@ module mar_cdc (
   mar_cdc_fifo #(
       .WIDTH(BM_W)
   ) u_m_b (
-      .wr_clk  (tile_clk),
+      .wr_clk(tile_clk),
       .wr_rst_n(tile_reset_n),
-      .s_valid (mb_s_valid),
-      .s_ready (mb_s_ready),
-      .s_data  (mb_s_data),
-      .wr_open (tile_open[8]),
-      .rd_clk  (clk),
+      .s_valid(mb_s_valid),
+      .s_ready(mb_s_ready),
+      .s_data(mb_s_data),
+      .wr_frozen(tile_frozen[8]),
+      .wr_open(tile_open[8]),
+      .rd_clk(clk),
       .rd_rst_n(rst_n),
-      .m_valid (mb_m_valid),
-      .m_ready (s_tgt_bready && !tile_isolated_reg),
-      .m_data  (mb_m_data),
-      .rd_open (mesh_open[8])
+      .m_valid(mb_m_valid),
+      .m_ready(s_tgt_bready && !tile_isolated_reg),
+      .m_data(mb_m_data),
+      .rd_frozen(mesh_frozen[8]),
+      .rd_open(mesh_open[8])
   );
 
   assign s_tgt_bvalid = mb_m_valid && !tile_isolated_reg;
@@ -628,18 +503,20 @@ module mar_cdc (
   mar_cdc_fifo #(
       .WIDTH(RM_W)
   ) u_m_r (
-      .wr_clk  (tile_clk),
+      .wr_clk(tile_clk),
       .wr_rst_n(tile_reset_n),
-      .s_valid (mr_s_valid),
-      .s_ready (mr_s_ready),
-      .s_data  (mr_s_data),
-      .wr_open (tile_open[9]),
-      .rd_clk  (clk),
+      .s_valid(mr_s_valid),
+      .s_ready(mr_s_ready),
+      .s_data(mr_s_data),
+      .wr_frozen(tile_frozen[9]),
+      .wr_open(tile_open[9]),
+      .rd_clk(clk),
       .rd_rst_n(rst_n),
-      .m_valid (mr_m_valid),
-      .m_ready (s_tgt_rready && !tile_isolated_reg),
-      .m_data  (mr_m_data),
-      .rd_open (mesh_open[9])
+      .m_valid(mr_m_valid),
+      .m_ready(s_tgt_rready && !tile_isolated_reg),
+      .m_data(mr_m_data),
+      .rd_frozen(mesh_frozen[9]),
+      .rd_open(mesh_open[9])
   );
 
   assign s_tgt_rvalid = mr_m_valid && !tile_isolated_reg;
@@ -649,7 +526,7 @@ module mar_cdc (
   mar_cdc_mgr u_mgr (
       .clk(tile_clk),
       .rst_n(tile_reset_n),
-      .mesh_up(mesh_up),
+      .mesh_running(mesh_running),
       .s_aw_valid(maw_m_valid),
       .s_aw_ready(maw_m_ready),
       .s_aw_data(maw_m_data),

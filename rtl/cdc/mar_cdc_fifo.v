@@ -10,12 +10,14 @@ module mar_cdc_fifo #(
     input wire s_valid,
     output wire s_ready,
     input wire [WIDTH-1:0] s_data,
+    output wire wr_frozen,
     output wire wr_open,
     input wire rd_clk,
     input wire rd_rst_n,
     output wire m_valid,
     input wire m_ready,
     output wire [WIDTH-1:0] m_data,
+    output wire rd_frozen,
     output wire rd_open
 );
 
@@ -43,6 +45,7 @@ module mar_cdc_fifo #(
   mar_cdc_side u_wr_side (
       .clk(wr_clk),
       .rst_n(wr_rst_n),
+      .peer_rst_n(rd_rst_n),
       .advance(push),
       .peer_flag(rd_flag),
       .peer_ack(rd_ack),
@@ -52,6 +55,7 @@ module mar_cdc_fifo #(
       .gray(wr_gray),
       .address(wr_address),
       .peer_gray_sync(rd_gray_sync),
+      .frozen(wr_frozen),
       .open(wr_open)
   );
 
@@ -69,6 +73,7 @@ module mar_cdc_fifo #(
   mar_cdc_side u_rd_side (
       .clk(rd_clk),
       .rst_n(rd_rst_n),
+      .peer_rst_n(wr_rst_n),
       .advance(pop),
       .peer_flag(wr_flag),
       .peer_ack(wr_ack),
@@ -78,6 +83,7 @@ module mar_cdc_fifo #(
       .gray(rd_gray),
       .address(rd_address),
       .peer_gray_sync(wr_gray_sync),
+      .frozen(rd_frozen),
       .open(rd_open)
   );
 

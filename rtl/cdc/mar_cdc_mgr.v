@@ -11,7 +11,7 @@ module mar_cdc_mgr #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire mesh_up,
+    input wire mesh_running,
     input wire s_aw_valid,
     output wire s_aw_ready,
     input wire [A_W-1:0] s_aw_data,
@@ -233,7 +233,7 @@ module mar_cdc_mgr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       recover_reg <= 1'b1;
-    end else if (!mesh_up) begin
+    end else if (!mesh_running) begin
       recover_reg <= 1'b1;
     end else if (done) begin
       recover_reg <= 1'b0;

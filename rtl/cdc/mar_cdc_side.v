@@ -5,6 +5,7 @@
 module mar_cdc_side (
     input wire clk,
     input wire rst_n,
+    input wire peer_rst_n,
     input wire advance,
     input wire peer_flag,
     input wire peer_ack,
@@ -14,6 +15,7 @@ module mar_cdc_side (
     output wire [`MAR_CDC_PTR_W-1:0] gray,
     output wire [`MAR_CDC_PTR_W-2:0] address,
     output wire [`MAR_CDC_PTR_W-1:0] peer_gray_sync,
+    output wire frozen,
     output wire open
 );
 
@@ -32,21 +34,38 @@ module mar_cdc_side (
   reg [PTR_W-1:0] binary_reg;
   reg [PTR_W-1:0] binary_next;
   reg [PTR_W-1:0] gray_reg;
+  wire peer_rst_sync_n;
+  wire both_reset;
   wire peer_flag_sync;
   wire peer_ack_sync;
   wire peer_cleared;
   wire clear;
 
-  // Synchronize the peer handshake and pointer
-  // These cells are not reset by this domain, because the handshake must keep running while
-  // this domain is in reset.
+  // See the peer reset
   mar_sync_cell #(
       .WIDTH(1),
       .STAGES(2),
       .RESET_VALUE(0)
-  ) u_flag_sync (
+  ) u_peer_rst_sync (
       .clk(clk),
       .rst_n(1'b1),
+      .d(peer_rst_n),
+      .q(peer_rst_sync_n)
+  );
+
+  // Reset the handshake only while both domains are in reset, because it must keep running
+  // through a reset of one domain alone. Both halves are parked where a finished handshake of
+  // two resets leaves them, and the peer is closed meanwhile, so the forced clear is safe.
+  assign both_reset = !rst_n && !peer_rst_sync_n;
+
+  // Synchronize the peer handshake and pointer
+  mar_sync_cell #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1)
+  ) u_flag_sync (
+      .clk(clk),
+      .rst_n(!both_reset),
       .d(peer_flag),
       .q(peer_flag_sync)
   );
@@ -54,10 +73,10 @@ module mar_cdc_side (
   mar_sync_cell #(
       .WIDTH(1),
       .STAGES(2),
-      .RESET_VALUE(0)
+      .RESET_VALUE(1)
   ) u_ack_sync (
       .clk(clk),
-      .rst_n(1'b1),
+      .rst_n(!both_reset),
       .d(peer_ack),
       .q(peer_ack_sync)
   );
@@ -68,7 +87,7 @@ module mar_cdc_side (
       .RESET_VALUE(0)
   ) u_ptr_sync (
       .clk(clk),
-      .rst_n(1'b1),
+      .rst_n(!both_reset),
       .d(peer_gray),
       .q(peer_gray_sync)
   );
@@ -130,14 +149,20 @@ module mar_cdc_side (
   end
 
   // Handshake and pointer registers
-  // None of these take the domain reset: the pointer may only change when the peer has
-  // frozen, and the handshake state must survive a reset in mid-handshake.
   always @(posedge clk) begin
-    state_reg <= state_next;
-    frozen_reg <= frozen_next;
-    ack_reg <= frozen_reg;
-    binary_reg <= binary_next;
-    gray_reg <= binary_next ^ (binary_next >> 1);
+    if (both_reset) begin
+      state_reg <= ST_CLEAR;
+      frozen_reg <= 1'b1;
+      ack_reg <= 1'b1;
+      binary_reg <= {PTR_W{1'b0}};
+      gray_reg <= {PTR_W{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      frozen_reg <= frozen_next;
+      ack_reg <= frozen_reg;
+      binary_reg <= binary_next;
+      gray_reg <= binary_next ^ (binary_next >> 1);
+    end
   end
 
   // Outputs
@@ -145,6 +170,7 @@ module mar_cdc_side (
   assign ack = ack_reg;
   assign gray = gray_reg;
   assign address = binary_reg[PTR_W-2:0];
+  assign frozen = frozen_reg;
   assign open = rst_n && (state_reg == ST_RUN) && !frozen_reg;
 
 endmodule
