@@ -40,6 +40,24 @@ run_bench() {
   fi
 }
 
+# Power-on from X in Icarus, where every flop starts unknown
+run_x_bench() {
+  echo "cdc: building mar_cdc_x_tb in icarus"
+  if ! iverilog -g2012 -Irtl/include -s mar_cdc_x_tb -o "$build/mar_cdc_x_tb.vvp" $rtl \
+      dv/cdc/mar_cdc_x_tb.v > "$build/mar_cdc_x_tb.build.log" 2>&1; then
+    echo "FAIL cdc_x.build: icarus build failed, see $build/mar_cdc_x_tb.build.log"
+    status=1
+    return
+  fi
+  echo "cdc: running mar_cdc_x_tb"
+  timeout 300 vvp -n "$build/mar_cdc_x_tb.vvp" | tee "$build/mar_cdc_x_tb.log"
+  if ! grep -qE '^1 passed, 0 failed$' "$build/mar_cdc_x_tb.log"; then
+    grep -qE '^FAIL ' "$build/mar_cdc_x_tb.log" || echo "FAIL cdc_x.summary: no verdict"
+    status=1
+  fi
+}
+
 run_bench mar_cdc_fifo_tb dv/cdc/mar_cdc_fifo_tb.sv
 run_bench mar_cdc_tb dv/cdc/mar_cdc_tb.sv
+run_x_bench
 exit $status
