@@ -5,8 +5,9 @@ Design review
 The plan was reviewed before any design work by reviewers who worked
 concrete cases through it and recomputed its budgets. Each row below is a
 fault they showed with a failing case, and the fix now in the design. Rows
-DR-1 to DR-15 come from the review of the first plan, and rows R2-1 to R2-4
-from the review of the revised plan. A test name refers to the top-level
+DR-1 to DR-15 come from the review of the first plan, rows R2-1 to R2-4
+from the review of the revised plan, and rows R3-1 onward from the review of
+the changes after the first build. A test name refers to the top-level
 testbench unless the router, reorder buffer or clock-crossing testbench is
 named.
 
@@ -185,3 +186,32 @@ named.
        shows.
      - Top-level ``registers`` checks CHANGE_PENDING. The drain rule
        is a software rule, and no test mixes the modes.
+   * - R3-1
+     - The tile memory holds AWREADY low after it has taken a write's W
+       beats, and the mesh alone resets. If the crossing froze its output,
+       AWVALID would fall without a handshake and the next AW would be
+       paired with the old beats. The same freeze could withdraw RVALID or
+       BVALID on ``s_axi`` while READY is low.
+     - High
+     - Every transfer presented on an AXI port stays valid with a stable
+       payload until it is accepted, through a reset of the other domain.
+       W is never presented ahead of its AW, and owed beats count from
+       the presentation of the AW.
+     - Clock crossing ``cdc.mesh_reset_aw_held`` and
+       ``cdc.mesh_reset_valid_held``, both under the bound AXI checks for
+       stable payload, no withdrawn VALID and W after its AW. Top-level
+       ``mesh_reset_rvalid_held``
+   * - R3-2
+     - A two-cycle tile reset ends before the acknowledgement arrives, and
+       an AR taken in the tile's first cycle after the reset is erased by
+       the later pointer clear. A short mesh reset leaves the read pointer
+       where it was and pops old entries again before the clear.
+     - High
+     - The side that was reset keeps its ports closed after its reset
+       until it has the acknowledgement and sees the other side's cleared
+       pointer. The interface specification states the window in which
+       the other side can still accept, and what happens to such a
+       transfer.
+     - Clock crossing ``cdc.short_mesh_reset_1``, ``_2``,
+       ``cdc.short_tile_reset_1``, ``_2`` and the ``cdc.window_*`` sweeps.
+       Top-level ``reset_short_pulses``

@@ -81,11 +81,32 @@ Signal          Direction  Width  Description
 
 All domains are timed at 425 MHz (2.353 ns). The tile clocks are asynchronous
 to the mesh clock and to each other, and they can run at any frequency up to
-425 MHz. Both reset inputs can be asserted and released at any time, without
-regard to either clock, because each is synchronized inside. The clocks must
-keep running while a reset is asserted. Hold a reset asserted for at least 16
-cycles of the slower of the mesh clock and the clock of the domain you reset.
-A shorter pulse can be missed by the other domain.
+425 MHz. The clocks must keep running while a reset is asserted.
+
+Both reset inputs can be asserted and released at any time, without regard
+to either clock. Each passes through a three-stage synchronizer in the clock
+of its own domain, so a domain enters reset three of its cycles after you
+assert the input and leaves reset three cycles after you release it. In this
+specification the reset of a domain means this synchronized reset, and the
+first cycle after a reset is the first cycle in which the domain is out of
+it. A master or memory that shares a reset input with its tile should take it
+through the same delay, or stay idle for three tile cycles after the release.
+
+==========================  ==================================================
+Reset                       Minimum length of the asserted input
+==========================  ==================================================
+Power-on, both domains      16 cycles of the slower clock, both inputs
+                            asserted together
+One domain alone            One cycle of that domain's clock
+==========================  ==================================================
+
+The power-on length is needed because the crossings reset their own
+handshake only while each side sees both domains in reset, and that view
+takes up to five cycles to form. The handshake then brings every crossing
+flop to a known state from any initial value. A reset of one domain alone is
+completed by the handshake however short it is, so one cycle is enough as
+long as the domain's own synchronizer samples it. Any later reset of both
+domains together must also meet the power-on length.
 
 AXI subordinate port
 --------------------
@@ -819,7 +840,11 @@ Resets
 No port accepts a transfer while the logic behind it is in reset. The
 asynchronous FIFOs between the domains are never cleared from one side
 alone. When either domain enters reset, the other side freezes its half and
-acknowledges, and only then are both halves cleared.
+acknowledges, and only then are both halves cleared. The side that was reset
+keeps its ports closed after its reset ends until it has the acknowledgement
+and sees the other side's cleared pointer, so a one-cycle reset is as safe as
+a long one. The handshake itself keeps running through a reset of one domain
+alone, and it is reset only while both domains are in reset.
 
 Mesh reset alone
 ----------------
@@ -830,8 +855,10 @@ halves of the crossings keep a small record that only a tile reset clears.
 
 * Transactions outstanding on ``s_axi`` are not answered. An R burst in
   progress stops without RLAST. W beats that the port still owes for an AW
-  it accepted before the reset are taken and dropped through WLAST, and
-  this can happen while the mesh is still in reset.
+  it accepted before the reset are taken and dropped through WLAST once the
+  port reopens.
+* An R beat or B already presented on ``s_axi`` stays presented, with a
+  stable payload, until the master takes it.
 * A transfer presented on ``m_axi`` stays presented until the memory
   accepts it (see `AXI manager port`_).
 * Each W burst still owed to the memory, for an AW that was presented or
@@ -848,10 +875,10 @@ Tile reset alone
 ----------------
 
 A tile reset clears that tile's halves of the crossings, and its registers
-keep their values. The mesh side sees the reset through a synchronizer that
-does not need the tile clock, and isolates the tile at once.
-``STATUS.ISOLATED`` reads 1 while the tile is isolated. The rest of the mesh
-runs on.
+keep their values. The mesh side sees the reset input through a synchronizer
+that does not need the tile clock, and isolates the tile within four mesh
+cycles of its assertion. ``STATUS.ISOLATED`` reads 1 while the tile is
+isolated. The rest of the mesh runs on.
 
 * Requests of the tile that have not been injected are dropped. Write
   packets are injected only once all their data is buffered, so a write
@@ -869,6 +896,53 @@ Both domains
 ------------
 
 A reset of both domains clears everything, and nothing is owed afterwards.
+``STATUS.ISOLATED`` reads 1 from the first cycle after it, until the tile has
+been out of reset long enough for its crossing to be clean.
+
+Reset window
+------------
+
+The side that is not reset learns of the other domain's reset through
+synchronizers, so it can still accept transfers for a short time after the
+reset input is asserted. This window lasts four cycles of the mesh clock plus
+four cycles of the tile clock, counted from the assertion of the input. After
+the window and until the ports reopen, a mesh reset leaves ``s_axi`` accepting
+nothing, and a tile reset leaves the mesh side accepting no request for the
+tile and dropping every response to it. The same rules cover a transfer
+that the reset domain itself passed to the crossing in the three cycles
+before its synchronized reset began.
+
+A transfer accepted in the window is handled as shown below. It is never
+delivered after the reset ends, and never delivered twice.
+
+=============  ======================================  ======================================
+Channel        Mesh reset alone                        Tile reset alone
+=============  ======================================  ======================================
+s_axi AW, AR   Passed to the interface before its      Passed to the interface before the
+               reset, or lost. The transaction is      isolation and dropped there, or lost
+               not answered.
+s_axi W        Passed or lost. The rest of its burst   Passed before the isolation and
+               is dropped as owed beats.               dropped there, or lost
+s_axi R, B     Presented on ``s_axi`` and held until   Lost
+               taken, or lost
+m_axi AW, AR   Presented on ``m_axi`` and held until   Presented before the tile reset, or
+               taken, or lost. A presented write is    lost. The interface answers it with
+               finished with zero-strobe beats and     SLVERR.
+               its response is dropped.
+m_axi W        Presented, or replaced by a             Presented before the tile reset, or
+               zero-strobe beat                        lost
+m_axi R, B     Taken from the memory, then passed to   Passed to the interface before the
+               the interface before its reset, or      isolation, or lost. The interface
+               dropped                                 answers with SLVERR what it has not
+                                                       received.
+=============  ======================================  ======================================
+
+A transfer offered to the side that is not reset after the window waits
+until the ports reopen and then completes normally. The exceptions are W
+beats owed after a mesh reset and responses to a tile in reset, which are
+dropped as described above. When a reset is shorter than the window, a
+transfer that the other side offers in the first cycle after the reset input
+is released can still fall into the window.
 
 Reopening the ports
 -------------------
@@ -880,8 +954,8 @@ for owed beats being dropped, and no new request is presented on ``m_axi``.
 This holds whichever domain leaves reset first, and however long the other
 reset is held. The tile half opens only after it has seen the cleared FIFO
 pointers and, through a synchronizer, the end of the mesh reset. A transfer
-that a master presents in the first cycle after a reset ends is held by the
-master and accepted once the port opens, and it then completes normally.
+that the reset domain presents in its first cycle after the reset is held by
+its master and accepted once the port opens, and it then completes normally.
 
 APB accesses while the mesh is in reset have no effect.
 
@@ -948,8 +1022,10 @@ CTRL              4        TILE_WIN_EN      1            Enables the tile window
 CTRL              5        ILV_EN           1            Enables the interleaved window
 STATUS            0        CHANGE_PENDING   0            A mode or address-map write is waiting
 STATUS            1        IDLE             1            No outstanding entry and no accepted request
-STATUS            2        ISOLATED         \-           The tile domain is in reset or recovering, and
-                                                         its ports are closed
+STATUS            2        ISOLATED         \-           The tile is isolated (see `Tile reset
+                                                         alone`_). A mesh reset loads the tile's own
+                                                         state, so the field reads 0 after a mesh
+                                                         reset alone.
 THRESH            3:0      THRESH           6            Congestion threshold. A write above 12 stores 12.
 TILE_BASE_LO      31:0     BASE             0            Tile window base, address bits 31:0
 TILE_BASE_HI      7:0      BASE             0            Tile window base, address bits 39:32

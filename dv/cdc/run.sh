@@ -11,11 +11,13 @@ cd "$root" || exit 2
 status=0
 rtl="rtl/common/mar_sync_cell.v rtl/common/mar_rst_sync.v rtl/common/mar_fifo.v rtl/cdc/mar_cdc_side.v rtl/cdc/mar_cdc_fifo.v rtl/cdc/mar_cdc_mgr.v rtl/cdc/mar_cdc_sub.v rtl/cdc/mar_cdc.v"
 checkers="dv/sva/mar_cdc_fifo_checker.sv dv/sva/mar_cdc_checker.sv"
+POWER_ON_SEEDS="2 3 4 5 6 7 8 9"
 
 # Build and run one testbench
 run_bench() {
   local top=$1
   local source=$2
+  local seed
   echo "cdc: building $top"
   if ! timeout 900 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique -Irtl/include --top-module "$top" -Mdir "$build/obj_$top" \
@@ -38,6 +40,18 @@ run_bench() {
   elif ! grep -qE '^[0-9]+ passed, 0 failed$' "$build/$top.log"; then
     status=1
   fi
+
+  # Power on again from other random flop values, both resets together
+  for seed in $POWER_ON_SEEDS; do
+    [ "$top" = mar_cdc_tb ] || break
+    echo "cdc: power-on from random state, seed $seed"
+    timeout 600 "$build/obj_$top/V$top" +verilator+rand+reset+2 +verilator+seed+$seed \
+        +POWER_ON_ONLY +SUFFIX=seed$seed | tee "$build/$top.seed$seed.log"
+    if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -qE '^[0-9]+ passed, 0 failed$' "$build/$top.seed$seed.log"; then
+      grep -qE '^FAIL ' "$build/$top.seed$seed.log" || echo "FAIL cdc.power_on.seed$seed: stopped early"
+      status=1
+    fi
+  done
 }
 
 # Power-on from X in Icarus, where every flop starts unknown

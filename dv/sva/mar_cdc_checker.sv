@@ -2,7 +2,11 @@
 
 `include "mar_defs.vh"
 
-module mar_cdc_checker (
+module mar_cdc_checker #(
+    parameter AM_W = `MAR_M_ID_W + `MAR_ADDR_W + `MAR_LEN_W + `MAR_SIZE_W + `MAR_BURST_W + 1 +
+        `MAR_CACHE_W + `MAR_PROT_W + `MAR_QOS_W +
+    `MAR_REGION_W
+) (
     input logic clk,
     input logic rst_n,
     input logic tile_clk,
@@ -14,8 +18,12 @@ module mar_cdc_checker (
     input logic s_axi_arready,
     input logic s_axi_bvalid,
     input logic s_axi_bready,
+    input logic [`MAR_AXI_ID_W+`MAR_RESP_W-1:0] s_axi_b_payload,
     input logic s_axi_rvalid,
     input logic s_axi_rready,
+    input logic [`MAR_AXI_ID_W+`MAR_AXI_DATA_W+`MAR_RESP_W:0] s_axi_r_payload,
+    input logic [AM_W-1:0] m_axi_aw_payload,
+    input logic [AM_W-1:0] m_axi_ar_payload,
     input logic [`MAR_M_ID_W-1:0] m_axi_awid,
     input logic [`MAR_ADDR_W-1:0] m_axi_awaddr,
     input logic [`MAR_LEN_W-1:0] m_axi_awlen,
@@ -69,7 +77,37 @@ module mar_cdc_checker (
       !tile_reset_n
   )) |-> !s_axi_bvalid && !s_axi_rvalid);
 
-  // Manager port holds every presented transfer until it is taken
+  // Manager port holds every presented transfer until it is taken, through a mesh reset too
+  m_axi_aw_payload_stable :
+  assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
+      (m_axi_awvalid && !m_axi_awready) |=> m_axi_awvalid && $stable(
+      m_axi_aw_payload
+  ));
+  m_axi_ar_payload_stable :
+  assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
+      (m_axi_arvalid && !m_axi_arready) |=> m_axi_arvalid && $stable(
+      m_axi_ar_payload
+  ));
+
+  // Count AWs and W bursts on the manager port
+  int aw_taken;
+  int w_bursts;
+
+  always @(posedge tile_clk) begin
+    if (!tile_reset_n) begin
+      aw_taken <= 0;
+      w_bursts <= 0;
+    end else begin
+      aw_taken <= aw_taken + int'(m_axi_awvalid && m_axi_awready);
+      w_bursts <= w_bursts + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+    end
+  end
+
+  // A W beat needs its AW presented or taken
+  m_axi_w_after_aw :
+  assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
+      m_axi_wvalid |-> (aw_taken + int'(m_axi_awvalid)) > w_bursts);
+
   m_axi_aw_stable :
   assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
       (m_axi_awvalid && !m_axi_awready) |=>
@@ -133,6 +171,16 @@ module mar_cdc_checker (
   s_axi_r_stable :
   assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
       (s_axi_rvalid && !s_axi_rready) |=> s_axi_rvalid);
+  s_axi_b_payload_stable :
+  assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
+      (s_axi_bvalid && !s_axi_bready) |=> $stable(
+      s_axi_b_payload
+  ));
+  s_axi_r_payload_stable :
+  assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
+      (s_axi_rvalid && !s_axi_rready) |=> $stable(
+      s_axi_r_payload
+  ));
 
   // Cover the interesting cases
   cover_isolation :
@@ -156,8 +204,34 @@ bind mar_cdc mar_cdc_checker u_checker (
     .s_axi_arready(s_axi_arready),
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),
+    .s_axi_b_payload({s_axi_bid, s_axi_bresp}),
     .s_axi_rvalid(s_axi_rvalid),
     .s_axi_rready(s_axi_rready),
+    .s_axi_r_payload({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}),
+    .m_axi_aw_payload({
+      m_axi_awid,
+      m_axi_awaddr,
+      m_axi_awlen,
+      m_axi_awsize,
+      m_axi_awburst,
+      m_axi_awlock,
+      m_axi_awcache,
+      m_axi_awprot,
+      m_axi_awqos,
+      m_axi_awregion
+    }),
+    .m_axi_ar_payload({
+      m_axi_arid,
+      m_axi_araddr,
+      m_axi_arlen,
+      m_axi_arsize,
+      m_axi_arburst,
+      m_axi_arlock,
+      m_axi_arcache,
+      m_axi_arprot,
+      m_axi_arqos,
+      m_axi_arregion
+    }),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
     .m_axi_awlen(m_axi_awlen),
