@@ -64,14 +64,19 @@ module mar_cdc_tb;
       .rst_out_n(rst_n)
   );
 
-  // The tile master and memory take the tile reset through a synchronizer like the crossing's
+  // The tile master and memory take the tile reset through a synchronizer like the crossing's,
+  // and stay in reset until the power-on reset has been released once
+  wire tile_delayed_rst_n;
   wire tile_sync_rst_n;
+  bit  powered = 1'b0;
 
   mar_rst_sync u_tile_rst (
       .clk(tile_clk),
       .rst_in_n(tile_rst_n),
-      .rst_out_n(tile_sync_rst_n)
+      .rst_out_n(tile_delayed_rst_n)
   );
+
+  assign tile_sync_rst_n = tile_delayed_rst_n && powered;
 
   // Subordinate port, tile master side
   logic [`MAR_AXI_ID_W-1:0] s_axi_awid;
@@ -1476,7 +1481,7 @@ module mar_cdc_tb;
     bp_percent = 30;
 
     // Traffic on every channel, single beats with unique tags
-    for (int k = 0; k < 40; k++) begin
+    for (int k = 0; k < 80; k++) begin
       tile_aw_q.push_back(request(k, base + 16 * k, 0));
       tile_w_q.push_back(beat(base + 16 * k + 1, 16'hFFFF, 1'b1));
       tile_ar_q.push_back(request(k, base + 16 * k + 2, 0));
@@ -1487,7 +1492,7 @@ module mar_cdc_tb;
       tgt_w_q.push_back(beat(base + 16 * k + 6, 16'hFFFF, 1'b1));
       tgt_ar_q.push_back(request(14'h2000 + k, base + 16 * k + 7, 0));
     end
-    repeat (60) @(posedge clk);
+    repeat (40) @(posedge clk);
     tgt_flush_isolated = !mesh;
     isolated_cycles = 0;
     watch_isolation = mesh;
@@ -1499,7 +1504,8 @@ module mar_cdc_tb;
     // Offer a read on each side in its first cycle after the reset. The side that was not reset
     // offers once the reset input is released, or for the target once the tile can take one.
     if (mesh) begin
-      tile_ar_q.push_front(request(8'hE1, base + 32'h0F00_0000, 0));
+      // Queue the read behind a request that is already presented, which must stay unchanged
+      tile_ar_q.insert(s_axi_arvalid ? 1 : 0, request(8'hE1, base + 32'h0F00_0000, 0));
       wait (!rst_n);
       wait (rst_n);
       @(negedge clk);
@@ -1567,7 +1573,7 @@ module mar_cdc_tb;
     foreach (seen_mem_ar[k]) begin
       if (seen_mem_ar[k].addr != base + 32'h0F00_0010) seen[CH_MAR].push_back(seen_mem_ar[k].addr);
     end
-    for (int k = 0; k < 40; k++) begin
+    for (int k = 0; k < 80; k++) begin
       sent[CH_SAW].push_back(base + 16 * k);
       sent[CH_SW].push_back(base + 16 * k + 1);
       sent[CH_SAR].push_back(base + 16 * k + 2);
@@ -1820,11 +1826,14 @@ module mar_cdc_tb;
     $display("Clock crossing test starting");
 
     // Power-on reset of both domains together, from random flop values
+    start_errors = errors;
     repeat (POWER_ON_CYCLES) @(posedge tile_clk);
     @(negedge clk);
     mesh_raw_rst_n = 1'b1;
     tile_rst_n = 1'b1;
-    start_errors = errors;
+    wait (!tile_delayed_rst_n);
+    wait (tile_delayed_rst_n);
+    powered = 1'b1;
     settle();
     check(!tile_isolated, "tile not isolated after power-on reset");
     finish_test("cdc.power_on", start_errors);
