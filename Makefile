@@ -38,11 +38,11 @@ test-unit:
 	@bash scripts/run_tests.sh unit
 
 test-top:
-	@bash scripts/run_tests.sh top
+	@JOBS=$(JOBS) bash scripts/run_tests.sh top
 
-# Performance targets at 6x6
+# Performance measurements at 6x6
 perf:
-	@bash scripts/run_tests.sh perf
+	@JOBS=$(JOBS) bash scripts/run_tests.sh perf
 
 # Proofs in SymbiYosys (outside CI until every unit runs at the top level)
 formal:

@@ -20,10 +20,10 @@ case "$set_name" in
     )
     ;;
   top)
-    suites=("top|bash dv/tb/run.sh quick")
+    suites=("top|bash dv/tb/run.sh test")
     ;;
   perf)
-    suites=("perf|bash dv/tb/run.sh perf")
+    suites=("perf|env TEST_TIMEOUT=${TEST_TIMEOUT:-5400} bash dv/tb/run.sh perf")
     ;;
   *)
     echo "unknown test set: $set_name" >&2

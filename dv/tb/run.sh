@@ -7,6 +7,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/tbv
 jobs=${JOBS:-2}
 mkdir -p "$build/logs"
+build=$(cd "$build" && pwd)
 
 # Tests as name, mesh size, test task and extra plusargs
 quick_tests=(
@@ -52,18 +53,23 @@ full_tests=(
 perf_tests=(
   "perf_latency 6 perf_latency"
   "perf_transpose 6 perf_transpose"
+  "perf_transpose_oe 6 perf_transpose_oe"
+  "perf_transpose_xy 6 perf_transpose_xy"
+  "perf_sweep 6 perf_sweep"
   "perf_uniform 6 perf_uniform"
 )
 
-# Design sources: the shipped file list, or TB_RTL for a stand-in
+# The three targets on a short window, and one full-size random run, for make test
+target_tests=(
+  "random_full_6x6 6 random_full"
+  "target_transpose_6x6 6 perf_transpose +WARMUP=2000 +WINDOW=3000"
+  "target_uniform_6x6 6 perf_uniform +WARMUP=2000 +WINDOW=3000"
+  "target_latency_6x6 6 perf_latency"
+)
+
+# Design sources: the shipped file list
 rtl_sources() {
-  if [ -n "${TB_RTL:-}" ]; then
-    echo "$TB_RTL"
-  elif [ -f "$root/rtl/mesh.f" ]; then
-    echo "-f $root/rtl/mesh.f"
-  else
-    find "$root/rtl" -name '*.v' ! -path '*/lint/*' | sort | tr '\n' ' '
-  fi
+  echo "-f $root/rtl/mesh.f"
 }
 
 # Unit checkers carry their own bind statements
@@ -71,29 +77,59 @@ unit_checkers() {
   (cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker | tr '\n' ' ')
 }
 
+# Split the generated C++ into small files so they compile in parallel and
+# ccache can reuse every file a change leaves alone. Verilator otherwise
+# concatenates its output into one file per job, which at 6x6 made a single
+# compiler process run for over 20 minutes.
+build_flags=(
+  --output-groups 0
+  --output-split 8000
+  --output-split-cfuncs 1000
+)
+
+# Compile the rarely run code (constructors, initial blocks) without optimization
+make_flags="OPT_FAST=${TB_OPT:--O1} OPT_GLOBAL=${TB_OPT:--O1} OPT_SLOW=-O0"
+if command -v ccache > /dev/null; then
+  make_flags+=" OBJCACHE=ccache"
+
+  # Let ccache take files compiled against Verilator's precompiled header
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+fi
+
+build_dir() {
+  echo "$build/mesh$1${TB_TAG:+-$TB_TAG}"
+}
+
 build_mesh() {
   local size=$1
-  local dir="$build/mesh$size"
+  local dir
+  local started
+  dir=$(build_dir "$size")
   if [ -n "${SKIP_BUILD:-}" ] && [ -x "$dir/mar_tb" ]; then
     echo "tbv: using the existing ${size}x${size} testbench in $dir"
     return 0
   fi
   echo "tbv: building the ${size}x${size} testbench in $dir"
+  started=$(date +%s)
+  # shellcheck disable=SC2046,SC2086
   (cd "$root" && timeout 3600 verilator --binary --timing --assert -j "$jobs" \
-    -MAKEFLAGS "OPT_FAST=${TB_OPT:--O1} OPT_GLOBAL=${TB_OPT:--O1}" \
+    "${build_flags[@]}" -MAKEFLAGS "$make_flags" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD \
+    -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD ${TB_VFLAGS:-} \
     +incdir+"$root/rtl/include" -GMESH_X="$size" -GMESH_Y="$size" \
     --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
+    dv/tb/mar_perf_probe.sv \
     $(unit_checkers) \
-    dv/tb/mar_tb_top.sv +incdir+"$root/dv/tb") > "$build/logs/build$size.log" 2>&1
+    dv/tb/mar_tb_top.sv +incdir+"$root/dv/tb") > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
   local status=$?
   if [ $status -ne 0 ]; then
-    grep -E '%Error' "$build/logs/build$size.log" | head -20
-    echo "tbv: build of the ${size}x${size} testbench failed (log in $build/logs/build$size.log)"
+    grep -E '%Error' "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" | head -20
+    echo "tbv: build of the ${size}x${size} testbench failed (log in $build/logs/build$size${TB_TAG:+-$TB_TAG}.log)"
+  else
+    echo "tbv: built the ${size}x${size} testbench in $(( $(date +%s) - started )) s"
   fi
   return $status
 }
@@ -107,12 +143,15 @@ run_one() {
   local seed
   local log="$build/logs/$name.log"
   local summary="$build/logs/$name.summary"
+  local started
   seed=$(( $(echo -n "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))
+  started=$(date +%s)
   {
     echo "tbv: running $name (${size}x${size}, seed $seed)"
-    (cd "$build" && timeout "${TEST_TIMEOUT:-900}" "$build/mesh$size/mar_tb" +TEST="$task" +LABEL="$name" \
+    (cd "$build" && timeout "${TEST_TIMEOUT:-900}" "$(build_dir "$size")/mar_tb" +TEST="$task" +LABEL="$name" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
-    grep -E '^\[|^\|| rate | latency|transpose|uniform' "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -80
+    echo "  run time $(( $(date +%s) - started )) s"
+    grep -E "^\\[|^\\|| rate | latency|transpose|uniform|^$name: " "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -400
     grep -E 'ERROR' "$log" | head -5 | sed 's/^/  /'
     if grep -qE "^PASS $name\$" "$log"; then
       echo "PASS $name"
@@ -129,7 +168,7 @@ run_one() {
 select_tests() {
   local wanted=$1
   local entry
-  for entry in "${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}"; do
+  for entry in "${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}" "${target_tests[@]}"; do
     [ "${entry%% *}" = "$wanted" ] && echo "$entry"
   done
 }
@@ -137,9 +176,10 @@ select_tests() {
 failed=0
 case "${1:-quick}" in
   quick) selected=("${quick_tests[@]}") ;;
+  test) selected=("${target_tests[@]}" "${quick_tests[@]}") ;;
   perf) selected=("${perf_tests[@]}") ;;
   full) selected=("${full_tests[@]}") ;;
-  all) selected=("${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}") ;;
+  all) selected=("${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}" "${target_tests[@]}") ;;
   *)
     selected=()
     for wanted in "$@"; do
