@@ -69,12 +69,14 @@ package mar_tb_pkg;
     endfunction
   endclass
 
+  `include "mar_perf.svh"
   `include "mar_axi_txn.svh"
   `include "mar_ref_model.svh"
   `include "mar_axi_manager.svh"
   `include "mar_axi_memory.svh"
   `include "mar_apb_driver.svh"
   `include "mar_env.svh"
+  `include "mar_perf_report.svh"
   `include "mar_tests.svh"
 
 endpackage

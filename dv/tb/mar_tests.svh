@@ -152,7 +152,10 @@ class mar_tests;
       "counters": counters();
       "regulator": regulator();
       "perf_latency": perf_latency();
-      "perf_transpose": perf_transpose();
+      "perf_transpose": perf_transpose(`MAR_MODE_DP);
+      "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
+      "perf_transpose_xy": perf_transpose(`MAR_MODE_XY);
+      "perf_sweep": perf_sweep();
       "perf_uniform": perf_uniform();
       default: begin
         $display("FAIL %s: no such test", label);
@@ -898,7 +901,7 @@ class mar_tests;
         end
       end
     end
-    $display("zero-load latency, injection link to ejection link");
+    $display("%s: zero-load latency of a single-flit packet, injection link to ejection link", label);
     $display("| hops | cycles | target |");
     for (hops = 0; hops <= env.mesh_x + env.mesh_y - 2; hops++) begin
       if (!worst.exists(hops)) begin
@@ -906,62 +909,129 @@ class mar_tests;
         continue;
       end
       $display("| %4d | %6d | %6d |%s", hops, worst[hops], 3 * hops + 4, worst[hops] != 3 * hops + 4 ? " missed" : "");
-      if (worst[hops] != 3 * hops + 4)
+      if (worst[hops] != 3 * hops + 4) begin
         mar_log::error($sformatf("%0d hops took %0d cycles, the specification gives exactly %0d", hops,
                                  worst[hops], 3 * hops + 4));
+        failures++;
+      end
     end
+    $display("%s: %0d of %0d hop counts off 3h+4", label, failures, env.mesh_x + env.mesh_y - 1);
   endtask
 
-  // Measure transpose reads of 256-byte blocks
-  task perf_transpose();
-    int warmup = 5000;
-    int window = 12000;
-    longint start_flits[64];
-    longint start_links[64][5];
-    real rate;
-    real worst = 1.0;
-    int source;
-    mar_probe::checkers_on = 1;
+  // Start transpose reads of 256-byte blocks on every tile
+  task start_transpose(int cycles);
     foreach (env.managers[tile]) env.managers[tile].max_reads = 32;
     for (int x = 0; x < env.mesh_x; x++) begin
       for (int y = 0; y < env.mesh_y; y++) begin
         automatic int tile = env.node(x, y);
         automatic int dest = env.node(env.mesh_x - 1 - x, env.mesh_y - 1 - y);
         fork
-          feed_reads(tile, dest, warmup + window + 2000);
+          feed_reads(tile, dest, cycles);
         join_none
       end
     end
-    env.mesh_cycles(warmup);
+  endtask
+
+  function string mode_name(int mode);
+    return mode == `MAR_MODE_XY ? "XY" : mode == `MAR_MODE_OE ? "odd-even" : "dual-path";
+  endfunction
+
+  function void read_rates(mar_perf_report report, output real rates[64], output real lowest,
+                           output real mean, output int slowest);
+    lowest = 1.0;
+    mean = 0;
+    slowest = 0;
     for (int tile = 0; tile < nodes; tile++) begin
-      start_flits[tile] = mar_probe::out_data_flits[tile][0][1];
-      for (int port = 1; port < 5; port++) start_links[tile][port] = mar_probe::out_data_flits[tile][port][1] + mar_probe::out_flits[tile][port][0];
-    end
-    env.mesh_cycles(window);
-    $display("transpose: read data flits per cycle at each tile, target 0.22");
-    $display("| tile | x | y | flits per cycle |");
-    for (int tile = 0; tile < nodes; tile++) begin
-      rate = real'(mar_probe::out_data_flits[tile][0][1] - start_flits[tile]) / window;
-      $display("| %4d | %0d | %0d | %15.3f |%s", tile, tile % env.mesh_x, tile / env.mesh_x, rate, rate < 0.22 ? " missed" : "");
-      if (rate < worst) worst = rate;
-    end
-    $display("transpose: load of the links that cross the middle cuts, flits per cycle");
-    $display("| from | port | load |");
-    for (int tile = 0; tile < nodes; tile++) begin
-      int x = tile % env.mesh_x;
-      int y = tile / env.mesh_x;
-      for (int port = 1; port < 5; port++) begin
-        bit crossing = (port == `MAR_PORT_EAST && x == env.mesh_x / 2 - 1) ||
-                       (port == `MAR_PORT_WEST && x == env.mesh_x / 2) ||
-                       (port == `MAR_PORT_NORTH && y == env.mesh_y / 2 - 1) ||
-                       (port == `MAR_PORT_SOUTH && y == env.mesh_y / 2);
-        if (crossing)
-          $display("| (%0d,%0d) | %s | %5.3f |", x, y, port == 1 ? "north" : port == 2 ? "east" : port == 3 ? "south" : "west",
-                   real'(mar_probe::out_data_flits[tile][port][1] + mar_probe::out_flits[tile][port][0] - start_links[tile][port]) / window);
+      rates[tile] = report.read_rate(tile);
+      mean += rates[tile] / nodes;
+      if (rates[tile] < lowest) begin
+        lowest = rates[tile];
+        slowest = tile;
       end
     end
-    $display("transpose: lowest tile rate %0.3f, target 0.22", worst);
-    if (worst < 0.22) mar_log::error($sformatf("transpose rate %0.3f below the 0.22 target", worst));
+  endfunction
+
+  // Measure transpose reads in one routing mode; the target applies to dual-path mode
+  task perf_transpose(int mode);
+    int warmup = 5000;
+    int window = 12000;
+    real rates[64];
+    real lowest;
+    real mean;
+    int slowest;
+    mar_perf_report report = new(env, label);
+    void'($value$plusargs("WARMUP=%d", warmup));
+    void'($value$plusargs("WINDOW=%d", window));
+    if (mode != `MAR_MODE_DP) env.set_mode_all(mode);
+    env.progress($sformatf("transpose reads in %s mode, warm-up %0d, window %0d cycles", mode_name(mode), warmup,
+                           window));
+    report.start_monitors();
+    start_transpose(warmup + window + 2000);
+    env.mesh_cycles(warmup);
+    report.open_window();
+    env.mesh_cycles(window);
+    report.close_window();
+
+    read_rates(report, rates, lowest, mean, slowest);
+    report.grid($sformatf("read data flits per cycle at each tile, %s mode", mode_name(mode)), rates);
+    report.line($sformatf("%s mode: lowest tile %0.3f (tile %0d), mean %0.3f data flits per cycle, target 0.22 in dual-path mode",
+                          mode_name(mode), lowest, slowest, mean));
+    report.link_table("load of every mesh link, both classes, flits per cycle", -1);
+    report.choice_table();
+    report.interface_table();
+    report.wait_summary(1);
+    if (mode == `MAR_MODE_DP && lowest < 0.22)
+      mar_log::error($sformatf("transpose rate %0.3f at tile %0d below the 0.22 target", lowest, slowest));
+    if (lowest == 0) mar_log::error($sformatf("tile %0d received no read data in the window", slowest));
+  endtask
+
+  // Sweep the congestion threshold under transpose reads in dual-path mode
+  task perf_sweep();
+    int warmup = 1500;
+    int window = 4000;
+    real rates[64];
+    real lowest;
+    real mean;
+    real best = 0;
+    int best_threshold = 0;
+    int slowest;
+    mar_perf_report report = new(env, label);
+    void'($value$plusargs("WARMUP=%d", warmup));
+    void'($value$plusargs("WINDOW=%d", window));
+    env.progress($sformatf("threshold sweep, warm-up %0d and window %0d cycles per threshold", warmup, window));
+    report.start_monitors();
+    start_transpose(3000 + (`MAR_THRESH_MAX + 1) * (warmup + window + 200) + 2000);
+    env.mesh_cycles(3000);
+    for (int threshold = 0; threshold <= `MAR_THRESH_MAX; threshold++) begin
+      real busiest = 0;
+      longint choices = 0;
+      longint off = 0;
+      for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_THRESH, 32'(threshold));
+      env.mesh_cycles(warmup);
+      report.open_window();
+      env.mesh_cycles(window);
+      report.close_window();
+      read_rates(report, rates, lowest, mean, slowest);
+      for (int tile = 0; tile < nodes; tile++) begin
+        choices += mar_perf::two_way[tile];
+        off += mar_perf::off_path[tile];
+        for (int port = 1; port < 5; port++)
+          if (!report.edge_port(tile, port) && report.link_load(tile, port, 0) + report.link_load(tile, port, 1) > busiest)
+            busiest = report.link_load(tile, port, 0) + report.link_load(tile, port, 1);
+      end
+      if (threshold == 0) begin
+        report.line("transpose reads in dual-path mode against THRESH, data flits per cycle");
+        $display("| THRESH | lowest | slowest tile | mean  | busiest link | off PATH axis |");
+      end
+      $display("| %6d | %6.3f | %12d | %5.3f | %12.3f | %12.1f%% |", threshold, lowest, slowest, mean, busiest,
+               choices == 0 ? 0.0 : 100.0 * off / choices);
+      if (lowest > best) begin
+        best = lowest;
+        best_threshold = threshold;
+      end
+    end
+    report.line($sformatf("best lowest tile %0.3f at THRESH %0d, target 0.22", best, best_threshold));
+    if (best < 0.22) mar_log::error($sformatf("no threshold reaches the 0.22 transpose target, best %0.3f", best));
   endtask
 
   // Keep a tile's reads queued for a number of cycles
@@ -981,10 +1051,14 @@ class mar_tests;
   task perf_uniform();
     int warmup = 5000;
     int window = 12000;
-    longint start_flits[64];
-    real rate;
-    real worst = 1.0;
-    real total = 0;
+    real rates[64];
+    real lowest = 1.0;
+    real mean = 0;
+    int slowest = 0;
+    mar_perf_report report = new(env, label);
+    void'($value$plusargs("WARMUP=%d", warmup));
+    void'($value$plusargs("WINDOW=%d", window));
+    env.progress($sformatf("uniform random writes, warm-up %0d, window %0d cycles", warmup, window));
     foreach (env.managers[tile]) begin
       env.managers[tile].max_writes = 32;
       env.managers[tile].early_w_percent = 100;
@@ -996,18 +1070,26 @@ class mar_tests;
       join_none
     end
     env.mesh_cycles(warmup);
-    for (int tile = 0; tile < nodes; tile++) start_flits[tile] = mar_probe::in_flits[tile][0][0];
+    report.open_window();
     env.mesh_cycles(window);
-    $display("uniform random writes: request flits accepted per tile per cycle, target 0.40");
-    $display("| tile | flits per cycle |");
+    report.close_window();
+
     for (int tile = 0; tile < nodes; tile++) begin
-      rate = real'(mar_probe::in_flits[tile][0][0] - start_flits[tile]) / window;
-      total += rate;
-      $display("| %4d | %15.3f |", tile, rate);
-      if (rate < worst) worst = rate;
+      rates[tile] = report.inject_rate(tile, 0);
+      mean += rates[tile] / nodes;
+      if (rates[tile] < lowest) begin
+        lowest = rates[tile];
+        slowest = tile;
+      end
     end
-    $display("uniform random writes: mean %0.3f, lowest %0.3f flits per tile per cycle, target 0.40", total / nodes, worst);
-    if (total / nodes < 0.40) mar_log::error($sformatf("uniform write rate %0.3f below the 0.40 target", total / nodes));
+    report.grid("request flits accepted on the injection link per cycle at each tile", rates);
+    report.line($sformatf("mean %0.3f, lowest %0.3f (tile %0d) flits per tile per cycle, target 0.40", mean, lowest,
+                          slowest));
+    report.ejection_table(0);
+    report.link_table("request-class load of every mesh link, flits per cycle", 0);
+    report.wait_summary(0);
+    report.tail_table();
+    if (mean < 0.40) mar_log::error($sformatf("uniform write rate %0.3f below the 0.40 target", mean));
   endtask
 
   task feed_writes(int tile, int cycles);

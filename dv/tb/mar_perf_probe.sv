@@ -1,0 +1,152 @@
+// Router performance probe
+
+`include "mar_defs.vh"
+
+module mar_perf_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic [`MAR_COORD_W-1:0] node_x,
+    input logic [`MAR_COORD_W-1:0] node_y,
+    input logic [`MAR_PORTS-1:0] s_flit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] s_flit_vc,
+    input logic [`MAR_PORTS-1:0] s_flit_head,
+    input logic [`MAR_PORTS-1:0] s_flit_tail,
+    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
+    input logic [`MAR_PORTS-1:0] m_flit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
+    input logic [`MAR_PORTS-1:0] m_flit_head,
+    input logic [`MAR_PORTS-1:0] m_flit_tail,
+    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
+    input logic [`MAR_PORTS-1:0] m_credit_valid,
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
+);
+  import mar_tb_pkg::*;
+
+  typedef logic [`MAR_H_USED_W-1:`MAR_SET_W] key_t;
+
+  // Arrival cycles per input VC, and the input VC behind each output VC
+  longint arrived[`MAR_PORTS][`MAR_NUM_VC][$];
+  int head_from[key_t][$];
+  int feeds[`MAR_PORTS][`MAR_NUM_VC];
+
+  // Write packets open on the injection and ejection links
+  key_t injecting[`MAR_NUM_VC];
+  key_t ejecting[`MAR_NUM_VC];
+  int ejecting_hops[`MAR_NUM_VC];
+
+  // Flits on the ejection link not yet given back as credits
+  int eject_owed[`MAR_NUM_VC];
+
+  int node;
+  bit armed = 0;
+
+  function automatic bit write_request(logic [`MAR_FLIT_W-1:0] head);
+    return head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ;
+  endfunction
+
+  function automatic int hops(logic [`MAR_FLIT_W-1:0] head);
+    int step_x = int'(head[`MAR_H_DST_X]) - int'(head[`MAR_H_SRC_X]);
+    int step_y = int'(head[`MAR_H_DST_Y]) - int'(head[`MAR_H_SRC_Y]);
+    return (step_x < 0 ? -step_x : step_x) + (step_y < 0 ? -step_y : step_y);
+  endfunction
+
+  // Note an arriving flit
+  task automatic arrive(int port, int vc, logic head, logic tail, logic [`MAR_FLIT_W-1:0] data);
+    key_t key = data[`MAR_H_USED_W-1:`MAR_SET_W];
+    arrived[port][vc].push_back(mar_probe::mesh_cycle);
+    if (head) head_from[key].push_back(port * `MAR_NUM_VC + vc);
+    if (port != `MAR_PORT_LOCAL || vc / 2 != 0) return;
+
+    // Count the reorder-buffer slots a read reserves
+    if (head && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ) mar_perf::read_flits_issued[node] += int'(data[`MAR_H_FLITS]);
+
+    // Time write packets from the injection link
+    if (head && write_request(data)) begin
+      injecting[vc] = key;
+      mar_perf::head_injected[key] = mar_probe::mesh_cycle;
+    end
+    if (tail && !head && mar_perf::head_injected.exists(injecting[vc]))
+      mar_perf::tail_injected[injecting[vc]] = mar_probe::mesh_cycle;
+  endtask
+
+  // Match a leaving flit with its arrival and count its wait beyond the three-cycle hop
+  task automatic leave(int port, int vc, logic head, logic tail, logic [`MAR_FLIT_W-1:0] data);
+    key_t key = data[`MAR_H_USED_W-1:`MAR_SET_W];
+    int source;
+    longint waited;
+    if (head) begin
+      if (!head_from.exists(key) || head_from[key].size() == 0) return;
+      feeds[port][vc] = head_from[key].pop_front();
+      if (head_from[key].size() == 0) head_from.delete(key);
+      if (port != `MAR_PORT_LOCAL) mar_perf::note_choice(node, int'(node_x), int'(node_y), port, data);
+    end
+    source = feeds[port][vc];
+    if (source < 0 || arrived[source / `MAR_NUM_VC][source % `MAR_NUM_VC].size() == 0) return;
+    waited = mar_probe::mesh_cycle - arrived[source / `MAR_NUM_VC][source % `MAR_NUM_VC].pop_front() - 3;
+    mar_perf::wait_cycles[node][port][vc / 2] += waited;
+    mar_perf::waited_flits[node][port][vc / 2]++;
+    if (tail) feeds[port][vc] = -1;
+    if (port != `MAR_PORT_LOCAL || vc / 2 != 0) return;
+
+    // Time write packets to the ejection link
+    if (head && write_request(data)) begin
+      ejecting[vc] = key;
+      ejecting_hops[vc] = hops(data);
+    end
+    if (tail && !head && mar_perf::tail_injected.exists(ejecting[vc])) begin
+      mar_perf::note_tail(mar_probe::mesh_cycle - mar_perf::tail_injected[ejecting[vc]] + 1,
+                          mar_probe::mesh_cycle - mar_perf::head_injected[ejecting[vc]] + 1, ejecting_hops[vc]);
+      mar_perf::tail_injected.delete(ejecting[vc]);
+      mar_perf::head_injected.delete(ejecting[vc]);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
+    if (!rst_n) begin
+      foreach (arrived[port, vc]) begin
+        arrived[port][vc].delete();
+        feeds[port][vc] = -1;
+      end
+      head_from.delete();
+      foreach (eject_owed[vc]) eject_owed[vc] = 0;
+      armed = 1;
+    end else if (armed) begin
+      for (int port = 0; port < `MAR_PORTS; port++)
+        if (s_flit_valid[port])
+          arrive(port, int'(s_flit_vc[port*`MAR_VC_W+:`MAR_VC_W]), s_flit_head[port], s_flit_tail[port],
+                 s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W]);
+      for (int port = 0; port < `MAR_PORTS; port++)
+        if (m_flit_valid[port])
+          leave(port, int'(m_flit_vc[port*`MAR_VC_W+:`MAR_VC_W]), m_flit_head[port], m_flit_tail[port],
+                m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W]);
+
+      // Count cycles with an ejection VC out of credit
+      if (m_flit_valid[`MAR_PORT_LOCAL]) eject_owed[int'(m_flit_vc[`MAR_VC_W-1:0])]++;
+      if (m_credit_valid[`MAR_PORT_LOCAL]) eject_owed[int'(m_credit_vc[`MAR_VC_W-1:0])]--;
+      for (int class_index = 0; class_index < 2; class_index++)
+        if (eject_owed[2*class_index] >= `MAR_VC_DEPTH || eject_owed[2*class_index+1] >= `MAR_VC_DEPTH)
+          mar_perf::eject_full_cycles[node][class_index]++;
+    end
+  end
+
+endmodule
+
+bind mar_router mar_perf_probe u_perf_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .node_x(node_x),
+    .node_y(node_y),
+    .s_flit_valid(s_flit_valid),
+    .s_flit_vc(s_flit_vc),
+    .s_flit_head(s_flit_head),
+    .s_flit_tail(s_flit_tail),
+    .s_flit_data(s_flit_data),
+    .m_flit_valid(m_flit_valid),
+    .m_flit_vc(m_flit_vc),
+    .m_flit_head(m_flit_head),
+    .m_flit_tail(m_flit_tail),
+    .m_flit_data(m_flit_data),
+    .m_credit_valid(m_credit_valid),
+    .m_credit_vc(m_credit_vc)
+);

@@ -1,0 +1,298 @@
+// Performance windows and reports
+
+class mar_perf_report;
+  mar_env env;
+  string label;
+  int nodes;
+
+  // Count AXI handshakes per tile, from the port monitors
+  longint s_reads_issued[64];
+  longint s_reads_done[64];
+  longint s_read_beats[64];
+  longint m_reads_issued[64];
+  longint m_reads_done[64];
+
+  // Sum occupancy per tile over the window, sampled every mesh cycle
+  longint s_inflight_sum[64];
+  longint s_inflight_max[64];
+  longint m_inflight_sum[64];
+  longint m_inflight_max[64];
+  longint rob_reserved_sum[64];
+  longint rob_reserved_max[64];
+  longint rob_filled_sum[64];
+  longint rob_filled_max[64];
+  longint samples = 0;
+  bit sampling = 0;
+
+  // Keep link counts from the start of the window
+  longint start_flits[64][5][2];
+  longint start_data_flits[64][5][2];
+  longint start_in_flits[64][5][2];
+  longint start_cycle;
+  int window;
+
+  function new(mar_env env, string label);
+    this.env = env;
+    this.label = label;
+    nodes = env.nodes;
+  endfunction
+
+  function void line(string text);
+    $display("%s: %s", label, text);
+  endfunction
+
+  // Watch s_axi and m_axi reads on every tile, and sample occupancy every mesh cycle
+  task start_monitors();
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        watch_manager(index);
+        watch_memory(index);
+      join_none
+    end
+    fork
+      sample_loop();
+    join_none
+  endtask
+
+  task watch_manager(int tile);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    forever begin
+      @(posedge port.clk);
+      if (port.arvalid && port.arready) s_reads_issued[tile]++;
+      if (port.rvalid && port.rready) begin
+        s_read_beats[tile]++;
+        if (port.rlast) s_reads_done[tile]++;
+      end
+    end
+  endtask
+
+  task watch_memory(int tile);
+    virtual mar_axi_if #(.ID_W(14)) port = env.memories[tile].vif;
+    forever begin
+      @(posedge port.clk);
+      if (port.arvalid && port.arready) m_reads_issued[tile]++;
+      if (port.rvalid && port.rready && port.rlast) m_reads_done[tile]++;
+    end
+  endtask
+
+  // Estimate reorder-buffer use from the links and s_axi, for the 16-byte beats these tests use.
+  // Slots are reserved before the request is injected, so the estimate trails by a few cycles,
+  // and a slot counts as free once its first beat has left.
+  task sample_loop();
+    longint value;
+    forever begin
+      env.mesh_cycles(1);
+      if (!sampling) continue;
+      samples++;
+      for (int tile = 0; tile < nodes; tile++) begin
+        value = s_reads_issued[tile] - s_reads_done[tile];
+        s_inflight_sum[tile] += value;
+        if (value > s_inflight_max[tile]) s_inflight_max[tile] = value;
+        value = m_reads_issued[tile] - m_reads_done[tile];
+        m_inflight_sum[tile] += value;
+        if (value > m_inflight_max[tile]) m_inflight_max[tile] = value;
+        value = mar_perf::read_flits_issued[tile] - (s_read_beats[tile] + 1) / 2;
+        rob_reserved_sum[tile] += value;
+        if (value > rob_reserved_max[tile]) rob_reserved_max[tile] = value;
+        value = mar_probe::out_data_flits[tile][0][1] - (s_read_beats[tile] + 1) / 2;
+        rob_filled_sum[tile] += value;
+        if (value > rob_filled_max[tile]) rob_filled_max[tile] = value;
+      end
+    end
+  endtask
+
+  // Open a measurement window
+  function void open_window();
+    mar_perf::clear();
+    foreach (start_flits[node, port, class_index]) begin
+      start_flits[node][port][class_index] = mar_probe::out_flits[node][port][class_index];
+      start_data_flits[node][port][class_index] = mar_probe::out_data_flits[node][port][class_index];
+      start_in_flits[node][port][class_index] = mar_probe::in_flits[node][port][class_index];
+    end
+    for (int tile = 0; tile < 64; tile++) begin
+      s_inflight_sum[tile] = 0;
+      s_inflight_max[tile] = 0;
+      m_inflight_sum[tile] = 0;
+      m_inflight_max[tile] = 0;
+      rob_reserved_sum[tile] = 0;
+      rob_reserved_max[tile] = 0;
+      rob_filled_sum[tile] = 0;
+      rob_filled_max[tile] = 0;
+    end
+    samples = 0;
+    sampling = 1;
+    start_cycle = mar_probe::mesh_cycle;
+  endfunction
+
+  function void close_window();
+    sampling = 0;
+    window = int'(mar_probe::mesh_cycle - start_cycle);
+  endfunction
+
+  // Read window figures
+  function real read_rate(int tile);
+    return real'(mar_probe::out_data_flits[tile][0][1] - start_data_flits[tile][0][1]) / window;
+  endfunction
+
+  function real inject_rate(int tile, int class_index);
+    return real'(mar_probe::in_flits[tile][0][class_index] - start_in_flits[tile][0][class_index]) / window;
+  endfunction
+
+  function real link_load(int tile, int port, int class_index);
+    return real'(mar_probe::out_flits[tile][port][class_index] - start_flits[tile][port][class_index]) / window;
+  endfunction
+
+  function bit edge_port(int tile, int port);
+    int x = tile % env.mesh_x;
+    int y = tile / env.mesh_x;
+    case (port)
+      `MAR_PORT_NORTH: return y == env.mesh_y - 1;
+      `MAR_PORT_EAST: return x == env.mesh_x - 1;
+      `MAR_PORT_SOUTH: return y == 0;
+      default: return x == 0;
+    endcase
+  endfunction
+
+  // Print per-tile figures as a grid, north row first
+  function void grid(string title, real values[64]);
+    string row;
+    line(title);
+    row = "| y\\x |";
+    for (int x = 0; x < env.mesh_x; x++) row = {row, $sformatf(" %5d |", x)};
+    $display("%s", row);
+    for (int y = env.mesh_y - 1; y >= 0; y--) begin
+      row = $sformatf("| %3d |", y);
+      for (int x = 0; x < env.mesh_x; x++) row = {row, $sformatf(" %5.3f |", values[env.node(x, y)])};
+      $display("%s", row);
+    end
+  endfunction
+
+  function string load_cell(int tile, int port, int class_index);
+    real load;
+    if (edge_port(tile, port)) return "     - ";
+    if (class_index < 0) load = link_load(tile, port, 0) + link_load(tile, port, 1);
+    else load = link_load(tile, port, class_index);
+    return $sformatf(" %5.3f ", load);
+  endfunction
+
+  // Print the load of every mesh link, leaving each node, in flits per cycle
+  function void link_table(string title, int class_index);
+    real worst = 0;
+    string where = "";
+    line(title);
+    $display("| node | x | y | north | east  | south | west  |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      $display("| %4d | %0d | %0d |%s|%s|%s|%s|", tile, tile % env.mesh_x, tile / env.mesh_x,
+               load_cell(tile, `MAR_PORT_NORTH, class_index), load_cell(tile, `MAR_PORT_EAST, class_index),
+               load_cell(tile, `MAR_PORT_SOUTH, class_index), load_cell(tile, `MAR_PORT_WEST, class_index));
+      for (int port = 1; port < 5; port++) begin
+        real load = class_index < 0 ? link_load(tile, port, 0) + link_load(tile, port, 1) :
+            link_load(tile, port, class_index);
+        if (!edge_port(tile, port) && load > worst) begin
+          worst = load;
+          where = $sformatf("(%0d,%0d) port %0d", tile % env.mesh_x, tile / env.mesh_x, port);
+        end
+      end
+    end
+    line($sformatf("busiest link %5.3f flits per cycle, leaving %s", worst, where));
+  endfunction
+
+  // Print the loose heads that had two admissible outputs, per router
+  function void choice_table();
+    longint choices = 0;
+    longint off = 0;
+    line("loose heads with two admissible outputs, per router");
+    $display("| node | x | y | two-way | off PATH axis | took Y |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      $display("| %4d | %0d | %0d | %7d | %13d | %6d |", tile, tile % env.mesh_x, tile / env.mesh_x,
+               mar_perf::two_way[tile], mar_perf::off_path[tile], mar_perf::took_y[tile]);
+      choices += mar_perf::two_way[tile];
+      off += mar_perf::off_path[tile];
+    end
+    line($sformatf("%0d two-way loose heads, %0d (%0.1f%%) left off their PATH axis", choices, off,
+                   choices == 0 ? 0.0 : 100.0 * off / choices));
+  endfunction
+
+  // Print reads in flight and reorder-buffer use against the interface limits
+  function void interface_table();
+    real worst_inflight = 0;
+    real worst_rob = 0;
+    line($sformatf("reads in flight and reorder-buffer flits, mean and peak over %0d cycles", samples));
+    $display("| tile | s_axi reads | peak | m_axi reads | peak | ROB reserved | peak | ROB filled | peak |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      real inflight = real'(s_inflight_sum[tile]) / samples;
+      real reserved = real'(rob_reserved_sum[tile]) / samples;
+      $display("| %4d | %11.1f | %4d | %11.1f | %4d | %12.1f | %4d | %10.1f | %4d |", tile, inflight,
+               s_inflight_max[tile], real'(m_inflight_sum[tile]) / samples, m_inflight_max[tile], reserved,
+               rob_reserved_max[tile], real'(rob_filled_sum[tile]) / samples, rob_filled_max[tile]);
+      if (s_inflight_max[tile] > worst_inflight) worst_inflight = s_inflight_max[tile];
+      if (rob_reserved_max[tile] > worst_rob) worst_rob = rob_reserved_max[tile];
+    end
+    line($sformatf("peak reads in flight %0.0f of 32, peak ROB reservation %0.0f of 128 flits", worst_inflight,
+                   worst_rob));
+  endfunction
+
+  // Print ejection use and waits of one class per target
+  function void ejection_table(int class_index);
+    line($sformatf("class %0d ejection link per target: use, wait per flit beyond the three-cycle hop, cycles with a VC out of credit",
+                   class_index));
+    $display("| tile | flits per cycle | wait per flit | VC full cycles |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      longint flits = mar_perf::waited_flits[tile][0][class_index];
+      $display("| %4d | %15.3f | %13.2f | %14d |", tile, link_load(tile, 0, class_index),
+               flits == 0 ? 0.0 : real'(mar_perf::wait_cycles[tile][0][class_index]) / flits,
+               mar_perf::eject_full_cycles[tile][class_index]);
+    end
+  endfunction
+
+  // Print the mean wait per flit on every mesh output of one class
+  function void wait_summary(int class_index);
+    longint cycles = 0;
+    longint flits = 0;
+    longint eject_cycles = 0;
+    longint eject_flits = 0;
+    for (int tile = 0; tile < nodes; tile++) begin
+      for (int port = 1; port < 5; port++) begin
+        cycles += mar_perf::wait_cycles[tile][port][class_index];
+        flits += mar_perf::waited_flits[tile][port][class_index];
+      end
+      eject_cycles += mar_perf::wait_cycles[tile][0][class_index];
+      eject_flits += mar_perf::waited_flits[tile][0][class_index];
+    end
+    line($sformatf("class %0d wait per flit beyond the three-cycle hop: %0.2f cycles on mesh links, %0.2f on ejection links",
+                   class_index, flits == 0 ? 0.0 : real'(cycles) / flits,
+                   eject_flits == 0 ? 0.0 : real'(eject_cycles) / eject_flits));
+  endfunction
+
+  // Print how long write packets stay in the network, by hop count
+  function void tail_table();
+    int count[11];
+    longint tail_sum[11];
+    longint packet_sum[11];
+    int sorted[$];
+    int total = mar_perf::tail_cycles.size();
+    line("write packets, tail injection to tail ejection and head injection to tail ejection, both cycles counted");
+    $display("| hops | packets | tail cycles | packet cycles | zero load 3h+4 |");
+    foreach (mar_perf::tail_cycles[index]) begin
+      int hops = mar_perf::packet_hops[index];
+      if (hops > 10) continue;
+      count[hops]++;
+      tail_sum[hops] += mar_perf::tail_cycles[index];
+      packet_sum[hops] += mar_perf::packet_cycles[index];
+    end
+    for (int hops = 0; hops <= 10; hops++)
+      if (count[hops] > 0)
+        $display("| %4d | %7d | %11.1f | %13.1f | %14d |", hops, count[hops], real'(tail_sum[hops]) / count[hops],
+                 real'(packet_sum[hops]) / count[hops], 3 * hops + 4);
+    if (total == 0) begin
+      mar_log::error("no write packet was timed through the network");
+      return;
+    end
+    sorted = mar_perf::tail_cycles;
+    sorted.sort();
+    line($sformatf("%0d write packets: tail in the network median %0d, 90th percentile %0d, longest %0d cycles", total,
+                   sorted[total / 2], sorted[total * 9 / 10], sorted[total - 1]));
+  endfunction
+
+endclass
