@@ -28,6 +28,7 @@ module mar_ni_port_checker (
     input logic s_rsp_flit_tail,
     input logic [`MAR_FLIT_W-1:0] s_rsp_flit_data,
     input logic s_rsp_flit_ready,
+    input logic [1:0] s_rsp_flit_credit,
     input logic m_req_flit_valid,
     input logic m_req_flit_lane,
     input logic m_req_credit_valid,
@@ -96,6 +97,16 @@ module mar_ni_port_checker (
       else $error("ejection credits of VC %0d out of range: %0d", vc, owed[vc]);
     end
   endgenerate
+
+  // Check the response lanes shown to the target side. The flit on the link
+  // was granted a cycle ago, so its credit is already spent.
+  a_response_credit_shown :
+  assert property (@(posedge clk) disable iff (!checking)
+      s_rsp_flit_credit[0] == (credit[{`MAR_CLASS_RSP, 1'b0}] -
+      int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_RSP, 1'b0}) > 0) &&
+      s_rsp_flit_credit[1] == (credit[{`MAR_CLASS_RSP, 1'b1}] -
+      int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_RSP, 1'b1}) > 0))
+  else $error("response lane credits shown as %b", s_rsp_flit_credit);
 
   // Check wormhole order on the injection link
   a_packet_order :

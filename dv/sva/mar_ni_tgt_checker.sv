@@ -17,6 +17,7 @@ module mar_ni_tgt_checker (
     input logic m_flit_tail,
     input logic [`MAR_FLIT_W-1:0] m_flit_data,
     input logic m_flit_ready,
+    input logic [1:0] m_flit_credit,
     input logic [`MAR_M_ID_W-1:0] m_axi_awid,
     input logic [`MAR_ADDR_W-1:0] m_axi_awaddr,
     input logic [`MAR_LEN_W-1:0] m_axi_awlen,
@@ -48,10 +49,27 @@ module mar_ni_tgt_checker (
     input logic [3:0] rtab_valid,
     input logic wtab_hit_any,
     input logic wtab_b_valid,
-    input logic [7:0] wtab_valid,
-    input logic [3:0] wtab_reserved,
+    input logic [15:0] wtab_valid,
+    input logic [3:0] wtab_reserved0,
+    input logic [3:0] wtab_reserved1,
     input logic wtab_queue_push,
-    input logic wtab_queue_ready
+    input logic wtab_queue_lane,
+    input logic [1:0] wtab_queue_ready,
+    input logic [1:0] lane_out_valid,
+    input logic [7:0] store_used,
+    input logic store_write,
+    input logic store_slot_filled,
+    input logic store_write_bank,
+    input logic store_read,
+    input logic store_read_bank,
+    input logic store_prefetch_push,
+    input logic store_prefetch_ready,
+    input logic rtab_word_write,
+    input logic rtab_write_bank,
+    input logic rtab_read,
+    input logic rtab_read_bank,
+    input logic [1:0] rtab_out_push,
+    input logic [1:0] rtab_out_ready
 );
 
   // Start checking after the first reset, because the reset synchronizer
@@ -71,9 +89,8 @@ module mar_ni_tgt_checker (
 
   // Count flits held per ejection lane
   int held[2];
-  logic in_packet;
-  logic packet_lane;
-  int data_left;
+  logic [1:0] in_packet;
+  int data_left[2];
   logic [`MAR_RESP_W-1:0] head_resp;
   logic [`MAR_FLITS_W-1:0] head_flits;
 
@@ -84,22 +101,21 @@ module mar_ni_tgt_checker (
     if (!rst_n) begin
       held[0] <= 0;
       held[1] <= 0;
-      in_packet <= 1'b0;
-      packet_lane <= 1'b0;
-      data_left <= 0;
+      in_packet <= 2'b00;
+      data_left[0] <= 0;
+      data_left[1] <= 0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         held[lane] <= held[lane] + int'(s_flit_valid && s_flit_lane == lane[0]) -
             int'(s_credit_valid && s_credit_lane == lane[0]);
       end
       if (m_flit_valid && m_flit_ready) begin
-        in_packet <= !m_flit_tail;
+        in_packet[m_flit_lane] <= !m_flit_tail;
         if (m_flit_head) begin
-          packet_lane <= m_flit_lane;
-          data_left <= (m_flit_data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP && head_resp != `MAR_RESP_SLVERR && head_resp != `MAR_RESP_DECERR) ?
+          data_left[m_flit_lane] <= (m_flit_data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP && head_resp != `MAR_RESP_SLVERR && head_resp != `MAR_RESP_DECERR) ?
               int'(head_flits) : 0;
         end else begin
-          data_left <= data_left - 1;
+          data_left[m_flit_lane] <= data_left[m_flit_lane] - 1;
         end
       end
     end
@@ -183,40 +199,63 @@ module mar_ni_tgt_checker (
   else $error("B with no outstanding write of its ID");
 
   a_write_reserve :
-  assert property (@(posedge clk) disable iff (!checking) wtab_reserved <= 4'd8)
+  assert property (@(posedge clk) disable iff (!checking) wtab_reserved0 <= 4'd8 && wtab_reserved1 <= 4'd8)
   else $error("write response space over-reserved");
 
   a_write_queue :
-  assert property (@(posedge clk) disable iff (!checking) wtab_queue_push |-> wtab_queue_ready)
+  assert property (@(posedge clk) disable iff (!checking) wtab_queue_push |-> wtab_queue_ready[wtab_queue_lane])
   else $error("write response queue overflow");
 
-  // Response packets
+  // Write data store
+  a_store_bound :
+  assert property (@(posedge clk) disable iff (!checking) store_used <= 8'd128)
+  else $error("write data store over-allocated: %0d slots", store_used);
+
+  a_store_slot_free :
+  assert property (@(posedge clk) disable iff (!checking) store_write |-> !store_slot_filled)
+  else $error("write data stored over a flit not yet sent");
+
+  a_store_bank :
+  assert property (@(posedge clk) disable iff (!checking)
+      !(store_write && store_read && store_write_bank == store_read_bank))
+  else $error("write data store bank written and read in one cycle");
+
+  a_store_prefetch :
+  assert property (@(posedge clk) disable iff (!checking) store_prefetch_push |-> store_prefetch_ready)
+  else $error("write data prefetch overflow");
+
+  // Read response buffer
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (!checking)
+      !(rtab_word_write && rtab_read && rtab_write_bank == rtab_read_bank))
+  else $error("read response bank written and read in one cycle");
+
+  a_read_out :
+  assert property (@(posedge clk) disable iff (!checking) (rtab_out_push & ~rtab_out_ready) == 2'b00)
+  else $error("read response lane queue overflow");
+
+  // Response packets, contiguous within each lane
   a_packet_contiguous :
-  assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> m_flit_head == !in_packet)
+  assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> m_flit_head == !in_packet[m_flit_lane])
   else $error("response flit out of packet order");
 
   a_read_flit_count :
   assert property (@(posedge clk) disable iff (!checking)
-      m_flit_valid && !m_flit_head |-> data_left > 0 && (m_flit_tail == (data_left == 1)))
+      m_flit_valid && !m_flit_head |-> data_left[m_flit_lane] > 0 &&
+      (m_flit_tail == (data_left[m_flit_lane] == 1)))
   else $error("read response data flits disagree with FLITS");
 
-  a_packet_lane :
-  assert property (@(posedge clk) disable iff (!checking)
-      m_flit_valid && !m_flit_head |-> m_flit_lane == packet_lane)
-  else $error("response packet changed lane");
+  a_lane_independent :
+  assert property (@(posedge clk) disable iff (!checking) (lane_out_valid & m_flit_credit) != 2'b00 |-> m_flit_valid)
+  else $error("a response lane with a credit is held by the other lane");
 
-  a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!checking)
-      m_flit_valid && !m_flit_ready |=> m_flit_valid && $stable(
-      m_flit_data
-  ) && $stable(
-      m_flit_lane
-  ))
-  else $error("response flit changed before it was taken");
+  a_no_send_without_credit :
+  assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> m_flit_credit[m_flit_lane])
+  else $error("response flit offered on a lane without a credit");
 
   a_idle_means_empty :
   assert property (@(posedge clk) disable iff (!checking)
-      tgt_idle |-> rtab_valid == 4'd0 && wtab_valid == 8'd0 && lane_valid == 2'b00 && lane_owed == 2'b00)
+      tgt_idle |-> rtab_valid == 4'd0 && wtab_valid == 16'd0 && lane_valid == 2'b00 && lane_owed == 2'b00)
   else $error("tgt_idle with work pending");
 
 endmodule
@@ -236,6 +275,7 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .m_flit_tail(m_flit_tail),
     .m_flit_data(m_flit_data),
     .m_flit_ready(m_flit_ready),
+    .m_flit_credit(m_flit_credit),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
     .m_axi_awlen(m_axi_awlen),
@@ -268,7 +308,24 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .wtab_hit_any(|u_wtab.hit),
     .wtab_b_valid(u_wtab.b_valid_reg),
     .wtab_valid(u_wtab.valid_reg),
-    .wtab_reserved(u_wtab.reserved_reg),
+    .wtab_reserved0(u_wtab.reserved_reg[0]),
+    .wtab_reserved1(u_wtab.reserved_reg[1]),
     .wtab_queue_push(u_wtab.release_valid),
-    .wtab_queue_ready(u_wtab.queue_ready)
+    .wtab_queue_lane(u_wtab.release_lane),
+    .wtab_queue_ready(u_wtab.queue_ready),
+    .lane_out_valid(lane_out_valid),
+    .store_used(u_wstore.used_reg),
+    .store_write(u_wstore.move_write),
+    .store_slot_filled(u_wstore.filled_reg[u_wstore.move_slot]),
+    .store_write_bank(u_wstore.move_slot[0]),
+    .store_read(u_wstore.read_issue),
+    .store_read_bank(u_wstore.read_bank),
+    .store_prefetch_push(u_wstore.read_pending_reg),
+    .store_prefetch_ready(u_wstore.prefetch_ready),
+    .rtab_word_write(u_rtab.word_write),
+    .rtab_write_bank(u_rtab.hit_index[0]),
+    .rtab_read(u_rtab.read_issue),
+    .rtab_read_bank(u_rtab.read_index[0]),
+    .rtab_out_push(u_rtab.out_push),
+    .rtab_out_ready(u_rtab.out_ready)
 );

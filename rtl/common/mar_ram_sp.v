@@ -24,6 +24,17 @@ module mar_ram_sp #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
+    end else if (DEPTH == 64 && WIDTH == 32) begin : g_fakeram_strobe
+      // Only the low quarter of the macro is used, because no 64-row
+      // macro of this width is in the PDK.
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in({2'b00, addr}),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
     end else begin : g_unsupported
       mar_ram_sp_unsupported_size u_error ();
     end

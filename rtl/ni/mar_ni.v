@@ -255,6 +255,7 @@ module mar_ni #(
   wire inj_rsp_tail;
   wire [`MAR_FLIT_W-1:0] inj_rsp_data;
   wire inj_rsp_ready;
+  wire [1:0] inj_rsp_credit;
   wire ej_req_valid;
   wire ej_req_lane;
   wire ej_req_head;
@@ -702,6 +703,7 @@ module mar_ni #(
       .m_flit_tail(inj_rsp_tail),
       .m_flit_data(inj_rsp_data),
       .m_flit_ready(inj_rsp_ready),
+      .m_flit_credit(inj_rsp_credit),
       .m_axi_awid(tgt_axi_awid),
       .m_axi_awaddr(tgt_axi_awaddr),
       .m_axi_awlen(tgt_axi_awlen),
@@ -773,6 +775,7 @@ module mar_ni #(
       .s_rsp_flit_tail(inj_rsp_tail),
       .s_rsp_flit_data(inj_rsp_data),
       .s_rsp_flit_ready(inj_rsp_ready),
+      .s_rsp_flit_credit(inj_rsp_credit),
       .m_req_flit_valid(ej_req_valid),
       .m_req_flit_lane(ej_req_lane),
       .m_req_flit_head(ej_req_head),

@@ -35,6 +35,7 @@ module mar_ni_port (
     input wire s_rsp_flit_tail,
     input wire [`MAR_FLIT_W-1:0] s_rsp_flit_data,
     output wire s_rsp_flit_ready,
+    output wire [1:0] s_rsp_flit_credit,
 
     output wire m_req_flit_valid,
     output wire m_req_flit_lane,
@@ -94,6 +95,10 @@ module mar_ni_port (
   assign response_grant = response_eligible && !request_grant;
   assign s_req_flit_ready = request_grant;
   assign s_rsp_flit_ready = response_grant;
+
+  // Show the response lanes that hold a credit
+  assign s_rsp_flit_credit[0] = credit_reg[{`MAR_CLASS_RSP, 1'b0}] != {`MAR_CREDIT_W{1'b0}};
+  assign s_rsp_flit_credit[1] = credit_reg[{`MAR_CLASS_RSP, 1'b1}] != {`MAR_CREDIT_W{1'b0}};
 
   // Count credits per router VC
   always @(*) begin : credit_count

@@ -26,6 +26,7 @@ module mar_ni_tgt #(
     output wire m_flit_tail,
     output wire [`MAR_FLIT_W-1:0] m_flit_data,
     input wire m_flit_ready,
+    input wire [1:0] m_flit_credit,
 
     output wire [`MAR_M_ID_W-1:0] m_axi_awid,
     output wire [`MAR_ADDR_W-1:0] m_axi_awaddr,
@@ -72,7 +73,6 @@ module mar_ni_tgt #(
   localparam LANE_W = 2 + `MAR_FLIT_W;
   localparam CMD_W = `MAR_M_ID_W + `MAR_ADDR_W + `MAR_LEN_W + `MAR_SIZE_W + `MAR_BURST_W + 1 +
       `MAR_CACHE_W + `MAR_PROT_W + `MAR_QOS_W + `MAR_REGION_W;
-  localparam OUT_W = 3 + `MAR_FLIT_W;
 
   // Ejection buffers
   wire [1:0] lane_push;
@@ -153,8 +153,9 @@ module mar_ni_tgt #(
   wire [1:0] lane_write;
   wire [1:0] lane_generated;
   wire [1:0] lane_space;
-  wire read_alloc_ready;
-  wire write_alloc_ready;
+  wire [1:0] read_alloc_ready;
+  wire [1:0] write_alloc_ready;
+  wire [1:0] head_lane;
   wire ar_ready;
   wire aw_ready;
   wire cmd_ready;
@@ -164,10 +165,11 @@ module mar_ni_tgt #(
       assign lane_write[lane] = lane_out[lane][`MAR_H_TYPE] == `MAR_PKT_WR_REQ;
       assign lane_generated[lane] = (lane_out[lane][`MAR_H_RESP] == `MAR_RESP_DECERR) ||
           tile_isolated;
+      assign head_lane[lane] = lane_out[lane][`MAR_H_LANE];
       assign lane_space[lane] = lane_write[lane] ?
-          (write_alloc_ready && (lane_generated[lane] || aw_ready) &&
-           (lane_tail[lane] || cmd_ready)) :
-          (read_alloc_ready && (lane_generated[lane] || ar_ready));
+          (write_alloc_ready[head_lane[lane]] && (lane_generated[lane] || aw_ready) &&
+           (lane_tail[lane] || lane_generated[lane] || cmd_ready)) :
+          (read_alloc_ready[head_lane[lane]] && (lane_generated[lane] || ar_ready));
     end
   endgenerate
 
@@ -319,10 +321,10 @@ module mar_ni_tgt #(
   assign {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
           m_axi_awcache, m_axi_awprot, m_axi_awqos, m_axi_awregion} = aw_out;
 
-  // Unpack write data
-  wire wdata_idle;
+  // Store write data
+  wire wstore_idle;
 
-  mar_ni_tgt_wdata u_wdata (
+  mar_ni_tgt_wstore u_wstore (
       .clk(clk),
       .rst_n(rst_n),
       .tile_isolated(tile_isolated),
@@ -330,6 +332,7 @@ module mar_ni_tgt #(
       .cmd_ready(cmd_ready),
       .cmd_lane(pick),
       .cmd_drop(generated),
+      .cmd_flits(head[`MAR_H_FLITS]),
       .cmd_addr(head_addr[7:0]),
       .cmd_len(head[`MAR_H_LEN]),
       .cmd_size(head[`MAR_H_SIZE]),
@@ -345,16 +348,15 @@ module mar_ni_tgt #(
       .m_axi_wlast(m_axi_wlast),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
-      .idle(wdata_idle)
+      .idle(wstore_idle)
   );
 
   // Track reads
-  wire read_valid;
-  wire read_lane;
-  wire read_head;
-  wire read_tail;
-  wire [`MAR_FLIT_W-1:0] read_data;
-  wire read_ready;
+  wire [1:0] read_valid;
+  wire [1:0] read_head;
+  wire [1:0] read_tail;
+  wire [`MAR_FLIT_W-1:0] read_data[0:1];
+  wire [1:0] read_ready;
   wire read_idle;
 
   mar_ni_tgt_rtab u_rtab (
@@ -378,19 +380,18 @@ module mar_ni_tgt #(
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
       .m_flit_valid(read_valid),
-      .m_flit_lane(read_lane),
       .m_flit_head(read_head),
       .m_flit_tail(read_tail),
-      .m_flit_data(read_data),
+      .m_flit0_data(read_data[0]),
+      .m_flit1_data(read_data[1]),
       .m_flit_ready(read_ready),
       .idle(read_idle)
   );
 
   // Track writes
-  wire write_valid;
-  wire write_lane;
-  wire [`MAR_FLIT_W-1:0] write_data;
-  wire write_ready;
+  wire [1:0] write_valid;
+  wire [`MAR_FLIT_W-1:0] write_data[0:1];
+  wire [1:0] write_ready;
   wire write_idle;
 
   mar_ni_tgt_wtab u_wtab (
@@ -408,68 +409,67 @@ module mar_ni_tgt #(
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
       .m_flit_valid(write_valid),
-      .m_flit_lane(write_lane),
-      .m_flit_data(write_data),
+      .m_flit0_data(write_data[0]),
+      .m_flit1_data(write_data[1]),
       .m_flit_ready(write_ready),
       .idle(write_idle)
   );
 
-  // Merge responses at packet boundaries
-  reg read_locked_reg;
-  reg response_prefer_reg;
-  wire out_ready;
-  wire choose_read;
-  wire out_push;
-  wire [OUT_W-1:0] out_in;
-  wire [OUT_W-1:0] out_out;
-  wire out_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] out_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Merge responses per lane at packet boundaries
+  reg [1:0] read_locked_reg;
+  reg [1:0] response_prefer_reg;
+  wire [1:0] choose_read;
+  wire [1:0] lane_out_valid;
+  wire [1:0] lane_eligible;
+  reg out_prefer_reg;
+  wire out_lane;
 
-  assign choose_read = read_locked_reg || (read_valid && (!write_valid || response_prefer_reg));
-  assign out_push = choose_read ? read_valid : write_valid;
-  assign read_ready = out_ready && choose_read;
-  assign write_ready = out_ready && !choose_read;
-  assign out_in = choose_read ? {read_lane, read_head, read_tail, read_data} :
-      {write_lane, 1'b1, 1'b1, write_data};
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_merge
+      assign choose_read[lane] = read_locked_reg[lane] ||
+          (read_valid[lane] && (!write_valid[lane] || response_prefer_reg[lane]));
+      assign lane_out_valid[lane] = choose_read[lane] ? read_valid[lane] : write_valid[lane];
+      assign lane_eligible[lane] = lane_out_valid[lane] && m_flit_credit[lane];
+      assign read_ready[lane] = m_flit_ready && (out_lane == lane) && choose_read[lane];
+      assign write_ready[lane] = m_flit_ready && (out_lane == lane) && !choose_read[lane];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_locked_reg[lane] <= 1'b0;
+          response_prefer_reg[lane] <= 1'b0;
+        end else begin
+          if (read_valid[lane] && read_ready[lane]) begin
+            read_locked_reg[lane] <= !read_tail[lane];
+          end
+          if (m_flit_ready && (out_lane == lane) && !read_locked_reg[lane] && read_valid[lane] &&
+              write_valid[lane]) begin
+            response_prefer_reg[lane] <= !choose_read[lane];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Send from a lane that has a credit, so a stalled lane never holds the other
+  assign out_lane = lane_eligible[1] && (!lane_eligible[0] || out_prefer_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_locked_reg <= 1'b0;
-      response_prefer_reg <= 1'b0;
-    end else begin
-      if (read_valid && read_ready) begin
-        read_locked_reg <= !read_tail;
-      end
-      if (out_push && out_ready && !read_locked_reg && read_valid && write_valid) begin
-        response_prefer_reg <= !choose_read;
-      end
+      out_prefer_reg <= 1'b0;
+    end else if (m_flit_ready && (&lane_eligible)) begin
+      out_prefer_reg <= !out_lane;
     end
   end
 
-  mar_fifo #(
-      .WIDTH  (OUT_W),
-      .DEPTH  (2),
-      .COUNT_W(2)
-  ) u_out_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(out_push),
-      .s_ready(out_ready),
-      .s_data(out_in),
-      .m_valid(out_valid),
-      .m_ready(m_flit_ready),
-      .m_data(out_out),
-      .level(out_level)
-  );
-
-  assign m_flit_valid = out_valid;
-  assign {m_flit_lane, m_flit_head, m_flit_tail, m_flit_data} = out_out;
+  assign m_flit_valid = |lane_eligible;
+  assign m_flit_lane = out_lane;
+  assign m_flit_head = choose_read[out_lane] ? read_head[out_lane] : 1'b1;
+  assign m_flit_tail = choose_read[out_lane] ? read_tail[out_lane] : 1'b1;
+  assign m_flit_data = choose_read[out_lane] ? read_data[out_lane] : write_data[out_lane];
 
   // Report idle
-  assign tgt_idle = !(|lane_valid) && read_idle && write_idle && wdata_idle && !ar_valid &&
-      !aw_valid && !out_valid && (credit_pending_reg[0] == {`MAR_CREDIT_W{1'b0}}) &&
+  assign tgt_idle = !(|lane_valid) && read_idle && write_idle && wstore_idle && !ar_valid &&
+      !aw_valid && (credit_pending_reg[0] == {`MAR_CREDIT_W{1'b0}}) &&
       (credit_pending_reg[1] == {`MAR_CREDIT_W{1'b0}});
 
 endmodule

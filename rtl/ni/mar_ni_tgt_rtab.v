@@ -7,7 +7,7 @@ module mar_ni_tgt_rtab (
     input wire rst_n,
     input wire tile_isolated,
 
-    output wire alloc_ready,
+    output wire [1:0] alloc_ready,
     input wire alloc_valid,
     input wire alloc_memory,
     input wire [`MAR_RESP_W-1:0] alloc_resp,
@@ -25,12 +25,12 @@ module mar_ni_tgt_rtab (
     input wire m_axi_rvalid,
     output wire m_axi_rready,
 
-    output wire m_flit_valid,
-    output wire m_flit_lane,
-    output wire m_flit_head,
-    output wire m_flit_tail,
-    output wire [`MAR_FLIT_W-1:0] m_flit_data,
-    input wire m_flit_ready,
+    output wire [1:0] m_flit_valid,
+    output wire [1:0] m_flit_head,
+    output wire [1:0] m_flit_tail,
+    output wire [`MAR_FLIT_W-1:0] m_flit0_data,
+    output wire [`MAR_FLIT_W-1:0] m_flit1_data,
+    input wire [1:0] m_flit_ready,
 
     output wire idle
 );
@@ -38,14 +38,18 @@ module mar_ni_tgt_rtab (
   localparam ENTRIES = 4;
   localparam SLOT_W = 2;
   localparam INDEX_W = 3;
-  localparam ROWS = ENTRIES * `MAR_PKT_FLITS;
-  localparam ROW_W = SLOT_W + INDEX_W;
+  localparam BANK_ROWS = 64;
+  localparam ROW_W = 6;
   localparam HALF_W = `MAR_AXI_DATA_W;
+  localparam OUT_W = 2 + `MAR_FLIT_W;
+  localparam [2:0] OUT_DEPTH = 3;
+  localparam [2:0] LANE_LIMIT = ENTRIES - 1;
 
   // Entry state
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] memory_reg;
   reg [ENTRIES-1:0] done_reg;
+  reg [ENTRIES-1:0] sending_entry_reg;
   reg [`MAR_RESP_W-1:0] resp_reg[0:ENTRIES-1];
   reg [`MAR_M_ID_W-1:0] id_reg[0:ENTRIES-1];
   reg [`MAR_H_USED_W-1:0] head_reg[0:ENTRIES-1];
@@ -57,6 +61,10 @@ module mar_ni_tgt_rtab (
   reg [INDEX_W-1:0] beat_count_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] older_reg[0:ENTRIES-1];
 
+  // Word being assembled per entry, since beats of other IDs can come between
+  reg [`MAR_DATA_W-1:0] word_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] word_open_reg;
+
   // Registered R beat
   reg r_valid_reg;
   reg [`MAR_M_ID_W-1:0] r_id_reg;
@@ -64,14 +72,17 @@ module mar_ni_tgt_rtab (
   reg [`MAR_RESP_W-1:0] r_resp_reg;
   reg r_last_reg;
 
-  // Packet data, split in halves to keep each array at 4 Kbit
-  reg [HALF_W-1:0] low_reg[0:ROWS-1];
-  reg [HALF_W-1:0] high_reg[0:ROWS-1];
+  // Injection state per lane
+  reg [1:0] sending_reg;
+  reg [SLOT_W-1:0] send_slot_reg[0:1];
+  reg [INDEX_W-1:0] send_index_reg[0:1];
 
-  // Injection state
-  reg sending_reg;
-  reg [SLOT_W-1:0] send_slot_reg;
-  reg [INDEX_W-1:0] send_index_reg;
+  // Read in flight
+  reg pending_reg;
+  reg pending_lane_reg;
+  reg pending_bank_reg;
+  reg pending_tail_reg;
+  reg [`MAR_STRB_W-1:0] pending_strobe_reg;
 
   reg [SLOT_W-1:0] alloc_slot;
   reg [ENTRIES-1:0] alloc_match;
@@ -82,25 +93,13 @@ module mar_ni_tgt_rtab (
   reg [7:0] aligned_addr;
   reg [7:0] next_addr;
   reg [7:0] burst_bytes;
+  reg hit_fixed;
   wire [`MAR_AXI_STRB_W-1:0] hit_lanes;
   reg [12:0] burst_end;
   wire [7:0] alloc_aligned;
-  wire [ENTRIES-1:0] releasable;
-  wire [ENTRIES-1:0] release_grant;
-  reg [SLOT_W-1:0] release_slot;
-  wire [SLOT_W-1:0] out_slot;
-  wire [`MAR_FLITS_W-1:0] out_flits;
-  wire out_error;
-  wire [INDEX_W-1:0] out_last_index;
-  wire head_take;
-  wire data_take;
+  reg [2:0] lane_count[0:1];
+  wire [ENTRIES-1:0] entry_lane;
   reg [ENTRIES-1:0] free_vec;
-  wire [ROW_W-1:0] out_row;
-  reg [4:0] strobe_low;
-  reg [4:0] strobe_high;
-  wire [`MAR_STRB_W-1:0] out_strobe;
-  reg [`MAR_H_USED_W-1:0] out_head;
-  wire [2:0] out_word;
 
   assign m_axi_rready = 1'b1;
 
@@ -116,7 +115,28 @@ module mar_ni_tgt_rtab (
     end
   end
 
-  assign alloc_ready = !(&valid_reg);
+  // Leave one entry to each lane, so a stalled lane cannot hold the other
+  genvar slot;
+  generate
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_lane
+      assign entry_lane[slot] = head_reg[slot][`MAR_H_LANE];
+    end
+  endgenerate
+
+  always @(*) begin : lane_use
+    integer i;
+
+    lane_count[0] = 3'd0;
+    lane_count[1] = 3'd0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (valid_reg[i]) begin
+        lane_count[entry_lane[i]] = lane_count[entry_lane[i]] + 1'b1;
+      end
+    end
+  end
+
+  assign alloc_ready[0] = !(&valid_reg) && (lane_count[0] < LANE_LIMIT);
+  assign alloc_ready[1] = !(&valid_reg) && (lane_count[1] < LANE_LIMIT);
 
   // Find older entries of the same ID
   always @(*) begin : older_search
@@ -151,11 +171,13 @@ module mar_ni_tgt_rtab (
     hit_slot  = {SLOT_W{1'b0}};
     hit_addr  = 8'd0;
     hit_index = {INDEX_W{1'b0}};
+    hit_fixed = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (hit[i]) begin
         hit_slot  = i[SLOT_W-1:0];
         hit_addr  = beat_addr_reg[i];
         hit_index = fixed_reg[i] ? beat_count_reg[i] : (beat_addr_reg[i][7:5] - start_reg[i][7:5]);
+        hit_fixed = fixed_reg[i];
       end
     end
   end
@@ -180,19 +202,34 @@ module mar_ni_tgt_rtab (
   assign hit_lanes = (~({`MAR_AXI_STRB_W{1'b1}} << burst_bytes[4:0]) << aligned_addr[3:0]) &
       ({`MAR_AXI_STRB_W{1'b1}} << hit_addr[3:0]);
 
-  // Narrow beats of one word share a half, so the beat is written byte by
-  // byte to avoid overwriting the lanes of the beat before it.
-  always @(posedge clk) begin : beat_store
+  // Merge the beat into its word
+  reg [`MAR_DATA_W-1:0] word_merged;
+  wire word_write;
+  wire hit_any;
+
+  assign hit_any = |hit;
+
+  always @(*) begin : beat_merge
     integer b;
 
+    word_merged = word_open_reg[hit_slot] ? word_reg[hit_slot] : {`MAR_DATA_W{1'b0}};
     for (b = 0; b < `MAR_AXI_STRB_W; b = b + 1) begin
-      if ((|hit) && hit_lanes[b]) begin
+      if (hit_lanes[b]) begin
         if (hit_addr[4]) begin
-          high_reg[{hit_slot, hit_index}][8*b+:8] <= r_data_reg[8*b+:8];
+          word_merged[HALF_W+8*b+:8] = r_data_reg[8*b+:8];
         end else begin
-          low_reg[{hit_slot, hit_index}][8*b+:8] <= r_data_reg[8*b+:8];
+          word_merged[8*b+:8] = r_data_reg[8*b+:8];
         end
       end
+    end
+  end
+
+  // Write a word once its last beat is in
+  assign word_write = hit_any && (hit_fixed || r_last_reg || (next_addr[7:5] != hit_addr[7:5]));
+
+  always @(posedge clk) begin
+    if (hit_any && !word_write) begin
+      word_reg[hit_slot] <= word_merged;
     end
   end
 
@@ -214,12 +251,31 @@ module mar_ni_tgt_rtab (
     end
   end
 
+  // Output queues per lane
+  wire [1:0] out_push;
+  // Room is counted ahead of each push, so the ready outputs are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] out_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_W-1:0] out_in[0:1];
+  wire [OUT_W-1:0] out_data[0:1];
+  wire [1:0] out_level[0:1];
+  wire [1:0] out_room;
+
   // Release complete packets in ID order
-  genvar slot;
+  wire [ENTRIES-1:0] releasable;
+  wire [ENTRIES-1:0] release_grant;
+  reg [SLOT_W-1:0] release_slot;
+  wire release_lane;
+  wire release_take;
+  wire [`MAR_FLITS_W-1:0] release_flits;
+  reg [`MAR_H_USED_W-1:0] release_head;
+
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_release
-      assign releasable[slot] = valid_reg[slot] && done_reg[slot] &&
-          (older_reg[slot] == {ENTRIES{1'b0}}) && !(sending_reg && send_slot_reg == slot);
+      assign releasable[slot] = valid_reg[slot] && done_reg[slot] && !sending_entry_reg[slot] &&
+          (older_reg[slot] == {ENTRIES{1'b0}}) && out_room[entry_lane[slot]] &&
+          !sending_reg[entry_lane[slot]] && !(pending_reg && (pending_lane_reg == entry_lane[slot]));
     end
   endgenerate
 
@@ -229,7 +285,7 @@ module mar_ni_tgt_rtab (
       .clk(clk),
       .rst_n(rst_n),
       .request(releasable),
-      .advance(head_take),
+      .advance(release_take),
       .grant(release_grant)
   );
 
@@ -244,67 +300,181 @@ module mar_ni_tgt_rtab (
     end
   end
 
-  // Build the outgoing flit
-  assign out_slot = sending_reg ? send_slot_reg : release_slot;
-  assign out_error = resp_reg[out_slot][1];
-  assign out_flits = out_error ? {`MAR_FLITS_W{1'b0}} : head_reg[out_slot][`MAR_H_FLITS];
-  assign out_last_index = out_flits[INDEX_W-1:0] - 1'b1;
-  assign out_row = {send_slot_reg, send_index_reg};
-  assign out_word = start_reg[send_slot_reg][7:5] + send_index_reg;
-
   always @(*) begin
-    out_head = head_reg[out_slot];
-    out_head[`MAR_H_RESP] = resp_reg[out_slot];
+    release_head = head_reg[release_slot];
+    release_head[`MAR_H_RESP] = resp_reg[release_slot];
   end
+
+  assign release_take = |releasable;
+  assign release_lane = entry_lane[release_slot];
+  assign release_flits = resp_reg[release_slot][1] ? {`MAR_FLITS_W{1'b0}} :
+      head_reg[release_slot][`MAR_H_FLITS];
+
+  // Read one data flit per cycle, never from the bank an R word is written to
+  wire [1:0] read_request;
+  wire read_pick;
+  wire read_issue;
+  wire [SLOT_W-1:0] read_slot;
+  wire [INDEX_W-1:0] read_index;
+  wire [`MAR_FLITS_W-1:0] read_last_index;
+  wire read_tail;
+  wire [2:0] read_word;
+  reg read_prefer_reg;
+  reg [4:0] strobe_low;
+  reg [4:0] strobe_high;
+  wire [`MAR_STRB_W-1:0] read_strobe;
+
+  assign read_request[0] = sending_reg[0] && out_room[0] &&
+      !(word_write && (hit_index[0] == send_index_reg[0][0]));
+  assign read_request[1] = sending_reg[1] && out_room[1] &&
+      !(word_write && (hit_index[0] == send_index_reg[1][0]));
+  assign read_pick = read_request[1] && (!read_request[0] || read_prefer_reg);
+  assign read_issue = |read_request;
+  assign read_slot = send_slot_reg[read_pick];
+  assign read_index = send_index_reg[read_pick];
+  assign read_last_index = head_reg[read_slot][`MAR_H_FLITS] - 1'b1;
+  assign read_tail = {1'b0, read_index} == read_last_index;
+  assign read_word = start_reg[read_slot][7:5] + read_index;
 
   // Derive strobes from the burst shape
   always @(*) begin
-    if (fixed_reg[send_slot_reg]) begin
-      strobe_low = start_reg[send_slot_reg][4:0];
-      strobe_high = (start_reg[send_slot_reg][4:0] & ~((5'd1 << size_reg[send_slot_reg]) - 5'd1)) +
-          ((5'd1 << size_reg[send_slot_reg]) - 5'd1);
+    if (fixed_reg[read_slot]) begin
+      strobe_low = start_reg[read_slot][4:0];
+      strobe_high = (start_reg[read_slot][4:0] & ~((5'd1 << size_reg[read_slot]) - 5'd1)) +
+          ((5'd1 << size_reg[read_slot]) - 5'd1);
     end else begin
-      strobe_low = (send_index_reg == {INDEX_W{1'b0}}) ? start_reg[send_slot_reg][4:0] : 5'd0;
-      strobe_high = (out_word == last_reg[send_slot_reg][7:5]) ? last_reg[send_slot_reg][4:0] : 5'd31;
+      strobe_low  = (read_index == {INDEX_W{1'b0}}) ? start_reg[read_slot][4:0] : 5'd0;
+      strobe_high = (read_word == last_reg[read_slot][7:5]) ? last_reg[read_slot][4:0] : 5'd31;
     end
   end
 
-  assign out_strobe = ({`MAR_STRB_W{1'b1}} << strobe_low) & ({`MAR_STRB_W{1'b1}} >> (5'd31 - strobe_high));
+  assign read_strobe = ({`MAR_STRB_W{1'b1}} << strobe_low) &
+      ({`MAR_STRB_W{1'b1}} >> (5'd31 - strobe_high));
 
-  assign m_flit_valid = sending_reg || (|releasable);
-  assign m_flit_lane = head_reg[out_slot][`MAR_H_LANE];
-  assign m_flit_head = !sending_reg;
-  assign m_flit_tail = sending_reg ? (send_index_reg == out_last_index) : (out_flits == {`MAR_FLITS_W{1'b0}});
-  assign m_flit_data = sending_reg ? {out_strobe, high_reg[out_row], low_reg[out_row]} :
-      {{(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, out_head};
+  // Two banks, even and odd flits of a packet
+  wire [1:0] bank_enable;
+  wire [1:0] bank_write;
+  wire [ROW_W-1:0] bank_row[0:1];
+  wire [`MAR_DATA_W-1:0] bank_data[0:1];
 
-  assign head_take = m_flit_valid && m_flit_ready && !sending_reg;
-  assign data_take = m_flit_valid && m_flit_ready && sending_reg;
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      assign bank_write[bank] = word_write && (hit_index[0] == bank);
+      assign bank_enable[bank] = bank_write[bank] || (read_issue && (read_index[0] == bank));
+      assign bank_row[bank] = bank_write[bank] ?
+          {{(ROW_W - SLOT_W - INDEX_W + 1) {1'b0}}, hit_slot, hit_index[INDEX_W-1:1]} :
+          {{(ROW_W - SLOT_W - INDEX_W + 1) {1'b0}}, read_slot, read_index[INDEX_W-1:1]};
 
-  // Free a slot after its tail
-  always @(*) begin : free_select
-    integer i;
+      mar_ram_sp #(
+          .DEPTH (BANK_ROWS),
+          .WIDTH (`MAR_DATA_W),
+          .ADDR_W(ROW_W)
+      ) u_data (
+          .clk(clk),
+          .ce(bank_enable[bank]),
+          .we(bank_write[bank]),
+          .addr(bank_row[bank]),
+          .wdata(word_merged),
+          .rdata(bank_data[bank])
+      );
+    end
+  endgenerate
 
-    free_vec = {ENTRIES{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if ((head_take && m_flit_tail && release_slot == i[SLOT_W-1:0]) || (data_take && m_flit_tail && send_slot_reg == i[SLOT_W-1:0])) begin
-        free_vec[i] = 1'b1;
+  // Push heads and read data into the lane queues
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_out
+      assign out_room[lane] = {1'b0, out_level[lane]} +
+          {2'b00, pending_reg && (pending_lane_reg == lane)} < OUT_DEPTH;
+      assign out_push[lane] = (pending_reg && (pending_lane_reg == lane)) ||
+          (release_take && (release_lane == lane));
+      assign out_in[lane] = (pending_reg && (pending_lane_reg == lane)) ?
+          {1'b0, pending_tail_reg, pending_strobe_reg, bank_data[pending_bank_reg]} :
+          {1'b1, release_flits == {`MAR_FLITS_W{1'b0}},
+           {(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, release_head};
+
+      mar_fifo #(
+          .WIDTH  (OUT_W),
+          .DEPTH  (OUT_DEPTH),
+          .COUNT_W(2)
+      ) u_out (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(out_push[lane]),
+          .s_ready(out_ready[lane]),
+          .s_data(out_in[lane]),
+          .m_valid(m_flit_valid[lane]),
+          .m_ready(m_flit_ready[lane]),
+          .m_data(out_data[lane]),
+          .level(out_level[lane])
+      );
+
+      assign m_flit_head[lane] = out_data[lane][OUT_W-1];
+      assign m_flit_tail[lane] = out_data[lane][OUT_W-2];
+    end
+  endgenerate
+
+  assign m_flit0_data = out_data[0][`MAR_FLIT_W-1:0];
+  assign m_flit1_data = out_data[1][`MAR_FLIT_W-1:0];
+
+  // Step the lane cursors
+  always @(posedge clk) begin : cursor_update
+    integer l;
+
+    if (!rst_n) begin
+      sending_reg <= 2'b00;
+      send_slot_reg[0] <= {SLOT_W{1'b0}};
+      send_slot_reg[1] <= {SLOT_W{1'b0}};
+      send_index_reg[0] <= {INDEX_W{1'b0}};
+      send_index_reg[1] <= {INDEX_W{1'b0}};
+      pending_reg <= 1'b0;
+      pending_lane_reg <= 1'b0;
+      pending_bank_reg <= 1'b0;
+      pending_tail_reg <= 1'b0;
+      read_prefer_reg <= 1'b0;
+    end else begin
+      pending_reg <= read_issue;
+      if (read_issue) begin
+        pending_lane_reg <= read_pick;
+        pending_bank_reg <= read_index[0];
+        pending_tail_reg <= read_tail;
+      end
+      if (read_request[0] && read_request[1]) begin
+        read_prefer_reg <= !read_pick;
+      end
+      for (l = 0; l < 2; l = l + 1) begin
+        if (read_issue && (read_pick == l[0])) begin
+          send_index_reg[l] <= send_index_reg[l] + 1'b1;
+          if (read_tail) begin
+            sending_reg[l] <= 1'b0;
+          end
+        end
+        if (release_take && (release_lane == l[0]) && (release_flits != {`MAR_FLITS_W{1'b0}})) begin
+          sending_reg[l] <= 1'b1;
+          send_slot_reg[l] <= release_slot;
+          send_index_reg[l] <= {INDEX_W{1'b0}};
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      sending_reg <= 1'b0;
-      send_slot_reg <= {SLOT_W{1'b0}};
-      send_index_reg <= {INDEX_W{1'b0}};
-    end else if (head_take && !m_flit_tail) begin
-      sending_reg <= 1'b1;
-      send_slot_reg <= release_slot;
-      send_index_reg <= {INDEX_W{1'b0}};
-    end else if (data_take) begin
-      sending_reg <= !m_flit_tail;
-      send_index_reg <= send_index_reg + 1'b1;
+    if (read_issue) begin
+      pending_strobe_reg <= read_strobe;
+    end
+  end
+
+  // Free a slot after its last flit is read
+  always @(*) begin : free_select
+    integer i;
+
+    free_vec = {ENTRIES{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if ((release_take && (release_flits == {`MAR_FLITS_W{1'b0}}) && release_slot == i[SLOT_W-1:0]) ||
+          (read_issue && read_tail && read_slot == i[SLOT_W-1:0])) begin
+        free_vec[i] = 1'b1;
+      end
     end
   end
 
@@ -314,9 +484,11 @@ module mar_ni_tgt_rtab (
     integer j;
 
     if (!rst_n) begin
-      valid_reg  <= {ENTRIES{1'b0}};
+      valid_reg <= {ENTRIES{1'b0}};
       memory_reg <= {ENTRIES{1'b0}};
-      done_reg   <= {ENTRIES{1'b0}};
+      done_reg <= {ENTRIES{1'b0}};
+      sending_entry_reg <= {ENTRIES{1'b0}};
+      word_open_reg <= {ENTRIES{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         older_reg[i] <= {ENTRIES{1'b0}};
         resp_reg[i] <= `MAR_RESP_OKAY;
@@ -330,9 +502,14 @@ module mar_ni_tgt_rtab (
           end
         end
 
+        if (release_take && release_slot == i[SLOT_W-1:0]) begin
+          sending_entry_reg[i] <= 1'b1;
+        end
+
         if (free_vec[i]) begin
           valid_reg[i] <= 1'b0;
-          done_reg[i]  <= 1'b0;
+          done_reg[i] <= 1'b0;
+          sending_entry_reg[i] <= 1'b0;
         end
 
         // Answer transactions left at a reset memory with SLVERR. They still
@@ -345,6 +522,7 @@ module mar_ni_tgt_rtab (
 
         if (hit[i]) begin
           beat_count_reg[i] <= beat_count_reg[i] + 1'b1;
+          word_open_reg[i]  <= !word_write;
           if (r_resp_reg > resp_reg[i]) begin
             resp_reg[i] <= r_resp_reg;
           end
@@ -358,6 +536,8 @@ module mar_ni_tgt_rtab (
           valid_reg[i] <= 1'b1;
           memory_reg[i] <= alloc_memory;
           done_reg[i] <= !alloc_memory;
+          sending_entry_reg[i] <= 1'b0;
+          word_open_reg[i] <= 1'b0;
           resp_reg[i] <= alloc_memory ? `MAR_RESP_OKAY : alloc_resp;
           beat_count_reg[i] <= {INDEX_W{1'b0}};
           older_reg[i] <= alloc_match;
@@ -385,6 +565,6 @@ module mar_ni_tgt_rtab (
     end
   end
 
-  assign idle = !(|valid_reg);
+  assign idle = !(|valid_reg) && !pending_reg && !m_flit_valid[0] && !m_flit_valid[1];
 
 endmodule

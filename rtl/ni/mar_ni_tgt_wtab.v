@@ -7,30 +7,37 @@ module mar_ni_tgt_wtab (
     input wire rst_n,
     input wire tile_isolated,
 
-    output wire alloc_ready,
+    output wire [1:0] alloc_ready,
     input wire alloc_valid,
     input wire alloc_memory,
     input wire [`MAR_RESP_W-1:0] alloc_resp,
     input wire [`MAR_M_ID_W-1:0] alloc_id,
+    // Only the response fields below the burst address are kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MAR_H_USED_W-1:0] alloc_head,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire [`MAR_M_ID_W-1:0] m_axi_bid,
     input wire [`MAR_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
 
-    output wire m_flit_valid,
-    output wire m_flit_lane,
-    output wire [`MAR_FLIT_W-1:0] m_flit_data,
-    input wire m_flit_ready,
+    output wire [1:0] m_flit_valid,
+    output wire [`MAR_FLIT_W-1:0] m_flit0_data,
+    output wire [`MAR_FLIT_W-1:0] m_flit1_data,
+    input wire [1:0] m_flit_ready,
 
     output wire idle
 );
 
-  localparam ENTRIES = 8;
-  localparam SLOT_W = 3;
+  localparam ENTRIES = 16;
+  localparam SLOT_W = 4;
+  localparam QUEUE_DEPTH = 8;
   localparam COUNT_W = 4;
-  localparam [COUNT_W-1:0] RESERVE_LIMIT = ENTRIES;
+  localparam [COUNT_W-1:0] RESERVE_LIMIT = QUEUE_DEPTH;
+
+  // A write response head has no field at or above the burst address
+  localparam HEAD_W = 64;
 
   // Entry state
   reg [ENTRIES-1:0] valid_reg;
@@ -38,10 +45,10 @@ module mar_ni_tgt_wtab (
   reg [ENTRIES-1:0] done_reg;
   reg [`MAR_RESP_W-1:0] resp_reg[0:ENTRIES-1];
   reg [`MAR_M_ID_W-1:0] id_reg[0:ENTRIES-1];
-  reg [`MAR_H_USED_W-1:0] head_reg[0:ENTRIES-1];
+  reg [HEAD_W-1:0] head_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] older_reg[0:ENTRIES-1];
-  reg [COUNT_W-1:0] reserved_reg;
-  reg [COUNT_W-1:0] reserved_next;
+  reg [COUNT_W-1:0] reserved_reg[0:1];
+  reg [COUNT_W-1:0] reserved_next[0:1];
 
   // Registered B response
   reg b_valid_reg;
@@ -55,29 +62,37 @@ module mar_ni_tgt_wtab (
   wire [ENTRIES-1:0] release_grant;
   reg [SLOT_W-1:0] release_slot;
   wire release_valid;
-  reg [`MAR_H_USED_W-1:0] release_head;
-  wire queue_valid;
-  wire [`MAR_H_USED_W-1:0] queue_head;
+  reg [HEAD_W-1:0] release_head;
+  wire release_lane;
+  wire alloc_lane;
+  wire [1:0] queue_valid;
+  wire [HEAD_W-1:0] queue_head[0:1];
   // Status outputs of the FIFOs are read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
-  wire queue_ready;
-  wire [COUNT_W-1:0] queue_level;
+  wire [1:0] queue_ready;
+  wire [COUNT_W-1:0] queue_level[0:1];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire queue_pop;
+  wire [1:0] queue_pop;
 
   assign m_axi_bready = 1'b1;
 
-  // Reserve queue space for every accepted write
-  assign alloc_ready = reserved_reg != RESERVE_LIMIT;
-  assign queue_pop = queue_valid && m_flit_ready;
+  // Reserve a place in the lane's queue for every accepted write
+  assign alloc_lane = alloc_head[`MAR_H_LANE];
+  assign alloc_ready[0] = !(&valid_reg) && (reserved_reg[0] != RESERVE_LIMIT);
+  assign alloc_ready[1] = !(&valid_reg) && (reserved_reg[1] != RESERVE_LIMIT);
+  assign queue_pop = queue_valid & m_flit_ready;
 
-  always @(*) begin
-    reserved_next = reserved_reg;
-    if (alloc_valid) begin
-      reserved_next = reserved_next + 1'b1;
-    end
-    if (queue_pop) begin
-      reserved_next = reserved_next - 1'b1;
+  always @(*) begin : reserve_count
+    integer lane;
+
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      reserved_next[lane] = reserved_reg[lane];
+      if (alloc_valid && (alloc_lane == lane[0])) begin
+        reserved_next[lane] = reserved_next[lane] + 1'b1;
+      end
+      if (queue_pop[lane]) begin
+        reserved_next[lane] = reserved_next[lane] - 1'b1;
+      end
     end
   end
 
@@ -165,26 +180,33 @@ module mar_ni_tgt_wtab (
     release_head[`MAR_H_RESP] = resp_reg[release_slot];
   end
 
-  // Queue responses in release order
-  mar_fifo #(
-      .WIDTH  (`MAR_H_USED_W),
-      .DEPTH  (ENTRIES),
-      .COUNT_W(COUNT_W)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(release_valid),
-      .s_ready(queue_ready),
-      .s_data(release_head),
-      .m_valid(queue_valid),
-      .m_ready(m_flit_ready),
-      .m_data(queue_head),
-      .level(queue_level)
-  );
+  assign release_lane = release_head[`MAR_H_LANE];
+
+  // Queue responses per lane in release order
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_queue
+      mar_fifo #(
+          .WIDTH  (HEAD_W),
+          .DEPTH  (QUEUE_DEPTH),
+          .COUNT_W(COUNT_W)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(release_valid && (release_lane == lane)),
+          .s_ready(queue_ready[lane]),
+          .s_data(release_head),
+          .m_valid(queue_valid[lane]),
+          .m_ready(m_flit_ready[lane]),
+          .m_data(queue_head[lane]),
+          .level(queue_level[lane])
+      );
+    end
+  endgenerate
 
   assign m_flit_valid = queue_valid;
-  assign m_flit_lane  = queue_head[`MAR_H_LANE];
-  assign m_flit_data  = {{(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, queue_head};
+  assign m_flit0_data = {{(`MAR_FLIT_W - HEAD_W) {1'b0}}, queue_head[0]};
+  assign m_flit1_data = {{(`MAR_FLIT_W - HEAD_W) {1'b0}}, queue_head[1]};
 
   // Update the entries
   always @(posedge clk) begin : entry_update
@@ -195,13 +217,15 @@ module mar_ni_tgt_wtab (
       valid_reg <= {ENTRIES{1'b0}};
       memory_reg <= {ENTRIES{1'b0}};
       done_reg <= {ENTRIES{1'b0}};
-      reserved_reg <= {COUNT_W{1'b0}};
+      reserved_reg[0] <= {COUNT_W{1'b0}};
+      reserved_reg[1] <= {COUNT_W{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         older_reg[i] <= {ENTRIES{1'b0}};
         resp_reg[i]  <= `MAR_RESP_OKAY;
       end
     end else begin
-      reserved_reg <= reserved_next;
+      reserved_reg[0] <= reserved_next[0];
+      reserved_reg[1] <= reserved_next[1];
       for (i = 0; i < ENTRIES; i = i + 1) begin
         for (j = 0; j < ENTRIES; j = j + 1) begin
           if (release_grant[j]) begin
@@ -245,11 +269,11 @@ module mar_ni_tgt_wtab (
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (alloc_valid && alloc_slot == i[SLOT_W-1:0]) begin
         id_reg[i]   <= alloc_id;
-        head_reg[i] <= alloc_head;
+        head_reg[i] <= alloc_head[HEAD_W-1:0];
       end
     end
   end
 
-  assign idle = !(|valid_reg) && !queue_valid;
+  assign idle = !(|valid_reg) && (queue_valid == 2'b00);
 
 endmodule
