@@ -5,8 +5,9 @@ Design review
 The plan was reviewed before any design work by reviewers who worked
 concrete cases through it and recomputed its budgets. Each row below is a
 fault they showed with a failing case, and the fix now in the design. Rows
-DR-1 to DR-15 come from the review of the first plan, and rows R2-1 to R2-4
-from the review of the revised plan. A test name refers to the top-level
+DR-1 to DR-15 come from the review of the first plan, rows R2-1 to R2-4
+from the review of the revised plan, and rows marked R3 from the review of
+the changes after the first build. A test name refers to the top-level
 testbench unless the router, reorder buffer or clock-crossing testbench is
 named.
 
@@ -185,3 +186,14 @@ named.
        shows.
      - Top-level ``registers`` checks CHANGE_PENDING. The drain rule
        is a software rule, and no test mixes the modes.
+   * - R3-5
+     - With one response queue per lane, lane 0's write response queue is
+       full during a credit stall on lane 0. The memory presents a lane-0
+       B, BREADY drops, and the lane-1 Bs behind it wait.
+     - Medium
+     - A write reserves its place in its lane's response queue when the
+       target accepts its request, as a read reserves its packet space. A
+       lane holds at most three of the four read packets. BREADY and
+       RREADY stay high, and the target injects from whichever lane has a
+       credit.
+     - Top-level ``r3_5_lane_stall``

@@ -663,12 +663,26 @@ Outstanding read transactions              32
 Outstanding write transactions             32
 AXI IDs in flight per direction            16
 Read reorder buffer                        4 KB (128 flits)
+Write data stored at the target            4 KB (128 flits), 16 packets
+Writes outstanding at the target memory    16, at most 8 per lane
+Reads outstanding at the target memory     4 packets, at most 3 per lane
 =========================================  =========================
 
 A split burst counts as one transaction. A request that would exceed a limit
 waits, and its channel stalls, until an entry frees. A read packet issues
 only once reorder buffer space for all its data flits is reserved, so a
 single 4 KB read burst fills the whole buffer.
+
+The target side of a node takes each write packet off the ejection link at
+one flit per cycle into its write data store, so a packet leaves the network
+without waiting for the memory's W channel. It presents AW and W on
+``m_axi`` in the order the packets arrive. A read is presented only once the
+target has room for its whole response packet, and a write only once its B
+has a place in the response queue of its lane. The target therefore never
+holds RREADY or BREADY low. Each response lane has its own queue, and the
+target injects from whichever lane holds a credit, so a stall on one lane
+never holds the responses of the other. Within a lane, write responses leave
+in the order the memory returned them.
 
 Ordering rules
 ==============
