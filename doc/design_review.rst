@@ -215,3 +215,14 @@ named.
      - Clock crossing ``cdc.short_mesh_reset_1``, ``_2``,
        ``cdc.short_tile_reset_1``, ``_2`` and the ``cdc.window_*`` sweeps.
        Top-level ``reset_short_pulses``
+   * - R3-5
+     - With one response queue per lane, lane 0's write response queue is
+       full during a credit stall on lane 0. The memory presents a lane-0
+       B, BREADY drops, and the lane-1 Bs behind it wait.
+     - Medium
+     - A write reserves its place in its lane's response queue when the
+       target accepts its request, as a read reserves its packet space. A
+       lane holds at most three of the four read packets. BREADY and
+       RREADY stay high, and the target injects from whichever lane has a
+       credit.
+     - Top-level ``r3_5_lane_stall``
