@@ -29,6 +29,7 @@ rtl/ni/mar_ni_port.v
 rtl/ni/mar_ni.v
 rtl/router/mar_rt_rr.v
 rtl/router/mar_rt_arb.v
+rtl/router/mar_rt_age_key.v
 rtl/router/mar_rt_in.v
 rtl/router/mar_rt_route.v
 rtl/router/mar_rt_vca.v

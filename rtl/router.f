@@ -2,6 +2,7 @@
 rtl/common/mar_route_set.v
 rtl/router/mar_rt_rr.v
 rtl/router/mar_rt_arb.v
+rtl/router/mar_rt_age_key.v
 rtl/router/mar_rt_in.v
 rtl/router/mar_rt_route.v
 rtl/router/mar_rt_vca.v

@@ -6,6 +6,7 @@ module mar_rt_vca_formal (
     input wire clk,
 
     input wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] vc_routing,
+    input wire [         `MAR_PORTS*`MAR_NUM_VC*5-1:0] vc_key,
     input wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
     input wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
     input wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] credit_ok,
@@ -37,6 +38,7 @@ module mar_rt_vca_formal (
       .clk(clk),
       .rst_n(rst_n),
       .vc_routing(vc_routing),
+      .vc_key(vc_key),
       .route_port(route_port),
       .front_strict(front_strict),
       .credit_ok(credit_ok),

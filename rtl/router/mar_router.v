@@ -26,7 +26,8 @@ module mar_router (
     input  wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
 );
 
-  localparam RANK_W = 3;
+  localparam KEY_W = 5;
+  localparam RANK_W = KEY_W + 1;
   localparam VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam [`MAR_CREDIT_W-1:0] FULL_CREDIT = `MAR_VC_DEPTH;
 
@@ -49,6 +50,7 @@ module mar_router (
   wire [                                VCS-1:0] vca_grant;
   wire [                                VCS-1:0] sa_request;
   wire [                         VCS*RANK_W-1:0] sa_rank;
+  wire [                          VCS*KEY_W-1:0] vc_key;
   wire [                     VCS*`MAR_PORTS-1:0] sa_port;
   wire [                                VCS-1:0] sa_lane;
   wire [                                VCS-1:0] sa_grant;
@@ -60,10 +62,31 @@ module mar_router (
   wire [`MAR_DIRS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] mesh_credit_count;
   reg  [                      `MAR_CREDIT_W-1:0] credit_reg        [0:VCS-1];
 
+  // Mesh time and injection stamp
+  reg  [                        `MAR_TIME_W-1:0] time_reg;
+  reg  [             `MAR_PORTS*`MAR_FLIT_W-1:0] in_data;
+
   // Stage 2 datapath
   wire [             `MAR_PORTS*`MAR_FLIT_W-1:0] read_data;
   wire [           `MAR_PORTS*`MAR_H_USED_W-1:0] out_head;
   wire [              `MAR_PORTS*`MAR_SET_W-1:0] next_set;
+
+  // Count mesh cycles, the same in every router after the mesh reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_reg <= {`MAR_TIME_W{1'b0}};
+    end else begin
+      time_reg <= time_reg + 1'b1;
+    end
+  end
+
+  // Stamp the injection time into heads from the local port
+  always @(*) begin
+    in_data = s_flit_data;
+    if (s_flit_head[`MAR_PORT_LOCAL]) begin
+      in_data[`MAR_H_TIME] = time_reg;
+    end
+  end
 
   genvar p;
   genvar j;
@@ -76,11 +99,12 @@ module mar_router (
       ) u_in (
           .clk(clk),
           .rst_n(rst_n),
+          .mesh_time(time_reg),
           .s_flit_valid(s_flit_valid[p]),
           .s_flit_vc(s_flit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
           .s_flit_head(s_flit_head[p]),
           .s_flit_tail(s_flit_tail[p]),
-          .s_flit_data(s_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
+          .s_flit_data(in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
           .s_credit_valid(s_credit_valid[p]),
           .s_credit_vc(s_credit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
           .credit_ok(credit_ok),
@@ -105,6 +129,11 @@ module mar_router (
           .sa_lane(sa_lane[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
           .read_data(read_data[p*`MAR_FLIT_W+:`MAR_FLIT_W])
       );
+    end
+
+    // Split the age key off each rank
+    for (j = 0; j < VCS; j = j + 1) begin : g_key
+      assign vc_key[j*KEY_W+:KEY_W] = sa_rank[j*RANK_W+:KEY_W];
     end
 
     // Output credit counters
@@ -154,10 +183,13 @@ module mar_router (
   );
 
   // VC allocation
-  mar_rt_vca u_vca (
+  mar_rt_vca #(
+      .KEY_W(KEY_W)
+  ) u_vca (
       .clk(clk),
       .rst_n(rst_n),
       .vc_routing(vc_routing),
+      .vc_key(vc_key),
       .route_port(route_port),
       .front_strict(front_strict),
       .credit_ok(credit_ok),

@@ -3,10 +3,11 @@
 `include "mar_defs.vh"
 
 module mar_rt_in #(
-    parameter RANK_W = 3
+    parameter RANK_W = 6
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [`MAR_TIME_W-1:0] mesh_time,
 
     input  wire                   s_flit_valid,
     input  wire [  `MAR_VC_W-1:0] s_flit_vc,
@@ -42,10 +43,10 @@ module mar_rt_in #(
     output wire [`MAR_FLIT_W-1:0] read_data
 );
 
-  localparam AGE_W = 5;
+  localparam KEY_W = RANK_W - 1;
 
-  // A flit that has waited this many cycles at the input outranks QoS priority.
-  localparam [AGE_W-1:0] AGE_LIMIT = 5'd16;
+  // High priority counts as this many cycles of extra age
+  localparam [`MAR_TIME_W-1:0] PRIO_BONUS = 16'd64;
 
   localparam [`MAR_CREDIT_W-1:0] LAST_SLOT = `MAR_VC_DEPTH - 1;
 
@@ -63,7 +64,6 @@ module mar_rt_in #(
 
   genvar v;
   genvar o;
-  genvar slot;
   generate
     for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
       localparam [`MAR_VC_W-1:0] VC_ID = v;
@@ -79,16 +79,18 @@ module mar_rt_in #(
       reg  [              1:0] state_next;
       reg  [   `MAR_PORTS-1:0] out_port_reg;
       reg                      out_lane_reg;
-      reg                      prio_reg;
-      reg  [        AGE_W-1:0] wait_reg          [0:`MAR_VC_DEPTH-1];
-      wire [`MAR_VC_DEPTH-1:0] slot_aged;
-      reg  [   `MAR_SET_W-1:0] front_set_reg;
-      reg  [  `MAR_MODE_W-1:0] front_mode_reg;
-      reg                      front_strict_reg;
-      reg                      front_path_reg;
-      reg                      front_prio_reg;
-      reg                      front_head_reg;
-      reg                      front_tail_reg;
+      reg                      packet_prio_reg;
+      reg                      packet_prio_next;
+      reg  [  `MAR_TIME_W-1:0] packet_time_reg;
+      reg  [  `MAR_TIME_W-1:0] packet_time_next;
+      reg  [        KEY_W-1:0] key_reg;
+      wire [        KEY_W-1:0] key_next;
+      wire [   `MAR_SET_W-1:0] front_set_bits;
+      wire [  `MAR_MODE_W-1:0] front_mode_bits;
+      wire                     front_strict_bit;
+      wire                     front_path_bit;
+      wire                     front_head_bit;
+      wire                     front_tail_bit;
       wire [`MAR_CREDIT_W-1:0] next_pointer;
       wire                     take_next;
       wire                     take_incoming;
@@ -98,12 +100,10 @@ module mar_rt_in #(
       wire                     leaving_tail;
       wire [   `MAR_PORTS-1:0] credit_of_lane;
       wire                     out_credit;
-      wire                     aged;
 
       assign write = s_flit_valid && (s_flit_vc == VC_ID);
       assign read = sa_grant[v];
-      assign leaving_tail = read && front_tail_reg;
-      assign aged = slot_aged[read_pointer_reg];
+      assign leaving_tail = read && front_tail_bit;
 
       // Store incoming flit
       always @(posedge clk) begin
@@ -148,38 +148,18 @@ module mar_rt_in #(
         end
       end
 
-      // Keep the front flit fields in flops to take the buffer read out of stage 1
+      // Read the front flit straight from its slot
+      assign front_set_bits = store_reg[read_pointer_reg][`MAR_H_SET];
+      assign front_mode_bits = store_reg[read_pointer_reg][`MAR_H_MODE];
+      assign front_strict_bit = store_reg[read_pointer_reg][`MAR_H_STRICT];
+      assign front_path_bit = store_reg[read_pointer_reg][`MAR_H_PATH];
+      assign front_head_bit = head_bits_reg[read_pointer_reg];
+      assign front_tail_bit = tail_bits_reg[read_pointer_reg];
+
+      // Find the flit at the front in the next cycle
       assign next_pointer = (read_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : read_pointer_reg + 1'b1;
       assign take_next = read && (count_reg > 3'd1);
       assign take_incoming = read ? (count_reg <= 3'd1) : (count_reg == {`MAR_CREDIT_W{1'b0}});
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          front_set_reg <= {`MAR_SET_W{1'b0}};
-          front_mode_reg <= {`MAR_MODE_W{1'b0}};
-          front_strict_reg <= 1'b0;
-          front_path_reg <= 1'b0;
-          front_prio_reg <= 1'b0;
-          front_head_reg <= 1'b0;
-          front_tail_reg <= 1'b0;
-        end else if (take_next) begin
-          front_set_reg <= store_reg[next_pointer][`MAR_H_SET];
-          front_mode_reg <= store_reg[next_pointer][`MAR_H_MODE];
-          front_strict_reg <= store_reg[next_pointer][`MAR_H_STRICT];
-          front_path_reg <= store_reg[next_pointer][`MAR_H_PATH];
-          front_prio_reg <= store_reg[next_pointer][`MAR_H_PRIO];
-          front_head_reg <= head_bits_reg[next_pointer];
-          front_tail_reg <= tail_bits_reg[next_pointer];
-        end else if (take_incoming) begin
-          front_set_reg <= s_flit_data[`MAR_H_SET];
-          front_mode_reg <= s_flit_data[`MAR_H_MODE];
-          front_strict_reg <= s_flit_data[`MAR_H_STRICT];
-          front_path_reg <= s_flit_data[`MAR_H_PATH];
-          front_prio_reg <= s_flit_data[`MAR_H_PRIO];
-          front_head_reg <= s_flit_head;
-          front_tail_reg <= s_flit_tail;
-        end
-      end
 
       // Step packet state
       always @(*) begin
@@ -213,29 +193,48 @@ module mar_rt_in #(
           state_reg <= VC_IDLE;
           out_port_reg <= {`MAR_PORTS{1'b0}};
           out_lane_reg <= 1'b0;
-          prio_reg <= 1'b0;
         end else begin
           state_reg <= state_next;
           if (vca_grant[v]) begin
             out_port_reg <= route_port[v*`MAR_PORTS+:`MAR_PORTS];
             out_lane_reg <= cand_lane[v];
-            prio_reg <= front_prio_reg;
           end
         end
       end
 
-      // Age every flit from the cycle it was written
-      for (slot = 0; slot < `MAR_VC_DEPTH; slot = slot + 1) begin : g_slot
-        assign slot_aged[slot] = wait_reg[slot] == AGE_LIMIT;
+      // Keep the injection time and priority of the packet at the front
+      always @(*) begin
+        packet_time_next = packet_time_reg;
+        packet_prio_next = packet_prio_reg;
+        if (take_next && head_bits_reg[next_pointer]) begin
+          packet_time_next = store_reg[next_pointer][`MAR_H_TIME];
+          packet_prio_next = store_reg[next_pointer][`MAR_H_PRIO];
+        end else if (take_incoming && s_flit_head) begin
+          packet_time_next = s_flit_data[`MAR_H_TIME];
+          packet_prio_next = s_flit_data[`MAR_H_PRIO];
+        end
+      end
 
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            wait_reg[slot] <= {AGE_W{1'b0}};
-          end else if (write && (write_pointer_reg == slot)) begin
-            wait_reg[slot] <= {AGE_W{1'b0}};
-          end else if (!slot_aged[slot]) begin
-            wait_reg[slot] <= wait_reg[slot] + 1'b1;
-          end
+      // Rank the packet by its age in the next cycle
+      mar_rt_age_key #(
+          .KEY_W(KEY_W),
+          .PRIO_BONUS(PRIO_BONUS)
+      ) u_key (
+          .mesh_time(mesh_time),
+          .packet_time(packet_time_next),
+          .packet_prio(packet_prio_next),
+          .key(key_next)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          packet_time_reg <= {`MAR_TIME_W{1'b0}};
+          packet_prio_reg <= 1'b0;
+          key_reg <= {KEY_W{1'b0}};
+        end else begin
+          packet_time_reg <= packet_time_next;
+          packet_prio_reg <= packet_prio_next;
+          key_reg <= key_next;
         end
       end
 
@@ -247,9 +246,7 @@ module mar_rt_in #(
 
       // Request the switch
       assign sa_request[v] = (state_reg == VC_ACTIVE) ? ((count_reg != {`MAR_CREDIT_W{1'b0}}) && out_credit) : ((state_reg == VC_ROUTING) && spec_ready[v]);
-      assign sa_rank[v*RANK_W+:RANK_W] = {
-        state_reg == VC_ACTIVE, aged, (state_reg == VC_ACTIVE) ? prio_reg : front_prio_reg
-      };
+      assign sa_rank[v*RANK_W+:RANK_W] = {state_reg == VC_ACTIVE, key_reg};
       assign sa_port[v*`MAR_PORTS+:`MAR_PORTS] = (state_reg == VC_ACTIVE) ? out_port_reg : route_port[v*`MAR_PORTS+:`MAR_PORTS];
       assign sa_lane[v] = (state_reg == VC_ACTIVE) ? out_lane_reg : cand_lane[v];
 
@@ -258,12 +255,12 @@ module mar_rt_in #(
       assign vc_active[v] = state_reg == VC_ACTIVE;
       assign vc_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W] = count_reg;
       assign vc_out_port[v*`MAR_PORTS+:`MAR_PORTS] = out_port_reg;
-      assign front_set[v*`MAR_SET_W+:`MAR_SET_W] = front_set_reg;
-      assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_reg;
-      assign front_strict[v] = front_strict_reg;
-      assign front_path[v] = front_path_reg;
-      assign front_head[v] = front_head_reg;
-      assign front_tail[v] = front_tail_reg;
+      assign front_set[v*`MAR_SET_W+:`MAR_SET_W] = front_set_bits;
+      assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_bits;
+      assign front_strict[v] = front_strict_bit;
+      assign front_path[v] = front_path_bit;
+      assign front_head[v] = front_head_bit;
+      assign front_tail[v] = front_tail_bit;
 
       assign slot_data[v] = store_reg[read_slot_reg];
       assign read_pointer[v] = read_pointer_reg;

@@ -2,11 +2,14 @@
 
 `include "mar_defs.vh"
 
-module mar_rt_vca (
+module mar_rt_vca #(
+    parameter KEY_W = 5
+) (
     input wire clk,
     input wire rst_n,
 
     input  wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] vc_routing,
+    input  wire [     `MAR_PORTS*`MAR_NUM_VC*KEY_W-1:0] vc_key,
     input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
     input  wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
     input  wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] credit_ok,
@@ -19,15 +22,18 @@ module mar_rt_vca (
   localparam VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam CLASS_REQUESTERS = `MAR_PORTS * 2;
 
-  reg  [                 VCS-1:0] busy_reg;
-  wire [                 VCS-1:0] allocated;
-  wire [                 VCS-1:0] vca_request;
-  wire [VCS*CLASS_REQUESTERS-1:0] out_grant;
+  reg  [                                VCS-1:0] busy_reg;
+  wire [                                VCS-1:0] allocated;
+  wire [                                VCS-1:0] vca_request;
+  wire [               VCS*CLASS_REQUESTERS-1:0] out_grant;
+  wire [2*CLASS_REQUESTERS*CLASS_REQUESTERS-1:0] outranked;
 
   genvar i;
   genvar j;
   genvar o;
   genvar k;
+  genvar c;
+  genvar m;
   generate
 
     // Pick one output VC per waiting head
@@ -66,13 +72,31 @@ module mar_rt_vca (
       assign spec_ready[i] = vc_routing[i] && (lane ? ready1 : ready0);
     end
 
-    // Arbitrate every output VC among the heads of its class
+    // Compare the keys of the heads of each class once for all outputs
+    for (c = 0; c < 2; c = c + 1) begin : g_class
+      for (k = 0; k < CLASS_REQUESTERS; k = k + 1) begin : g_head
+        localparam IN_VC = (k >> 1) * `MAR_NUM_VC + c * 2 + (k & 1);
+
+        for (m = 0; m < CLASS_REQUESTERS; m = m + 1) begin : g_other
+          localparam OTHER_VC = (m >> 1) * `MAR_NUM_VC + c * 2 + (m & 1);
+
+          if (m == k) begin : g_self
+            assign outranked[(c*CLASS_REQUESTERS+k)*CLASS_REQUESTERS+m] = 1'b0;
+          end else begin : g_compare
+            assign outranked[(c*CLASS_REQUESTERS+k)*CLASS_REQUESTERS+m] = vc_key[OTHER_VC*KEY_W+:KEY_W] > vc_key[IN_VC*KEY_W+:KEY_W];
+          end
+        end
+      end
+    end
+
+    // Arbitrate every output VC among the oldest heads of its class
     for (j = 0; j < VCS; j = j + 1) begin : g_output
       localparam OUT_PORT = j >> 2;
       localparam CLASS = (j >> 1) & 1;
       localparam LANE = j & 1;
 
       wire [CLASS_REQUESTERS-1:0] request;
+      wire [CLASS_REQUESTERS-1:0] oldest;
 
       for (k = 0; k < CLASS_REQUESTERS; k = k + 1) begin : g_request
         localparam IN_VC = (k >> 1) * `MAR_NUM_VC + CLASS * 2 + (k & 1);
@@ -80,12 +104,17 @@ module mar_rt_vca (
         assign request[k] = vca_request[IN_VC] && route_port[IN_VC*`MAR_PORTS+OUT_PORT] && (cand_lane[IN_VC] == (LANE != 0));
       end
 
+      for (k = 0; k < CLASS_REQUESTERS; k = k + 1) begin : g_oldest
+        assign oldest[k] = request[k] && !(|(request & outranked[(CLASS*CLASS_REQUESTERS+k)*CLASS_REQUESTERS+:CLASS_REQUESTERS]));
+      end
+
+      // Round robin among equal keys
       mar_rt_rr #(
           .N(CLASS_REQUESTERS)
       ) u_arb (
           .clk(clk),
           .rst_n(rst_n),
-          .request(request),
+          .request(oldest),
           .advance(1'b1),
           .grant(out_grant[j*CLASS_REQUESTERS+:CLASS_REQUESTERS])
       );
