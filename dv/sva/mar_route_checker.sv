@@ -92,9 +92,12 @@ module mar_route_checker (
     logic [31:0] group_key;
     entry_t entry;
 
-    if (head[`MAR_FLIT_W-1:`MAR_H_USED_W] != 0)
+    if (head[`MAR_FLIT_W-1:`MAR_H_USED_W+`MAR_TIME_W] != 0)
       mar_log::error($sformatf("router (%0d,%0d) port %0d: head bits above the used fields set: %s",
                                cur_x, cur_y, port, describe(head)));
+    if (port == `MAR_PORT_LOCAL && head[`MAR_H_TIME] != 0)
+      mar_log::error($sformatf("router (%0d,%0d): injected head with TIME %0d: %s", cur_x, cur_y,
+                               head[`MAR_H_TIME], describe(head)));
     if (mode == 3)
       mar_log::error($sformatf("router (%0d,%0d) port %0d: reserved mode: %s", cur_x, cur_y, port,
                                describe(head)));
