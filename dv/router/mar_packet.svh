@@ -15,6 +15,7 @@ class mar_packet;
   int dst_y;
   int data_flits;
   int arrival;
+  int link_age;
   int expect_port;
   bit [`MAR_FLIT_W-1:0] flits[$];
 
@@ -29,6 +30,7 @@ class mar_packet;
   function new();
     expect_port = -1;
     out_port = -1;
+    link_age = -1;
   endfunction
 
   function int length();
@@ -49,6 +51,9 @@ class mar_packet;
     // Randomize the fields the router must carry untouched
     for (int w = 0; w < `MAR_FLIT_W / 32; w++) head[32*w+:32] = $urandom();
     head[`MAR_FLIT_W-1:`MAR_H_USED_W] = '0;
+
+    // Interfaces send TIME as zero
+    if (in_port == `MAR_PORT_LOCAL) head[`MAR_H_TIME] = '0;
 
     if (cls == `MAR_CLASS_REQ) packet_type = (data_flits == 0) ? `MAR_PKT_RD_REQ : `MAR_PKT_WR_REQ;
     else packet_type = strict ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;

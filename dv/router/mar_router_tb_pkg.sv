@@ -31,6 +31,11 @@ package mar_router_tb_pkg;
     return descriptor % (MESH_X * MESH_Y);
   endfunction
 
+  // Router time in a testbench cycle: the first cycle after reset is time 0
+  function automatic longint mar_time_of(longint cycle);
+    return (cycle - 1) % (1 << `MAR_TIME_W);
+  endfunction
+
   function automatic int kind_mode(int kind);
     if (kind == KIND_XY) return `MAR_MODE_XY;
     if (kind == KIND_OE_STRICT || kind == KIND_OE_LOOSE) return `MAR_MODE_OE;

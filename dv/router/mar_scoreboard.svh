@@ -150,10 +150,13 @@ class mar_scoreboard;
       packet.out_port = port;
       check_route(packet, port, vc, data);
 
-      // Compare all but the lookahead set, which the local port may carry as it likes
+      // Compare all but the lookahead set, which the local port may carry as it likes.
+      // A head from the injection link carries the router's time of its link cycle.
       mask = '1;
       mask[`MAR_H_SET] = '0;
       expected = packet.flits[0];
+      if (packet.in_port == `MAR_PORT_LOCAL)
+        expected[`MAR_H_TIME] = `MAR_TIME_W'(mar_time_of(packet.head_in_cycle));
       if (((data ^ expected) & mask) != 0)
         mar_log::error($sformatf("%s: head changed, seen %h expected %h", packet.describe(),
                                  data[`MAR_H_USED_W-1:0], expected[`MAR_H_USED_W-1:0]));
