@@ -2,7 +2,8 @@
 
 class mar_router_tests;
   mar_router_env env;
-  int age_wait;
+  int prio_bonus;
+  int share_tolerance_percent;
 
   function new(virtual mar_router_if vif);
     env = new(vif);
@@ -131,12 +132,48 @@ class mar_router_tests;
                             packets[$].tail_out_cycle - first_out + 1, first_out - first_in));
   endtask
 
+  // Switch key of an age, as the interface specification gives it
+  function int age_key(longint age, bit prio);
+    longint boosted;
+    int exponent;
+    boosted = age % (1 << `MAR_TIME_W) + (prio ? prio_bonus : 0);
+    if (boosted >= (1 << `MAR_TIME_W)) boosted = (1 << `MAR_TIME_W) - 1;
+    if (boosted < 4) return int'(boosted);
+    exponent = 0;
+    while ((boosted >> (exponent + 1)) != 0) exponent++;
+    return 2 * exponent + int'((boosted >> (exponent - 1)) & 1);
+  endfunction
+
+  // Smallest age of a packet whose key reaches or passes a given key
+  function longint age_reaching(int key, bit prio, bit strictly);
+    for (longint age = 0; age < (1 << `MAR_TIME_W); age++)
+      if (strictly ? age_key(age, prio) > key : age_key(age, prio) >= key) return age;
+    return 1 << `MAR_TIME_W;
+  endfunction
+
+  // Oldest age at its grant of any flit of a set of packets that left in a window
+  function longint oldest_grant_age(mar_packet packets[$], longint first_cycle, longint last_cycle);
+    longint oldest = 0;
+    longint age;
+    foreach (packets[k])
+      foreach (packets[k].flit_out_cycle[f])
+        if (packets[k].flit_out_cycle[f] >= first_cycle && packets[k].flit_out_cycle[f] <= last_cycle) begin
+          age = packets[k].flit_out_cycle[f] - 2 - packets[k].head_in_cycle + packets[k].link_age;
+          if (age > oldest) oldest = age;
+        end
+    return oldest;
+  endfunction
+
   // A low-priority packet against two saturating high-priority streams
   task aging(int data_flits);
     int out_port;
     int stream_ports[$];
     int low_port;
     mar_packet low;
+    mar_packet streams[$];
+    mar_packet packet;
+    longint oldest;
+    longint wins_at;
     int bound;
     int cycles;
 
@@ -152,14 +189,19 @@ class mar_router_tests;
       return;
     end
 
-    // Saturate the output with high-priority requests on both lanes
+    // Saturate the output with fresh high-priority requests on both lanes
     foreach (stream_ports[s])
-      for (int k = 0; k < 40; k++)
-        env.send(route_between(stream_ports[s], out_port, `MAR_CLASS_REQ, s, `MAR_PKT_FLITS, 1));
+      for (int k = 0; k < 60; k++) begin
+        packet = route_between(stream_ports[s], out_port, `MAR_CLASS_REQ, s, `MAR_PKT_FLITS, 1);
+        packet.link_age = 0;
+        streams.push_back(packet);
+        env.send(packet);
+      end
     env.run(60);
 
     // A low-priority response in the other class, so it needs only the switch
     low = route_between(low_port, out_port, `MAR_CLASS_RSP, 0, data_flits, 0);
+    low.link_age = 0;
     env.send(low);
     env.wait_flits(low, low.length(), "aging");
     cycles = low.tail_out_cycle - low.head_in_cycle;
@@ -167,21 +209,264 @@ class mar_router_tests;
       mar_log::info($sformatf("aging: low-priority flit %0d left in cycle %0d", f,
                               low.flit_out_cycle[f]));
 
-    // The head is buffered after its link cycle, waits age_wait cycles to become aged,
-    // then loses at most one round to each of the two other inputs before stage 2 and the
-    // output register. Data flits age in the buffer behind it and can lose the same two
-    // rounds each. Flits past the sixth enter only on credits freed by the first ones, three
-    // cycles after their grant, and then age once more.
-    bound = (age_wait + 5) + 3 * data_flits;
-    if (data_flits >= `MAR_VC_DEPTH) bound += 3 + age_wait + 4;
+    // The low packet outranks every stream flit once its key passes the key of the oldest
+    // stream flit plus the bonus. Its head is then granted and leaves two cycles later, and
+    // every later flit of the packet wins at once. Flits past the sixth enter only on
+    // credits of the first ones, so each may wait for the credit loop.
+    oldest = oldest_grant_age(streams, low.head_in_cycle, low.tail_out_cycle);
+    wins_at = age_reaching(age_key(oldest, 1), 0, 1);
+    bound = int'(wins_at) + 2 + data_flits;
+    if (data_flits >= `MAR_VC_DEPTH) bound += 5;
     mar_log::info($sformatf("aging: streams from ports %0d and %0d, low priority from %0d",
                             stream_ports[0], stream_ports[1], low_port));
+    mar_log::info($sformatf("aging: oldest stream flit %0d cycles, low packet wins from age %0d",
+                            oldest, wins_at));
     mar_log::info($sformatf("aging: low-priority packet took %0d cycles (bound %0d)", cycles,
                             bound));
     if (cycles > bound)
       mar_log::error($sformatf("aging: low-priority packet took %0d cycles, bound %0d", cycles,
                                bound));
+    if (oldest >= prio_bonus)
+      mar_log::error($sformatf("aging: a stream flit waited %0d cycles, the streams are not fresh",
+                               oldest));
     env.drain("aging");
+  endtask
+
+  // Find a loose response route from an input whose only output here is a given port
+  function mar_packet only_route(int in_port, int out_port, int lane, int data_flits);
+    bit [`MAR_SET_W-1:0] set;
+    int descriptor;
+    int dst;
+    foreach (env.candidates[in_port][KIND_DP_LOOSE][i]) begin
+      descriptor = env.candidates[in_port][KIND_DP_LOOSE][i];
+      dst = destination_of(descriptor);
+      set = mar_route_model::admissible(`MAR_MODE_DP, env.node_x, env.node_y,
+                                        source_of(descriptor) % MESH_X, dst % MESH_X,
+                                        dst / MESH_X);
+      if (set == (`MAR_SET_W'(1) << out_port))
+        return env.packet_of(in_port, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, lane, data_flits,
+                             0);
+    end
+    return null;
+  endfunction
+
+  // Find two inputs other than the local one with a single-output route to a port
+  function bit two_inputs_toward(int out_port, output int first, output int second);
+    first = -1;
+    second = -1;
+    for (int p = 1; p < `MAR_PORTS; p++)
+      if (only_route(p, out_port, 0, 0) != null) begin
+        if (first < 0) first = p;
+        else if (second < 0) second = p;
+      end
+    return second >= 0;
+  endfunction
+
+  // Three flows share a saturated output. Flows 0 and 1 merged upstream and arrive on one
+  // input, flow 2 arrives alone on another. Each flow keeps a fixed number of packets in
+  // flight and stamps each packet with the cycle it was made, as its source router would.
+  task merge_fairness();
+    int out_port;
+    int inputs[2];
+    int flow_input[3];
+    int flow_lane[3];
+    int in_flight[3];
+    longint flits[3];
+    int window_start;
+    int window_end;
+    int per_flow;
+    int flow_of[int];
+    real share;
+    real low_limit;
+    real high_limit;
+    mar_packet packet;
+    mar_packet made[$];
+
+    out_port = -1;
+    for (int o = 1; o < `MAR_PORTS && out_port < 0; o++)
+      if (two_inputs_toward(o, inputs[0], inputs[1])) out_port = o;
+    if (out_port < 0) begin
+      mar_log::error("merge_fairness: no output here is reached by two neighbors");
+      return;
+    end
+    flow_input = '{inputs[0], inputs[0], inputs[1]};
+    flow_lane = '{0, 1, 0};
+    per_flow = 4;
+    window_start = 1500;
+    window_end = 6000;
+    foreach (in_flight[f]) begin
+      in_flight[f] = 0;
+      flits[f] = 0;
+    end
+
+    // Keep each flow's packets in flight until the window ends
+    while (env.cycle < window_end) begin
+      foreach (in_flight[f]) begin
+        in_flight[f] = 0;
+        foreach (made[k])
+          if (flow_of[made[k].serial] == f && made[k].flits_seen < made[k].length()) in_flight[f]++;
+        while (in_flight[f] < per_flow) begin
+          packet = only_route(flow_input[f], out_port, flow_lane[f], `MAR_PKT_FLITS);
+          packet.flits[0][`MAR_H_TIME] = `MAR_TIME_W'(mar_time_of(env.cycle));
+          flow_of[packet.serial] = f;
+          if (f == 2) flow_lane[f] = 1 - flow_lane[f];
+          made.push_back(packet);
+          env.send(packet);
+          in_flight[f]++;
+        end
+      end
+      env.step();
+    end
+
+    // Count each flow's flits on the output in the window
+    foreach (made[k])
+      foreach (made[k].flit_out_cycle[i])
+        if (made[k].flit_out_cycle[i] >= window_start && made[k].flit_out_cycle[i] < window_end)
+          flits[flow_of[made[k].serial]]++;
+    low_limit = 1.0 / 3 - share_tolerance_percent / 100.0;
+    high_limit = 1.0 / 3 + share_tolerance_percent / 100.0;
+    mar_log::info($sformatf("merge_fairness: flows 0 and 1 on port %0d, flow 2 on port %0d, out on port %0d",
+                            inputs[0], inputs[1], out_port));
+    foreach (flits[f]) begin
+      share = real'(flits[f]) / (window_end - window_start);
+      mar_log::info($sformatf("merge_fairness: flow %0d share %0.3f of the output (%0.3f to %0.3f)",
+                              f, share, low_limit, high_limit));
+      if (share < low_limit || share > high_limit)
+        mar_log::error($sformatf("merge_fairness: flow %0d got %0.3f of the output, expected %0.3f to %0.3f",
+                                 f, share, low_limit, high_limit));
+    end
+    env.drain("merge_fairness");
+  endtask
+
+  // Local packets toward an output that two neighbors saturate with old packets
+  task local_injection();
+    int out_port;
+    int inputs[2];
+    int stream_age;
+    int stream_key;
+    longint reach;
+    longint wait_cycles;
+    longint oldest;
+    int bound;
+    int worst;
+    mar_packet packet;
+    mar_packet local_packets[$];
+    mar_packet streams[$];
+
+    out_port = -1;
+    for (int o = 1; o < `MAR_PORTS && out_port < 0; o++)
+      if (two_inputs_toward(o, inputs[0], inputs[1]) && only_route(`MAR_PORT_LOCAL, o, 0, 0) != null)
+        out_port = o;
+    if (out_port < 0) begin
+      mar_log::error("local_injection: no output here is reached by two neighbors and the local port");
+      return;
+    end
+
+    // Saturate the output with packets that were injected long ago
+    stream_age = 300;
+    foreach (inputs[i])
+      for (int k = 0; k < 80; k++) begin
+        packet = only_route(inputs[i], out_port, k % 2, `MAR_PKT_FLITS);
+        packet.link_age = stream_age;
+        streams.push_back(packet);
+        env.send(packet);
+      end
+    env.run(50);
+
+    // Inject local packets one after another
+    worst = 0;
+    bound = 0;
+    for (int n = 0; n < 4; n++) begin
+      packet = only_route(`MAR_PORT_LOCAL, out_port, n % 2, 0);
+      env.send(packet);
+      local_packets.push_back(packet);
+      env.wait_flits(packet, 1, "local_injection");
+      wait_cycles = packet.tail_out_cycle - packet.head_in_cycle;
+
+      // The local head ties with the streams once its key reaches theirs. It then waits at
+      // most for one packet of each stream to release an output VC and for one round robin
+      // turn, and leaves two cycles after its grant.
+      oldest = oldest_grant_age(streams, packet.head_in_cycle, packet.tail_out_cycle);
+      stream_key = age_key(oldest, 0);
+      reach = age_reaching(stream_key, 0, 0);
+      bound = int'(reach) + 2 * 2 * (`MAR_PKT_FLITS + 1) + 2;
+      mar_log::info($sformatf("local_injection: packet %0d left after %0d cycles, streams up to age %0d, bound %0d",
+                              n, wait_cycles, oldest, bound));
+      if (wait_cycles > bound)
+        mar_log::error($sformatf("local_injection: local packet %0d waited %0d cycles, bound %0d", n,
+                                 wait_cycles, bound));
+      if (wait_cycles > worst) worst = int'(wait_cycles);
+    end
+    mar_log::info($sformatf("local_injection: longest wait %0d cycles", worst));
+    foreach (streams[k])
+      if (streams[k].flits_seen == 0 && k < 10)
+        mar_log::error("local_injection: the streams did not flow");
+    env.drain("local_injection");
+  endtask
+
+  // A loose head falls back from an output that two streams keep busy, a strict head stays
+  task fallback_saturated();
+    int descriptor;
+    int y_port;
+    int x_port;
+    int feeders[$];
+    bit [`MAR_SET_W-1:0] set;
+    mar_packet packet;
+    mar_packet streams[$];
+    int thresholds[3] = '{6, 2, 0};
+
+    descriptor = two_way(KIND_DP_LOOSE);
+    if (descriptor < 0) begin
+      mar_log::error("fallback_saturated: no two-way route from this node");
+      return;
+    end
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 0, 0, 0);
+    set = mar_route_model::admissible(`MAR_MODE_DP, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+    for (int p = 1; p < `MAR_PORTS; p++)
+      if (p != y_port && route_between(p, y_port, `MAR_CLASS_RSP, 0, 0) != null) feeders.push_back(p);
+    if (feeders.size() < 2) begin
+      mar_log::error("fallback_saturated: fewer than two neighbors reach the Y output");
+      return;
+    end
+
+    foreach (thresholds[t]) begin
+      env.set_threshold(thresholds[t]);
+
+      // Keep the Y output busy from two inputs on both lanes, every credit returned at once
+      streams.delete();
+      for (int k = 0; k < 40; k++)
+        foreach (feeders[i]) begin
+          if (i > 1) continue;
+          packet = route_between(feeders[i], y_port, `MAR_CLASS_RSP, k % 2, `MAR_PKT_FLITS);
+          packet.link_age = 0;
+          streams.push_back(packet);
+          env.send(packet);
+        end
+      env.run(60);
+
+      // Loose heads on path 0 take X while the measure of Y is below the threshold, and
+      // at threshold 0 they stay on Y. Strict heads on path 0 always stay on Y.
+      for (int n = 0; n < 4; n++) begin
+        packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, n % 2,
+                               `MAR_PKT_FLITS, 0);
+        packet.path = 1'b0;
+        packet.strict = n >= 2;
+        packet.build(env.node_x, env.node_y);
+        packet.expect_port = (packet.strict || thresholds[t] == 0) ? y_port : x_port;
+        if (streams[$].flits_seen > 0)
+          mar_log::error("fallback_saturated: the streams ran dry before a head was sent");
+        env.send(packet);
+        env.wait_flits(packet, 1, "fallback_saturated");
+        mar_log::info($sformatf("fallback_saturated: threshold %0d, %s head on path 0 took %s",
+                                thresholds[t], packet.strict ? "strict" : "loose",
+                                (packet.out_port == y_port) ? "Y" : "X"));
+        env.run(5);
+      end
+      env.drain("fallback_saturated");
+    end
   endtask
 
   // Hold class-1 credits at an output with strict fillers
@@ -675,14 +960,16 @@ class mar_router_tests;
     seed = 1;
     packets = 100;
     max_idle = 70;
-    age_wait = 16;
+    prio_bonus = 64;
+    share_tolerance_percent = 5;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("X=%d", x));
     void'($value$plusargs("Y=%d", y));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("PACKETS=%d", packets));
     void'($value$plusargs("MAX_IDLE=%d", max_idle));
-    void'($value$plusargs("AGE_WAIT=%d", age_wait));
+    void'($value$plusargs("PRIO_BONUS=%d", prio_bonus));
+    void'($value$plusargs("SHARE_TOLERANCE=%d", share_tolerance_percent));
     test_name = $sformatf("%s node (%0d,%0d) seed %0d", name, x, y, seed);
     void'($urandom(seed));
     mar_log::info($sformatf("start %s", test_name));
@@ -697,6 +984,9 @@ class mar_router_tests;
       "stream_single": stream(0);
       "aging": aging(0);
       "aging_long": aging(`MAR_PKT_FLITS);
+      "merge_fairness": merge_fairness();
+      "local_injection": local_injection();
+      "fallback_saturated": fallback_saturated();
       "fallback_dp": fallback_dp();
       "fallback_oe": fallback_oe();
       "fallback_parked": fallback_parked();

@@ -46,6 +46,12 @@ run stream_odd +TEST=stream +X=3 +Y=0 +SEED=4 +verilator+seed+4
 run stream_single +TEST=stream_single +X=4 +Y=2 +SEED=22 +verilator+seed+22
 run aging +TEST=aging +X=2 +Y=2 +SEED=5 +verilator+seed+5
 run aging_long +TEST=aging_long +X=3 +Y=3 +SEED=17 +verilator+seed+17
+run merge_fairness_centre +TEST=merge_fairness +X=2 +Y=2 +SEED=25 +verilator+seed+25
+run merge_fairness_odd +TEST=merge_fairness +X=3 +Y=1 +SEED=26 +verilator+seed+26
+run local_injection_centre +TEST=local_injection +X=2 +Y=3 +SEED=27 +verilator+seed+27
+run local_injection_edge +TEST=local_injection +X=0 +Y=2 +SEED=28 +verilator+seed+28
+run fallback_saturated_even +TEST=fallback_saturated +X=2 +Y=1 +SEED=29 +verilator+seed+29
+run fallback_saturated_odd +TEST=fallback_saturated +X=3 +Y=2 +SEED=30 +verilator+seed+30
 run fallback_dp_odd +TEST=fallback_dp +X=3 +Y=2 +SEED=6 +verilator+seed+6
 run fallback_dp_edge +TEST=fallback_dp +X=0 +Y=1 +SEED=7 +verilator+seed+7
 run fallback_parked_odd +TEST=fallback_parked +X=3 +Y=2 +SEED=20 +verilator+seed+20
