@@ -5,8 +5,9 @@ Design review
 The plan was reviewed before any design work by reviewers who worked
 concrete cases through it and recomputed its budgets. Each row below is a
 fault they showed with a failing case, and the fix now in the design. Rows
-DR-1 to DR-15 come from the review of the first plan, and rows R2-1 to R2-4
-from the review of the revised plan. A test name refers to the top-level
+DR-1 to DR-15 come from the review of the first plan, rows R2-1 to R2-4
+from the review of the revised plan, and rows R3-3 and R3-4 from the review
+of the changes to arbitration and selection after the first build. A test name refers to the top-level
 testbench unless the router, reorder buffer or clock-crossing testbench is
 named.
 
@@ -185,3 +186,27 @@ named.
        shows.
      - Top-level ``registers`` checks CHANGE_PENDING. The drain rule
        is a software rule, and no test mixes the modes.
+   * - R3-3
+     - Age counted as hops travelled ranks a local injection at a
+       saturated merge last every time, so its ordering group never
+       drains and its tile stops. Age counted as a 4-bit wait at one
+       input saturates at the first congested hop, and arbitration falls
+       back to round robin.
+     - High
+     - The age is the number of mesh cycles since injection, from the
+       TIME field that the source router writes. It is bucketed into a
+       5-bit key that keeps rising up to 49,152 cycles, high priority adds
+       64 cycles, and each key is registered a cycle ahead. The VC
+       allocator uses the same key.
+     - Router ``local_injection``, ``merge_fairness``, ``aging`` and
+       ``aging_long``, top-level ``perf_transpose`` lowest-tile rate
+   * - R3-4
+     - The loose cells of the routing table still named free credits and
+       an absolute threshold, while the selection rule subtracts waiting
+       flits and compares the two outputs. A design built from the table
+       passes every check and loses the transpose margin.
+     - Medium
+     - The table and the rule name one measure and one comparison. The
+       measure is floored at 0, and a threshold of 0 disables fallback.
+     - Router ``fallback_saturated``, ``fallback_dp``,
+       ``fallback_parked`` and ``fallback_parked_other``

@@ -397,10 +397,11 @@ group's responses.
      - Same as strict
    * - Odd-even (1)
      - Y axis when two outputs are admissible
-     - Output with the larger congestion measure
+     - Output with the larger congestion measure, the Y output on a tie
    * - Dual-path (2)
      - Preferred axis of PATH at every hop
-     - Preferred axis, or the other output when congested
+     - Preferred axis, or the other output when the preferred output's
+       measure is below ``THRESH`` and the other output's measure is larger
 
 Admissible set
 --------------
@@ -533,18 +534,46 @@ can stream one flit per cycle through a hop.
 Switch arbitration
 ------------------
 
+Arbitration follows the age of each packet, so that the flows sharing a
+saturated link get about equal shares however far from the link they merge.
+The age of a packet in a router is the router's time minus the TIME field of
+its head, modulo 65,536 (see `Head flit`_). Every flit of a packet has the
+age of its head.
+
 When several flits compete for one output, the router ranks their requests
 in this order:
 
 #. non-speculative requests (flits whose packet already holds its output VC),
-#. aged requests, from flits that have waited at least 16 cycles since they
-   were written into their input buffer,
-#. requests with PRIO = 1,
+#. the larger age key,
 #. round robin among the rest.
 
-A low-priority packet therefore cannot be starved by high-priority streams.
-PRIO of a request is 1 when its AxQOS is at or above ``QOS_CTRL.LEVEL`` of
-the requester, and a response inherits the PRIO of its request.
+A head that waits for an output VC gets one by the same key. When a VC is
+free, the waiting head with the largest key takes it, and round robin
+decides among equal keys.
+
+The key of a packet is a bucket of its age in cycles. A packet with PRIO = 1
+first adds a bonus of 64 cycles to its age, and a sum above 65,535 counts as
+65,535. Each octave of age is split into two buckets.
+
+=================  ==============================================
+Age                Key
+=================  ==============================================
+0 to 3             The age itself
+4 and above        2e + b, where bit e is the leading one of the
+                   age and b is bit e - 1
+=================  ==============================================
+
+For example, ages 64 to 95 have key 12, ages 96 to 127 key 13 and ages 128 to
+191 key 14. The largest key, 31, holds ages 49,152 to 65,535. An age wraps
+to 0 after 65,535, so a packet that waits that long ranks as a young packet
+once more.
+
+A high-priority packet therefore wins against low-priority packets that are
+up to about 64 cycles older, and a low-priority packet that is older still
+wins against every high-priority packet. No packet waits forever behind
+younger ones. PRIO of a request is 1 when its AxQOS is at or above
+``QOS_CTRL.LEVEL`` of the requester, and a response inherits the PRIO of its
+request.
 
 AXI behaviour
 =============
