@@ -80,17 +80,21 @@ module mar_rt_in #(
       reg  [   `MAR_PORTS-1:0] out_port_reg;
       reg                      out_lane_reg;
       reg                      packet_prio_reg;
-      reg                      packet_prio_next;
       reg  [  `MAR_TIME_W-1:0] packet_time_reg;
-      reg  [  `MAR_TIME_W-1:0] packet_time_next;
       reg  [        KEY_W-1:0] key_reg;
       wire [        KEY_W-1:0] key_next;
-      wire [   `MAR_SET_W-1:0] front_set_bits;
-      wire [  `MAR_MODE_W-1:0] front_mode_bits;
-      wire                     front_strict_bit;
-      wire                     front_path_bit;
-      wire                     front_head_bit;
-      wire                     front_tail_bit;
+      wire [        KEY_W-1:0] held_key;
+      wire [        KEY_W-1:0] arriving_key;
+      wire [  `MAR_TIME_W-1:0] arriving_time;
+      wire                     arriving_prio;
+      wire                     arriving_head;
+      wire                     new_head;
+      reg  [   `MAR_SET_W-1:0] front_set_reg;
+      reg  [  `MAR_MODE_W-1:0] front_mode_reg;
+      reg                      front_strict_reg;
+      reg                      front_path_reg;
+      reg                      front_head_reg;
+      reg                      front_tail_reg;
       wire [`MAR_CREDIT_W-1:0] next_pointer;
       wire                     take_next;
       wire                     take_incoming;
@@ -103,7 +107,7 @@ module mar_rt_in #(
 
       assign write = s_flit_valid && (s_flit_vc == VC_ID);
       assign read = sa_grant[v];
-      assign leaving_tail = read && front_tail_bit;
+      assign leaving_tail = read && front_tail_reg;
 
       // Store incoming flit
       always @(posedge clk) begin
@@ -148,18 +152,35 @@ module mar_rt_in #(
         end
       end
 
-      // Read the front flit straight from its slot
-      assign front_set_bits = store_reg[read_pointer_reg][`MAR_H_SET];
-      assign front_mode_bits = store_reg[read_pointer_reg][`MAR_H_MODE];
-      assign front_strict_bit = store_reg[read_pointer_reg][`MAR_H_STRICT];
-      assign front_path_bit = store_reg[read_pointer_reg][`MAR_H_PATH];
-      assign front_head_bit = head_bits_reg[read_pointer_reg];
-      assign front_tail_bit = tail_bits_reg[read_pointer_reg];
-
-      // Find the flit at the front in the next cycle
+      // Keep the front flit fields in flops to take the buffer read out of stage 1
       assign next_pointer = (read_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : read_pointer_reg + 1'b1;
       assign take_next = read && (count_reg > 3'd1);
       assign take_incoming = read ? (count_reg <= 3'd1) : (count_reg == {`MAR_CREDIT_W{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          front_set_reg <= {`MAR_SET_W{1'b0}};
+          front_mode_reg <= {`MAR_MODE_W{1'b0}};
+          front_strict_reg <= 1'b0;
+          front_path_reg <= 1'b0;
+          front_head_reg <= 1'b0;
+          front_tail_reg <= 1'b0;
+        end else if (take_next) begin
+          front_set_reg <= store_reg[next_pointer][`MAR_H_SET];
+          front_mode_reg <= store_reg[next_pointer][`MAR_H_MODE];
+          front_strict_reg <= store_reg[next_pointer][`MAR_H_STRICT];
+          front_path_reg <= store_reg[next_pointer][`MAR_H_PATH];
+          front_head_reg <= head_bits_reg[next_pointer];
+          front_tail_reg <= tail_bits_reg[next_pointer];
+        end else if (take_incoming) begin
+          front_set_reg <= s_flit_data[`MAR_H_SET];
+          front_mode_reg <= s_flit_data[`MAR_H_MODE];
+          front_strict_reg <= s_flit_data[`MAR_H_STRICT];
+          front_path_reg <= s_flit_data[`MAR_H_PATH];
+          front_head_reg <= s_flit_head;
+          front_tail_reg <= s_flit_tail;
+        end
+      end
 
       // Step packet state
       always @(*) begin
@@ -202,38 +223,46 @@ module mar_rt_in #(
         end
       end
 
-      // Keep the injection time and priority of the packet at the front
-      always @(*) begin
-        packet_time_next = packet_time_reg;
-        packet_prio_next = packet_prio_reg;
-        if (take_next && head_bits_reg[next_pointer]) begin
-          packet_time_next = store_reg[next_pointer][`MAR_H_TIME];
-          packet_prio_next = store_reg[next_pointer][`MAR_H_PRIO];
-        end else if (take_incoming && s_flit_head) begin
-          packet_time_next = s_flit_data[`MAR_H_TIME];
-          packet_prio_next = s_flit_data[`MAR_H_PRIO];
-        end
-      end
+      // Find the head that would come to the front, from registers and the link only
+      assign arriving_time = (count_reg > 3'd1) ? store_reg[next_pointer][`MAR_H_TIME] : s_flit_data[`MAR_H_TIME];
+      assign arriving_prio = (count_reg > 3'd1) ? store_reg[next_pointer][`MAR_H_PRIO] : s_flit_data[`MAR_H_PRIO];
+      assign arriving_head = (count_reg > 3'd1) ? head_bits_reg[next_pointer] : (write && s_flit_head);
+      assign new_head = (take_next || take_incoming) && arriving_head;
 
-      // Rank the packet by its age in the next cycle
+      // Key both candidates ahead, so that only the final choice follows the grant
       mar_rt_age_key #(
           .KEY_W(KEY_W),
           .PRIO_BONUS(PRIO_BONUS)
-      ) u_key (
+      ) u_held_key (
           .mesh_time(mesh_time),
-          .packet_time(packet_time_next),
-          .packet_prio(packet_prio_next),
-          .key(key_next)
+          .packet_time(packet_time_reg),
+          .packet_prio(packet_prio_reg),
+          .key(held_key)
       );
 
+      mar_rt_age_key #(
+          .KEY_W(KEY_W),
+          .PRIO_BONUS(PRIO_BONUS)
+      ) u_arriving_key (
+          .mesh_time(mesh_time),
+          .packet_time(arriving_time),
+          .packet_prio(arriving_prio),
+          .key(arriving_key)
+      );
+
+      assign key_next = new_head ? arriving_key : held_key;
+
+      // Keep the injection time and priority of the packet at the front
       always @(posedge clk) begin
         if (!rst_n) begin
           packet_time_reg <= {`MAR_TIME_W{1'b0}};
           packet_prio_reg <= 1'b0;
           key_reg <= {KEY_W{1'b0}};
         end else begin
-          packet_time_reg <= packet_time_next;
-          packet_prio_reg <= packet_prio_next;
+          if (new_head) begin
+            packet_time_reg <= arriving_time;
+            packet_prio_reg <= arriving_prio;
+          end
           key_reg <= key_next;
         end
       end
@@ -255,12 +284,12 @@ module mar_rt_in #(
       assign vc_active[v] = state_reg == VC_ACTIVE;
       assign vc_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W] = count_reg;
       assign vc_out_port[v*`MAR_PORTS+:`MAR_PORTS] = out_port_reg;
-      assign front_set[v*`MAR_SET_W+:`MAR_SET_W] = front_set_bits;
-      assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_bits;
-      assign front_strict[v] = front_strict_bit;
-      assign front_path[v] = front_path_bit;
-      assign front_head[v] = front_head_bit;
-      assign front_tail[v] = front_tail_bit;
+      assign front_set[v*`MAR_SET_W+:`MAR_SET_W] = front_set_reg;
+      assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_reg;
+      assign front_strict[v] = front_strict_reg;
+      assign front_path[v] = front_path_reg;
+      assign front_head[v] = front_head_reg;
+      assign front_tail[v] = front_tail_reg;
 
       assign slot_data[v] = store_reg[read_slot_reg];
       assign read_pointer[v] = read_pointer_reg;
