@@ -215,6 +215,30 @@ named.
      - Clock crossing ``cdc.short_mesh_reset_1``, ``_2``,
        ``cdc.short_tile_reset_1``, ``_2`` and the ``cdc.window_*`` sweeps.
        Top-level ``reset_short_pulses``
+   * - R3-3
+     - Age counted as hops travelled ranks a local injection at a
+       saturated merge last every time, so its ordering group never
+       drains and its tile stops. Age counted as a 4-bit wait at one
+       input saturates at the first congested hop, and arbitration falls
+       back to round robin.
+     - High
+     - The age is the number of mesh cycles since injection, from the
+       TIME field that the source router writes. It is bucketed into a
+       5-bit key that keeps rising up to 49,152 cycles, high priority adds
+       64 cycles, and each key is registered a cycle ahead. The VC
+       allocator uses the same key.
+     - Router ``local_injection``, ``merge_fairness``, ``aging`` and
+       ``aging_long``, top-level ``perf_transpose`` lowest-tile rate
+   * - R3-4
+     - The loose cells of the routing table still named free credits and
+       an absolute threshold, while the selection rule subtracts waiting
+       flits and compares the two outputs. A design built from the table
+       passes every check and loses the transpose margin.
+     - Medium
+     - The table and the rule name one measure and one comparison. The
+       measure is floored at 0, and a threshold of 0 disables fallback.
+     - Router ``fallback_saturated``, ``fallback_dp``,
+       ``fallback_parked`` and ``fallback_parked_other``
    * - R3-5
      - With one response queue per lane, lane 0's write response queue is
        full during a credit stall on lane 0. The memory presents a lane-0
