@@ -1428,7 +1428,7 @@ class mar_tests;
     return mode == `MAR_MODE_XY ? "XY" : mode == `MAR_MODE_OE ? "odd-even" : "dual-path";
   endfunction
 
-  function void read_rates(mar_perf_report report, output real rates[64], output real lowest,
+  function void ejection_rates(mar_perf_report report, output real rates[64], output real lowest,
                            output real mean, output int slowest);
     lowest = 1.0;
     mean = 0;
@@ -1464,7 +1464,7 @@ class mar_tests;
     env.mesh_cycles(window);
     report.close_window();
 
-    read_rates(report, rates, lowest, mean, slowest);
+    ejection_rates(report, rates, lowest, mean, slowest);
     report.grid($sformatf("read data flits per cycle at each tile, %s mode", mode_name(mode)), rates);
     report.line($sformatf("%s mode: lowest tile %0.3f (tile %0d), mean %0.3f data flits per cycle, target 0.22 in dual-path mode",
                           mode_name(mode), lowest, slowest, mean));
@@ -1503,7 +1503,7 @@ class mar_tests;
       report.open_window();
       env.mesh_cycles(window);
       report.close_window();
-      read_rates(report, rates, lowest, mean, slowest);
+      ejection_rates(report, rates, lowest, mean, slowest);
       for (int tile = 0; tile < nodes; tile++) begin
         choices += mar_perf::two_way[tile];
         off += mar_perf::off_path[tile];
