@@ -31,6 +31,7 @@ module mar_cdc_side (
   reg frozen_reg;
   reg frozen_next;
   reg ack_reg;
+  reg flag_reg;
   reg [PTR_W-1:0] binary_reg;
   reg [PTR_W-1:0] binary_next;
   reg [PTR_W-1:0] gray_reg;
@@ -152,12 +153,14 @@ module mar_cdc_side (
   always @(posedge clk) begin
     if (both_reset) begin
       state_reg <= ST_CLEAR;
+      flag_reg <= 1'b1;
       frozen_reg <= 1'b1;
       ack_reg <= 1'b1;
       binary_reg <= {PTR_W{1'b0}};
       gray_reg <= {PTR_W{1'b0}};
     end else begin
       state_reg <= state_next;
+      flag_reg <= (state_next == ST_HOLD) || (state_next == ST_CLEAR);
       frozen_reg <= frozen_next;
       ack_reg <= frozen_reg;
       binary_reg <= binary_next;
@@ -166,7 +169,9 @@ module mar_cdc_side (
   end
 
   // Outputs
-  assign flag = (state_reg == ST_HOLD) || (state_reg == ST_CLEAR);
+  // The flag crosses to the other clock, so it comes straight from a flop. A decode of the
+  // state would glitch on the hold-to-clear step, where both state bits change.
+  assign flag = flag_reg;
   assign ack = ack_reg;
   assign gray = gray_reg;
   assign address = binary_reg[PTR_W-2:0];
