@@ -13,8 +13,11 @@ module mar_cdc_checker #(
     input logic tile_reset_n,
     input logic mesh_up,
     input logic tile_isolated,
+    input logic s_axi_awvalid,
     input logic s_axi_awready,
+    input logic s_axi_wvalid,
     input logic s_axi_wready,
+    input logic s_axi_wlast,
     input logic s_axi_arready,
     input logic s_axi_bvalid,
     input logic s_axi_bready,
@@ -76,6 +79,25 @@ module mar_cdc_checker #(
   assert property (@(posedge tile_clk) disable iff (!tile_started) (!tile_reset_n && $past(
       !tile_reset_n
   )) |-> !s_axi_bvalid && !s_axi_rvalid);
+
+  // Count AWs and W bursts taken on the subordinate port
+  int s_aw_taken;
+  int s_w_bursts;
+
+  always @(posedge tile_clk) begin
+    if (!tile_reset_n) begin
+      s_aw_taken <= 0;
+      s_w_bursts <= 0;
+    end else begin
+      s_aw_taken <= s_aw_taken + int'(s_axi_awvalid && s_axi_awready);
+      s_w_bursts <= s_w_bursts + int'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+    end
+  end
+
+  // A W beat is taken only for an AW taken before or in the same cycle
+  s_axi_w_after_aw :
+  assert property (@(posedge tile_clk) disable iff (!tile_reset_n || !tile_started)
+      (s_axi_wvalid && s_axi_wready) |-> (s_aw_taken + int'(s_axi_awvalid && s_axi_awready)) > s_w_bursts);
 
   // Manager port holds every presented transfer until it is taken, through a mesh reset too
   m_axi_aw_payload_stable :
@@ -199,8 +221,11 @@ bind mar_cdc mar_cdc_checker u_checker (
     .tile_reset_n(tile_reset_n),
     .mesh_up(mesh_up),
     .tile_isolated(tile_isolated),
+    .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
+    .s_axi_wvalid(s_axi_wvalid),
     .s_axi_wready(s_axi_wready),
+    .s_axi_wlast(s_axi_wlast),
     .s_axi_arready(s_axi_arready),
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),

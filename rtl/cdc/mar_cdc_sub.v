@@ -105,10 +105,10 @@ module mar_cdc_sub #(
 
   // Subordinate port record
   reg drop_reg;
-  reg signed [OWED_W-1:0] w_owed_reg;
-  reg signed [OWED_W-1:0] w_owed_next;
-  wire w_owed_pos;
-  wire w_owed_neg;
+  reg [OWED_W-1:0] w_owed_reg;
+  reg [OWED_W-1:0] w_owed_next;
+  wire w_owed;
+  wire w_allowed;
   wire aw_handshake;
   wire wlast_handshake;
 
@@ -136,9 +136,12 @@ module mar_cdc_sub #(
   wire [RS_W-1:0] sr_m_data;
 
   // Count W bursts owed against accepted AWs
-  assign w_owed_pos = w_owed_reg > $signed({OWED_W{1'b0}});
-  assign w_owed_neg = w_owed_reg < $signed({OWED_W{1'b0}});
+  // A W beat is taken only for an AW already taken, or taken in the same cycle. Beats taken
+  // ahead of their AW could be lost in a mesh reset that leaves nothing owed, and the AW would
+  // then be paired with the next burst's beats.
+  assign w_owed = w_owed_reg != {OWED_W{1'b0}};
   assign aw_handshake = s_axi_awvalid && s_axi_awready;
+  assign w_allowed = w_owed || aw_handshake;
   assign wlast_handshake = s_axi_wvalid && s_axi_wready && s_axi_wlast;
 
   always @(*) begin
@@ -162,10 +165,9 @@ module mar_cdc_sub #(
   end
 
   // Subordinate port ready
-  // While dropping, a W beat is taken without a push when an AW owes it, and an AW is taken
-  // without a push when its W beats were already taken before the reset.
-  assign s_axi_awready = port_open && (drop_reg ? w_owed_neg : saw_s_ready);
-  assign s_axi_wready  = port_open && (drop_reg ? w_owed_pos : sw_s_ready);
+  // While dropping, the owed W beats are taken without a push and no AW is taken.
+  assign s_axi_awready = port_open && !drop_reg && saw_s_ready;
+  assign s_axi_wready  = port_open && (drop_reg ? w_owed : w_allowed && sw_s_ready);
   assign s_axi_arready = port_open && sar_s_ready;
 
   // Subordinate AW
@@ -209,7 +211,7 @@ module mar_cdc_sub #(
   ) u_s_w (
       .wr_clk(tile_clk),
       .wr_rst_n(tile_rst_n),
-      .s_valid(s_axi_wvalid && port_open && !drop_reg),
+      .s_valid(s_axi_wvalid && port_open && !drop_reg && w_allowed),
       .s_ready(sw_s_ready),
       .s_data({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
       .wr_frozen(tile_frozen[1]),
