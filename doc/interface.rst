@@ -97,16 +97,28 @@ Reset                       Minimum length of the asserted input
 ==========================  ==================================================
 Power-on, both domains      16 cycles of the slower clock, both inputs
                             asserted together
-One domain alone            One cycle of that domain's clock
+One domain alone            Two rising edges of that domain's clock, or one
+                            cycle when the input changes only away from those
+                            edges (driven from that clock)
 ==========================  ==================================================
 
 The power-on length is needed because the crossings reset their own
 handshake only while each side sees both domains in reset, and that view
 takes up to five cycles to form. The handshake then brings every crossing
 flop to a known state from any initial value. A reset of one domain alone is
-completed by the handshake however short it is, so one cycle is enough as
-long as the domain's own synchronizer samples it. Any later reset of both
-domains together must also meet the power-on length.
+completed by the handshake however short it is, as long as the domain's own
+synchronizer samples it. Any later reset of both domains together must also
+meet the power-on length.
+
+The reset of one domain alone must be seen by its own synchronizer because
+the other domain samples the same input through a synchronizer of its own.
+A tile reset input, for example, also reaches the mesh side, which isolates
+the tile. An asynchronous pulse that spans one rising edge of the tile clock
+can be missed by the tile synchronizer when that edge falls on the pulse edge,
+while the faster mesh clock still samples it. The tile half then never
+enters reset, no crossing half freezes, and the tile stays isolated with its
+``s_axi`` port closed until the next reset. A pulse that spans two rising
+edges is sampled cleanly by at least one of them.
 
 AXI subordinate port
 --------------------
@@ -157,6 +169,12 @@ Signal               Direction  Width  Note
 ``s_axi_rvalid``     out        1
 ``s_axi_rready``     in         1
 ===================  =========  =====  =================================
+
+The port takes the W beats of a burst only once it has accepted the burst's
+AW, or accepts it in the same cycle. A master can present W beats ahead of
+their AW, as AXI allows, but ``s_axi_wready`` stays low for them until the AW
+is taken. ``s_axi_awready`` never waits for W, so the AW must not wait for
+``s_axi_wready`` either.
 
 AXI manager port
 ----------------
@@ -937,7 +955,11 @@ s_axi AW, AR   Passed to the interface before its      Passed to the interface b
                reset, or lost. The transaction is      isolation and dropped there, or lost
                not answered.
 s_axi W        Passed or lost. The rest of its burst   Passed before the isolation and
-               is dropped as owed beats.               dropped there, or lost
+               is dropped as owed beats. A beat        dropped there, or lost
+               whose AW has not been accepted is not
+               taken, so a burst whose AW is accepted
+               after the ports reopen completes
+               normally.
 s_axi R, B     Presented on ``s_axi`` and held until   Lost
                taken, or lost
 m_axi AW, AR   Presented on ``m_axi`` and held until   Presented before the tile reset, or
