@@ -1023,6 +1023,39 @@ module mar_cdc_tb;
     finish_test("cdc.mesh_reset_s_w_dropped", start_errors);
   endtask
 
+  // Mesh reset while tile W beats wait ahead of their AW
+  task automatic test_s_w_early();
+    int start_errors = errors;
+    wbeat_t expected[$];
+    $display("cdc.mesh_reset_s_w_early: W beats offered ahead of their AW across a mesh reset");
+    clear_seen();
+    m_req_awready = 1'b1;
+    m_req_wready  = 1'b1;
+
+    // Offer three beats of a four-beat burst with no AW
+    for (int k = 0; k < 3; k++) tile_w_q.push_back(beat(32'h6800_0000 + k, 16'hFFFF, 1'b0));
+    settle();
+    check(seen_req_w.size() == 0 && tile_w_q.size() == 3, $sformatf(
+          "%0d W beats taken ahead of their AW", 3 - tile_w_q.size()));
+    mesh_reset(20);
+
+    // Send the AW, the last beat and a second burst
+    clear_seen();
+    tile_aw_q.push_back(request(8'h35, 40'h00_0000_7400, 3));
+    tile_w_q.push_back(beat(32'h6800_0003, 16'hFFFF, 1'b1));
+    tile_aw_q.push_back(request(8'h36, 40'h00_0000_7500, 3));
+    for (int k = 0; k < 4; k++) tile_w_q.push_back(beat(32'h6900_0000 + k, 16'hFFFF, k == 3));
+    for (int k = 0; k < 4; k++) expected.push_back(beat(32'h6800_0000 + k, 16'hFFFF, k == 3));
+    for (int k = 0; k < 4; k++) expected.push_back(beat(32'h6900_0000 + k, 16'hFFFF, k == 3));
+    settle();
+    settle();
+    check(tile_aw_q.size() == 0 && tile_w_q.size() == 0, "tile AW and W all taken");
+    check(seen_req_aw.size() == 2 && seen_req_aw[0].id == 8'h35 && seen_req_aw[1].id == 8'h36,
+          "both AWs pass in order");
+    compare_w("cdc.mesh_reset_s_w_early", expected, seen_req_w);
+    finish_test("cdc.mesh_reset_s_w_early", start_errors);
+  endtask
+
   // Long mesh reset keeps the tile ports closed
   task automatic test_long_mesh_reset();
     int start_errors = errors;
@@ -1848,6 +1881,7 @@ module mar_cdc_tb;
     test_valid_held();
     test_r_absorbed();
     test_s_w_dropped();
+    test_s_w_early();
     test_long_mesh_reset();
     test_tile_reset();
     test_random_mesh_resets();
