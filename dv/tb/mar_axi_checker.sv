@@ -203,6 +203,8 @@ module mar_axi_checker #(
   endtask
 
   // Count an access presented in the first cycle after a reset of one domain alone
+  // The tile domain is in reset until its synchronized reset ends, three tile cycles after the
+  // input is released.
   task automatic cover_resets();
     bit access = port.awvalid === 1'b1 || port.arvalid === 1'b1;
     if (mesh_rst_n === 1'b0) begin
@@ -221,7 +223,7 @@ module mar_axi_checker #(
       end
       if (mesh_after >= 2) mesh_was_low = 0;
     end
-    if (port.rst_n !== 1'b1) begin
+    if (port.rst_n !== 1'b1 || port.domain_rst_n !== 1'b1) begin
       if (!tile_was_low) begin
         busy_at_tile_reset = open_count() > 0;
         mesh_reset_during_tile = 0;

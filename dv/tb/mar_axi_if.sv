@@ -53,4 +53,10 @@ interface mar_axi_if #(
   // Tile reset, for the memory model
   logic rst_n;
 
+  // Tile reset after a three-stage synchronizer, as the tile domain sees it, and the same one
+  // stage earlier, which a driver acting on a clock edge reads to see the reset of the cycle
+  // it drives
+  logic domain_rst_n;
+  logic domain_rst_early_n;
+
 endinterface

@@ -9,6 +9,7 @@ class mar_axi_manager;
   int rready_percent = 100;
   int bready_percent = 100;
   int early_w_percent = 25;
+  int early_w_beats = 0;
   int valid_gap_percent = 0;
   int max_reads = 16;
   int max_writes = 16;
@@ -26,6 +27,8 @@ class mar_axi_manager;
   int writes_done = 0;
   int read_beats = 0;
   longint write_beats = 0;
+  // Set from the assertion of the tile reset input until its release. The loops also stay
+  // idle until the synchronized tile reset ends, as a master sharing the input must.
   bit in_reset = 0;
   bit trace = 0;
 
@@ -164,7 +167,7 @@ class mar_axi_manager;
         current = null;
         vif.awvalid <= 1'b0;
       end
-      if (in_reset) begin
+      if (in_reset || vif.domain_rst_early_n !== 1'b1) begin
         current = null;
         vif.awvalid <= 1'b0;
         continue;
@@ -202,7 +205,7 @@ class mar_axi_manager;
         if (beat == current.beats()) current = null;
         vif.wvalid <= 1'b0;
       end
-      if (in_reset) begin
+      if (in_reset || vif.domain_rst_early_n !== 1'b1) begin
         current = null;
         presenting = 0;
         vif.wvalid <= 1'b0;
@@ -213,7 +216,9 @@ class mar_axi_manager;
         current = w_queue.pop_front();
         beat = 0;
       end
-      if (current != null && !presenting && !take_gap()) begin
+      // Offer at most early_w_beats beats ahead of the AW, if it is set
+      if (current != null && !presenting && !take_gap() &&
+          (early_w_beats == 0 || beat < early_w_beats || current.issued || current.abandoned)) begin
         vif.wdata <= current.wdata[beat];
         vif.wstrb <= current.wstrb[beat];
         vif.wlast <= (beat == current.beats() - 1);
@@ -244,7 +249,7 @@ class mar_axi_manager;
         current = null;
         vif.arvalid <= 1'b0;
       end
-      if (in_reset) begin
+      if (in_reset || vif.domain_rst_early_n !== 1'b1) begin
         current = null;
         vif.arvalid <= 1'b0;
         continue;

@@ -179,6 +179,7 @@ class mar_env;
   // Reset one tile domain
   task reset_tile(int tile, int hold_cycles);
     mar_window_t window;
+    int edges;
     window.start = $time;
     window.finish = 0;
     model.isolation[tile].push_back(window);
@@ -189,6 +190,16 @@ class mar_env;
     resets.tile_rst_n[tile] <= 1'b0;
     mesh_cycles(hold_cycles);
     resets.tile_rst_n[tile] <= 1'b1;
+
+    // Hand the master over to its synchronized reset, which keeps it idle until the tile is out
+    edges = 0;
+    while (managers[tile].vif.domain_rst_n !== 1'b0 && edges < 16) begin
+      @(posedge managers[tile].vif.clk);
+      edges++;
+    end
+    if (managers[tile].vif.domain_rst_n !== 1'b0)
+      mar_log::error($sformatf("tile %0d: the %0d-cycle reset pulse never reached the master's synchronizer", tile,
+                               hold_cycles));
     managers[tile].in_reset = 0;
   endtask
 

@@ -145,6 +145,18 @@ module mar_tb_top;
       assign s_axi.rst_n = resets.tile_rst_n[tile];
       assign m_axi.rst_n = resets.tile_rst_n[tile];
 
+      // Take the tile reset through three stages for the master, which shares it
+      logic [2:0] tile_reset_chain;
+
+      always @(posedge tile_clk[tile]) begin
+        tile_reset_chain <= {tile_reset_chain[1:0], resets.tile_rst_n[tile]};
+      end
+
+      assign s_axi.domain_rst_n = tile_reset_chain[2];
+      assign s_axi.domain_rst_early_n = tile_reset_chain[1];
+      assign m_axi.domain_rst_n = tile_reset_chain[2];
+      assign m_axi.domain_rst_early_n = tile_reset_chain[1];
+
       // Check the AXI rules on both ports of every tile
       mar_axi_checker #(
           .ID_W(8),

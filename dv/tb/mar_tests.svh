@@ -146,6 +146,7 @@ class mar_tests;
       "mesh_reset_aw_held": mesh_reset_aw_held();
       "mesh_reset_rvalid_held": mesh_reset_rvalid_held();
       "reset_short_pulses": reset_short_pulses();
+      "mesh_reset_early_w": mesh_reset_early_w();
       "r3_5_lane_stall": r3_5_lane_stall();
       "slow_target_writes": slow_target_writes();
       "single_beat_rate": single_beat_rate();
@@ -691,7 +692,49 @@ class mar_tests;
     transfer(0, make(0, 8'h5, mar_ref_model::tile_address(far, 40'h1_7100), 3, 4));
   endtask
 
-  // Pulse each reset for one and two cycles in mid traffic, with an access right after
+  // Reset the mesh alone while a burst's W beats wait ahead of its AW
+  task mesh_reset_early_w();
+    int far = nodes - 1;
+    mar_axi_manager manager = env.managers[0];
+    mar_axi_txn first;
+    mar_axi_txn second;
+    mar_axi_txn reads[2];
+
+    // Offer three of four W beats with the AW held back
+    env.progress("offer W beats ahead of their AW");
+    manager.early_w_beats = 3;
+    manager.max_writes = 0;
+    first = make(1, 8'h9, mar_ref_model::tile_address(far, 40'h1_8000), 3, 4);
+    manager.submit(first);
+    manager.early_w[first.serial] = 1;
+    env.mesh_cycles(100);
+    if (manager.vif.wvalid !== 1'b1 || manager.vif.awvalid === 1'b1)
+      mar_log::error($sformatf("WVALID %b AWVALID %b before the reset, so the case was not reached",
+                               manager.vif.wvalid, manager.vif.awvalid));
+    if (manager.write_beats != 0)
+      mar_log::error($sformatf("s_axi took %0d W beats before their AW", manager.write_beats));
+
+    // Reset the mesh, then let the AW go and follow it with a second burst of the same ID
+    env.progress("mesh reset with W beats waiting for their AW");
+    env.reset_mesh(40);
+    manager.max_writes = 16;
+    second = make(1, 8'h9, mar_ref_model::tile_address(far, 40'h1_8100), 3, 4);
+    manager.submit(second);
+    wait_done(first);
+    wait_done(second);
+    if (first.bresp != `MAR_RESP_OKAY || second.bresp != `MAR_RESP_OKAY)
+      mar_log::error($sformatf("BRESP %0d and %0d, both bursts were offered whole after the reset", first.bresp,
+                               second.bresp));
+
+    // Read both bursts back
+    env.progress("read both bursts back");
+    reads[0] = make(0, 8'hA, mar_ref_model::tile_address(far, 40'h1_8000), 3, 4);
+    reads[1] = make(0, 8'hA, mar_ref_model::tile_address(far, 40'h1_8100), 3, 4);
+    foreach (reads[index]) transfer(0, reads[index]);
+    manager.early_w_beats = 0;
+  endtask
+
+  // Pulse each reset for its shortest lengths in mid traffic, with an access right after
   task reset_short_pulses();
     int target = nodes / 2;
     longint mesh_before;
@@ -713,14 +756,15 @@ class mar_tests;
 
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(250);
-      env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse));
+      // The tile input is asynchronous to the tile clock, so it must span two tile clock edges
+      env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse + 1));
       tile_before = mar_cover::count("reset_tile_alone_first_cycle_access");
-      env.reset_tile(target, pulse);
+      env.reset_tile(target, pulse + 1);
       env.managers[target].submit(make(0, 8'h22, mar_ref_model::tile_address(0, 40'h1_C000 + 40'(pulse * 256)), 3, 4));
       env.managers[target].submit(make(1, 8'h23, mar_ref_model::tile_address(0, 40'h1_D000 + 40'(pulse * 256)), 3, 4));
       env.mesh_cycles(8);
       if (mar_cover::count("reset_tile_alone_first_cycle_access") == tile_before)
-        mar_log::error($sformatf("tile %0d saw no access in its first cycle after its %0d-cycle reset", target, pulse));
+        mar_log::error($sformatf("tile %0d saw no access in its first cycle after its %0d-cycle reset", target, pulse + 1));
       env.wait_isolation_end(target);
     end
   endtask

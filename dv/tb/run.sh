@@ -37,6 +37,7 @@ quick_tests=(
   "mesh_reset_aw_held 3 mesh_reset_aw_held"
   "mesh_reset_rvalid_held 3 mesh_reset_rvalid_held"
   "reset_short_pulses 3 reset_short_pulses"
+  "mesh_reset_early_w 3 mesh_reset_early_w"
   "r3_5_lane_stall 3 r3_5_lane_stall"
   "slow_target_writes 3 slow_target_writes"
   "single_beat_rate 3 single_beat_rate"
