@@ -7,7 +7,8 @@ concrete cases through it and recomputed its budgets. Each row below is a
 fault they showed with a failing case, and the fix now in the design. Rows
 DR-1 to DR-15 come from the review of the first plan, rows R2-1 to R2-4
 from the review of the revised plan, and rows R3-1 onward from the review of
-the changes after the first build. A test name refers to the top-level
+the changes after the first build. Rows R4-1 onward come from a review of
+the clock-crossing reset corrections. A test name refers to the top-level
 testbench unless the router, reorder buffer or clock-crossing testbench is
 named.
 
@@ -215,3 +216,34 @@ named.
      - Clock crossing ``cdc.short_mesh_reset_1``, ``_2``,
        ``cdc.short_tile_reset_1``, ``_2`` and the ``cdc.window_*`` sweeps.
        Top-level ``reset_short_pulses``
+   * - R4-3
+     - A master offers W beats 1 to 3 of a four-beat burst ahead of its
+       AW, and the tile half takes them, because WREADY followed only the
+       room in the W FIFO. The mesh alone resets before the AW is taken.
+       No burst is owed, since the count moves only on an accepted AW or
+       WLAST, so the port reopens without dropping. The AW is then paired
+       with beat 4 and three beats of the next burst, and every later
+       burst is written at shifted addresses.
+     - High
+     - ``s_axi_wready`` stays low until the burst's AW has been accepted,
+       in that cycle or earlier, so W is taken only while an accepted AW
+       still owes beats. AXI lets a subordinate wait for AW before W, and
+       AW never waits for W. The interface specification states the rule
+       under the subordinate port and in the reset window table.
+     - Clock crossing ``cdc.mesh_reset_s_w_early``, top-level
+       ``mesh_reset_early_w``
+   * - R4-4
+     - The tile reset input reaches two synchronizers, one per clock. With
+       a slow tile clock, a pulse one tile cycle long spans a single tile
+       edge, which can fall on the pulse edge and miss it, while the mesh
+       side still samples the pulse and isolates the tile. The tile half
+       never resets and never freezes, so the isolation never ends and
+       ``s_axi`` stays closed until the next reset.
+     - High
+     - The interface specification sets the minimum for a reset of one
+       domain alone at two rising edges of that domain's clock, or one
+       cycle for an input driven from that clock, and explains why. The
+       design is unchanged.
+     - Clock crossing ``cdc.short_tile_reset_1`` and ``_2`` (pulses driven
+       from the tile clock), top-level ``reset_short_pulses`` (tile pulses
+       of two and three edges). No test pulses a reset below the minimum.
