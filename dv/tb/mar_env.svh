@@ -228,17 +228,27 @@ class mar_env;
       for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
       resets.mesh_rst_n <= 1'b1;
     end else begin
+      time asserted = $time;
       time released;
+      time window_end;
+      real ratio;
       mesh_cycles(hold_cycles);
       for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
       resets.mesh_rst_n <= 1'b1;
       released = $time;
 
+      // A short reset ends inside the reset window of four mesh and four tile cycles, and a
+      // transaction taken by s_axi before the window closes may go unanswered
+      if (!$value$plusargs("TILE_RATIO=%f", ratio)) ratio = 1.0;
+      window_end = asserted + 4 * (released - asserted) / hold_cycles +
+          time'(4.0 * ratio * real'(released - asserted) / hold_cycles);
+
       // Give responses already in the tile halves the same window as a long reset
       fork
         begin
           mesh_cycles(12 - hold_cycles);
-          foreach (managers[tile]) managers[tile].abandon_issued(released);
+          while ($time <= window_end) mesh_cycles(1);
+          foreach (managers[tile]) managers[tile].abandon_issued(window_end);
         end
       join_none
     end
