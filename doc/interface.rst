@@ -173,8 +173,7 @@ Signal               Direction  Width  Note
 The port takes the W beats of a burst only once it has accepted the burst's
 AW, or accepts it in the same cycle. A master can present W beats ahead of
 their AW, as AXI allows, but ``s_axi_wready`` stays low for them until the AW
-is taken. ``s_axi_awready`` never waits for W, so the AW must not wait for
-``s_axi_wready`` either.
+is taken. ``s_axi_awready`` does not depend on W.
 
 AXI manager port
 ----------------
