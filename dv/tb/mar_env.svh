@@ -179,6 +179,7 @@ class mar_env;
   // Reset one tile domain
   task reset_tile(int tile, int hold_cycles);
     mar_window_t window;
+    int edges;
     window.start = $time;
     window.finish = 0;
     model.isolation[tile].push_back(window);
@@ -189,6 +190,16 @@ class mar_env;
     resets.tile_rst_n[tile] <= 1'b0;
     mesh_cycles(hold_cycles);
     resets.tile_rst_n[tile] <= 1'b1;
+
+    // Hand the master over to its synchronized reset, which keeps it idle until the tile is out
+    edges = 0;
+    while (managers[tile].vif.domain_rst_n !== 1'b0 && edges < 16) begin
+      @(posedge managers[tile].vif.clk);
+      edges++;
+    end
+    if (managers[tile].vif.domain_rst_n !== 1'b0)
+      mar_log::error($sformatf("tile %0d: the %0d-cycle reset pulse never reached the master's synchronizer", tile,
+                               hold_cycles));
     managers[tile].in_reset = 0;
   endtask
 
@@ -217,17 +228,27 @@ class mar_env;
       for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
       resets.mesh_rst_n <= 1'b1;
     end else begin
+      time asserted = $time;
       time released;
+      time window_end;
+      real ratio;
       mesh_cycles(hold_cycles);
       for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
       resets.mesh_rst_n <= 1'b1;
       released = $time;
 
+      // A short reset ends inside the reset window of four mesh and four tile cycles, and a
+      // transaction taken by s_axi before the window closes may go unanswered
+      if (!$value$plusargs("TILE_RATIO=%f", ratio)) ratio = 1.0;
+      window_end = asserted + 4 * (released - asserted) / hold_cycles +
+          time'(4.0 * ratio * real'(released - asserted) / hold_cycles);
+
       // Give responses already in the tile halves the same window as a long reset
       fork
         begin
           mesh_cycles(12 - hold_cycles);
-          foreach (managers[tile]) managers[tile].abandon_issued(released);
+          while ($time <= window_end) mesh_cycles(1);
+          foreach (managers[tile]) managers[tile].abandon_issued(window_end);
         end
       join_none
     end
