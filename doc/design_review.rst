@@ -6,10 +6,10 @@ The plan was reviewed before any design work by reviewers who worked
 concrete cases through it and recomputed its budgets. Each row below is a
 fault they showed with a failing case, and the fix now in the design. Rows
 DR-1 to DR-15 come from the review of the first plan, rows R2-1 to R2-4
-from the review of the revised plan, and rows R3-1 onward from the review of
-the changes after the first build. A test name refers to the top-level
-testbench unless the router, reorder buffer or clock-crossing testbench is
-named.
+from the review of the revised plan, rows R3-1 onward from the review of
+the changes after the first build, and the R4 rows from a later review of
+the design. A test name refers to the top-level testbench unless the
+router, reorder buffer or clock-crossing testbench is named.
 
 .. list-table::
    :header-rows: 1
@@ -215,3 +215,15 @@ named.
      - Clock crossing ``cdc.short_mesh_reset_1``, ``_2``,
        ``cdc.short_tile_reset_1``, ``_2`` and the ``cdc.window_*`` sweeps.
        Top-level ``reset_short_pulses``
+   * - R4-2
+     - Reads of ID 1 (32 bytes) to a slow tile alternate with reads of
+       ID 2 (224 bytes), 16 of each. Each read took a contiguous run of
+       slots, so ID 1 holds every eighth slot. Once ID 2 has been read
+       out, 112 slots are free, but no run of eight is, and a 256-byte read
+       of ID 3 waits for ID 1's tile, with every read behind it on AR.
+     - Medium
+     - Each bank keeps a list of its free slots. A packet takes any free
+       slots from the two banks in turn and links them in a per-slot table,
+       and each slot is returned as read-out passes it.
+     - Reorder buffer ``fragmented_free_slots``, with ID 1 held for 2,000
+       cycles and ID 3 bound to issue within 8 cycles
