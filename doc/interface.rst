@@ -698,9 +698,9 @@ banks. A read packet of n data flits reserves n free slots, taken from the
 two banks in turn, so it needs (n + 1) / 2 free slots in the bank it starts
 in and n / 2 in the other, rounded down. The slots need not be adjacent, and
 any free slot of a bank can be taken. A packet starts in the bank after the
-last slot of the previous packet that reserved any, or in the other bank when the packet fits
-only there. A read packet issues only once all its slots are reserved, so a
-single 4 KB read burst fills the whole buffer.
+last slot of the previous packet that reserved any, or in the other bank
+when the packet fits only there. A read packet issues only once all its
+slots are reserved, so a single 4 KB read burst fills the whole buffer.
 
 Each slot is given back as soon as the beats of its data flit have been
 read out toward R, whatever the state of older packets of other groups. A
