@@ -253,6 +253,18 @@ named.
        RREADY stay high, and the target injects from whichever lane has a
        credit.
      - Top-level ``r3_5_lane_stall``
+   * - R4-2
+     - Reads of ID 1 (32 bytes) to a slow tile alternate with reads of
+       ID 2 (224 bytes), 16 of each. Each read took a contiguous run of
+       slots, so ID 1 holds every eighth slot. Once ID 2 has been read
+       out, 112 slots are free, but no run of eight is, and a 256-byte read
+       of ID 3 waits for ID 1's tile, with every read behind it on AR.
+     - Medium
+     - Each bank keeps a list of its free slots. A packet takes any free
+       slots from the two banks in turn and links them in a per-slot table,
+       and each slot is returned as read-out passes it.
+     - Reorder buffer ``fragmented_free_slots``, with ID 1 held for 2,000
+       cycles and ID 3 bound to issue within 8 cycles
    * - R4-3
      - A master offers W beats 1 to 3 of a four-beat burst ahead of its
        AW, and the tile half takes them, because WREADY followed only the
