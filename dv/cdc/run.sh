@@ -5,7 +5,7 @@ set -o pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/cdc
-mkdir -p "$build"
+mkdir -p "$build/coverage"
 cd "$root" || exit 2
 
 status=0
@@ -17,7 +17,7 @@ run_bench() {
   local top=$1
   local source=$2
   echo "cdc: building $top"
-  if ! timeout 900 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! timeout 900 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${TB_VFLAGS:-} \
       --x-initial unique --x-assign unique -Irtl/include --top-module "$top" -Mdir "$build/obj_$top" \
       $rtl $checkers "$source" > "$build/$top.build.log" 2>&1; then
     echo "FAIL $top.build: verilator build failed, see $build/$top.build.log"
@@ -26,7 +26,8 @@ run_bench() {
   fi
   # Start every flop from a random value, with a fixed seed
   echo "cdc: running $top"
-  timeout 600 "$build/obj_$top/V$top" +verilator+rand+reset+2 +verilator+seed+1 | tee "$build/$top.log"
+  timeout 600 "$build/obj_$top/V$top" +verilator+rand+reset+2 +verilator+seed+1 \
+    +verilator+coverage+file+"$build/coverage/$top.dat" | tee "$build/$top.log"
   if [ "${PIPESTATUS[0]}" -ne 0 ]; then
     status=1
   fi
@@ -40,6 +41,8 @@ run_bench() {
   fi
 }
 
-run_bench mar_cdc_fifo_tb dv/cdc/mar_cdc_fifo_tb.sv
-run_bench mar_cdc_tb dv/cdc/mar_cdc_tb.sv
+# Run both testbenches, or only those named on the command line
+wanted=${*:-mar_cdc_fifo_tb mar_cdc_tb}
+[[ " $wanted " == *" mar_cdc_fifo_tb "* ]] && run_bench mar_cdc_fifo_tb dv/cdc/mar_cdc_fifo_tb.sv
+[[ " $wanted " == *" mar_cdc_tb "* ]] && run_bench mar_cdc_tb dv/cdc/mar_cdc_tb.sv
 exit $status

@@ -5,7 +5,7 @@ set -o pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${ROB_BUILD:-${BUILD:-$root/build/reqside}/rob}
-mkdir -p "$out"
+mkdir -p "$out/coverage"
 cd "$root" || exit 1
 
 common=(
@@ -37,7 +37,7 @@ build() {
   local top=$1
   shift
   echo "rob: building $top in $out/$top"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${TB_VFLAGS:-} \
     "$@" --top-module "$top" -Mdir "$out/$top" > "$out/$top.build.log" 2>&1; then
     tail -40 "$out/$top.build.log"
     echo "FAIL $top: build failed, see $out/$top.build.log" | tee -a "$log"
@@ -49,7 +49,8 @@ build() {
 run() {
   local top=$1
   echo "rob: running $top"
-  timeout 600 "$out/$top/V$top" +verilator+seed+1 +verilator+rand+reset+2 || {
+  timeout 600 "$out/$top/V$top" +verilator+seed+1 +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/coverage/$top.dat" || {
     echo "FAIL $top: simulation stopped early"
     return 1
   }
@@ -58,21 +59,32 @@ run() {
 log="$out/run.log"
 : > "$log"
 
-if build mar_ni_rob_tb "${common[@]}" dv/rob/mar_ni_rob_tb.sv; then
-  run mar_ni_rob_tb 2>&1 | tee -a "$log" || status=1
-else
-  status=1
+# Run both testbenches, or only those named on the command line
+wanted=${*:-mar_ni_rob_tb mar_ni_reqrob_tb}
+
+if [[ " $wanted " == *" mar_ni_rob_tb "* ]]; then
+  if build mar_ni_rob_tb "${common[@]}" dv/rob/mar_ni_rob_tb.sv; then
+    run mar_ni_rob_tb 2>&1 | tee -a "$log" || status=1
+  else
+    status=1
+  fi
 fi
 
-if build mar_ni_reqrob_tb "${common[@]}" "${request[@]}" dv/rob/mar_ni_reqrob_tb.sv; then
-  run mar_ni_reqrob_tb 2>&1 | tee -a "$log" || status=1
-else
-  status=1
+if [[ " $wanted " == *" mar_ni_reqrob_tb "* ]]; then
+  if build mar_ni_reqrob_tb "${common[@]}" "${request[@]}" dv/rob/mar_ni_reqrob_tb.sv; then
+    run mar_ni_reqrob_tb 2>&1 | tee -a "$log" || status=1
+  else
+    status=1
+  fi
 fi
 
 # Sum both testbenches
 passed=$(grep -c '^PASS ' "$log")
 failed=$(grep -c '^FAIL ' "$log")
+if [ $((passed + failed)) -eq 0 ]; then
+  echo "FAIL $wanted: no test ran"
+  failed=1
+fi
 echo "rob: $passed passed, $failed failed"
 [ "$failed" -eq 0 ] || status=1
 exit $status

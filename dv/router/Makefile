@@ -10,7 +10,7 @@ SOURCES := $(wildcard *.sv *.svh) $(RTL) $(CHECKERS) $(ROOT)/rtl/router.f \
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j 2 \
-	--top-module mar_router_tb -Mdir $(RTV_BUILD)/obj
+	--top-module mar_router_tb -Mdir $(RTV_BUILD)/obj $(TB_VFLAGS)
 
 .PHONY: test build clean
 

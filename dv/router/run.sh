@@ -4,10 +4,11 @@
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${RTV_BUILD:-${BUILD:-$root/build}/rtv}
 binary=$build/obj/Vmar_router_tb
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/coverage"
 passed=0
 failed=0
 failures=()
+selected="$*"
 
 # Build the bench with the current RTL
 echo "building the router testbench in $build"
@@ -23,8 +24,13 @@ run() {
   shift
   local log="$build/logs/$name.log"
   local reason
+  # Run only the tests named on the command line, if any
+  if [ -n "$selected" ] && [[ " $selected " != *" $name "* ]]; then
+    return
+  fi
   echo "running $name"
-  timeout 600 "$binary" "$@" +verilator+rand+reset+2 > "$log" 2>&1
+  timeout 600 "$binary" "$@" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
+    > "$log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^RESULT PASS" "$log"; then
     passed=$((passed + 1))
@@ -90,6 +96,10 @@ done
 # One long run
 run random_long_23 +TEST=random +X=2 +Y=3 +SEED=200 +PACKETS=2000 +verilator+seed+200
 
+if [ -n "$selected" ] && [ $((passed + failed)) -eq 0 ]; then
+  echo "FAIL $selected: no such test"
+  failed=1
+fi
 if [ $failed -gt 0 ]; then
   echo "failed: ${failures[*]}"
 fi
