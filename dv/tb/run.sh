@@ -4,9 +4,9 @@ set -u
 set -o pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=${BUILD:-$root/build}/tbv
+build=${BUILD:-$root/build}/tbv${TB_TAG:-}
 jobs=${JOBS:-2}
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/coverage"
 
 # Tests as name, mesh size, test task and extra plusargs
 quick_tests=(
@@ -82,14 +82,14 @@ build_mesh() {
   (cd "$root" && timeout 3600 verilator --binary --timing --assert -j "$jobs" \
     -MAKEFLAGS "OPT_FAST=${TB_OPT:--O1} OPT_GLOBAL=${TB_OPT:--O1}" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD \
-    +incdir+"$root/rtl/include" -GMESH_X="$size" -GMESH_Y="$size" \
+    -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD ${TB_VFLAGS:-} \
+    +incdir+rtl/include -GMESH_X="$size" -GMESH_Y="$size" \
     --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
     $(unit_checkers) \
-    dv/tb/mar_tb_top.sv +incdir+"$root/dv/tb") > "$build/logs/build$size.log" 2>&1
+    dv/tb/mar_tb_top.sv +incdir+dv/tb) > "$build/logs/build$size.log" 2>&1
   local status=$?
   if [ $status -ne 0 ]; then
     grep -E '%Error' "$build/logs/build$size.log" | head -20
@@ -111,7 +111,8 @@ run_one() {
   {
     echo "tbv: running $name (${size}x${size}, seed $seed)"
     (cd "$build" && timeout "${TEST_TIMEOUT:-900}" "$build/mesh$size/mar_tb" +TEST="$task" +LABEL="$name" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
+      +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
+      "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
     grep -E '^\[|^\|| rate | latency|transpose|uniform' "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -80
     grep -E 'ERROR' "$log" | head -5 | sed 's/^/  /'
     if grep -qE "^PASS $name\$" "$log"; then
