@@ -3,17 +3,43 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
+COVERAGE_BUILD := $(abspath $(BUILD))/cov
+
+# Compile every generated file on its own, through ccache where it is installed, so that a
+# rebuild after a one-line change recompiles only the files that changed
+TB_GROUPS := --output-groups 0
+COVERAGE_FLAGS := --coverage-line --coverage-user
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+endif
+
+# Stages of a CI run, in order
+CI_STAGES := lint elab test coverage formal mutants
 
 BUILDS := mesh router ni
 TOP_mesh := mar_mesh
 TOP_router := mar_router
 TOP_ni := mar_ni
 
-.PHONY: all ci lint elab test test-unit test-top perf formal model mutants mutants-draw synth pnr clean $(addprefix lint-,$(BUILDS))
+.PHONY: all ci lint elab test test-unit test-top perf coverage coverage-report formal model mutants mutants-draw \
+	synth pnr clean $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
-ci: lint elab test mutants
+# Run every stage even after a failure, time each one and fail at the end. The test stage
+# runs on coverage builds, so the coverage stage only reads their data.
+ci:
+	@failed=""; \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  echo "ci: stage $$stage"; \
+	  if $(MAKE) --no-print-directory $$stage CI_RUN=1; then verdict=passed; else verdict=FAILED; failed="$$failed $$stage"; fi; \
+	  echo "ci: stage $$stage $$verdict in $$(( $$(date +%s) - start )) s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ci: failed stages:$$failed"; exit 1; fi; \
+	echo "ci: every stage passed"
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -31,20 +57,38 @@ elab:
 	@yosys -q -l $(BUILD)/elab/elab.log -s scripts/elab.ys > /dev/null
 	@echo "elab: passed"
 
-# Unit and top-level tests
+# Unit and top-level tests, on coverage builds in a CI run
+ifdef CI_RUN
+TEST_ENV := BUILD=$(COVERAGE_BUILD) TB_VFLAGS="$(COVERAGE_FLAGS) $(TB_GROUPS)"
+else
+TEST_ENV := TB_VFLAGS="$(TB_GROUPS)"
+endif
+
 test: test-unit test-top
 
 test-unit:
-	@bash scripts/run_tests.sh unit
+	@$(TEST_ENV) JOBS=$(JOBS) bash scripts/run_tests.sh unit
 
 test-top:
-	@bash scripts/run_tests.sh top
+	@$(TEST_ENV) JOBS=$(JOBS) bash scripts/run_tests.sh top
+
+# Line, branch and cover-point coverage; a CI run reads the data of its test stage
+ifdef CI_RUN
+coverage: coverage-report
+else
+coverage:
+	-@$(MAKE) --no-print-directory test CI_RUN=1
+	@$(MAKE) --no-print-directory coverage-report
+endif
+
+coverage-report:
+	@COVERAGE_BUILD=$(COVERAGE_BUILD) bash scripts/coverage.sh
 
 # Performance targets at 6x6
 perf:
 	@bash scripts/run_tests.sh perf
 
-# Proofs in SymbiYosys (outside CI until every unit runs at the top level)
+# Proofs in SymbiYosys
 formal:
 	@bash formal/run.sh
 
@@ -52,9 +96,10 @@ formal:
 model:
 	@$(MAKE) -s -C model model
 
-# Planted test bugs: run the enabled rows of the mutant table
+# Planted test bugs: run the enabled rows of the mutant table. The copies build with the
+# test stage's flags so that ccache serves every file the fault does not touch.
 mutants:
-	@JOBS=$(JOBS) python3 scripts/mutants.py run
+	@JOBS=$(JOBS) TB_VFLAGS="$(COVERAGE_FLAGS) $(TB_GROUPS)" python3 scripts/mutants.py run
 
 mutants-draw:
 	@python3 scripts/mutants.py draw
