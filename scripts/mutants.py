@@ -2,6 +2,7 @@
 """Planted test bugs: draw one-line RTL faults into a table, or run the table."""
 
 import argparse
+import collections
 import concurrent.futures
 import csv
 import os
@@ -9,12 +10,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "units_in_ci.txt")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
-KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -123,23 +124,44 @@ def draw(arguments):
     write_table(rows)
 
 
+# Signs in a test's output that a check fired, that the copy did not build, or that a run was cut off
+CHECK_FIRED = re.compile(r"Assertion failed|%Error|\bERROR\b|watchdog|^FAIL \S+: \d+ errors", re.M)
+BUILD_FAILED = re.compile(r"^FAIL \S*build|build failed|did not build", re.M)
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def find_line(copy, row):
+    """Find the row's old text, nearest its recorded line, in its file or else in another RTL file."""
+    wanted = squeeze(row["old"])
+    candidates = [row["file"]] + sorted(
+        os.path.relpath(os.path.join(folder, name), copy)
+        for folder, _, names in os.walk(os.path.join(copy, "rtl")) for name in names if name.endswith(".v"))
+    for path in candidates:
+        with open(os.path.join(copy, path)) as handle:
+            lines = handle.readlines()
+        matches = [index + 1 for index, text in enumerate(lines) if squeeze(text.split("//")[0]) == wanted]
+        if matches:
+            return path, min(matches, key=lambda candidate: abs(candidate - int(row["line"]))), lines
+    return None, None, None
+
+
 def run_one(row, work):
     copy = os.path.join(work, "m%s" % row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "obj_dir"))
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
-    # Follow the line if edits above it have moved it
-    number = int(row["line"])
-    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return "line gone"
-    number = min(matches, key=lambda candidate: abs(candidate - number))
+    path, number, lines = find_line(copy, row)
+    if path is None:
+        return "line gone", "its old text is no longer in the RTL"
+    note = "line %d" % number if path == row["file"] else "moved to %s:%d" % (path, number)
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
+    with open(os.path.join(copy, path), "w") as handle:
         handle.writelines(lines)
+    log = os.path.join(work, "m%s.log" % row["id"])
+
     # Prove a mutant equivalent where the table's row has an equivalence check
     check = os.path.join(ROOT, "dv", "mutants", "equivalence", "m%s.eqy" % row["id"])
     if os.path.exists(check):
@@ -149,41 +171,40 @@ def run_one(row, work):
         with open(config, "w") as handle:
             handle.write(text)
         try:
-            result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "m%s_eqy" % row["id"])],
+            result = subprocess.run(["eqy", "-j", "1", "-f", config, "-d", os.path.join(work, "m%s_eqy" % row["id"])],
                                     capture_output=True, text=True, timeout=1800)
         except subprocess.TimeoutExpired:
-            return "error"
-        with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
+            return "error", "%s, eqy ran out of time" % note
+        with open(log, "w") as handle:
             handle.write(result.stdout + result.stderr)
-        return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "error"
+        if result.returncode == 0 and "DONE (PASS" in result.stdout:
+            return "equivalent", note
+        return "error", "%s, eqy did not prove it (log in %s)" % (note, log)
 
-    suite, _, test = row["test"].partition(" ")
-    command = ["bash", "dv/%s/run.sh" % suite] + ([test] if test else [])
+    suite, _, tests = row["test"].partition(" ")
+    command = ["bash", "dv/%s/run.sh" % suite] + tests.split()
     # Mutants already run side by side, so each one builds on a single job
     env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
     try:
         result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env, timeout=1800)
     except subprocess.TimeoutExpired:
-        return "error"
+        return "error", "%s, the test ran out of time" % note
     output = result.stdout + result.stderr
-    with open(os.path.join(work, "m%s.log" % row["id"]), "w") as handle:
+    for logged in re.findall(r"\(log in (\S+)\)", output):
+        if os.path.exists(logged):
+            with open(logged, errors="replace") as handle:
+                output += handle.read()
+    with open(log, "w") as handle:
         handle.write(output)
-    # A failure counts as a kill only when a check fired, not when the copy failed to build or ran out of time
-    if re.search(r"^FAIL build", output, re.M):
-        return "error"
-    for line in re.findall(r"^FAIL .*$", output, re.M):
-        logged = re.search(r"\(log in (\S+)\)", line)
-        if not logged:
-            return "killed"
-        path = logged.group(1)
-        if os.path.exists(path):
-            with open(path, errors="replace") as handle:
-                if re.search(r"Assertion failed|%Error|ERROR|watchdog", handle.read()):
-                    return "killed"
 
-    if result.returncode != 0:
-        return "error"
-    return "survived"
+    # A failure counts as a kill only when a check fired, not when the copy failed to build or ran out of time
+    if BUILD_FAILED.search(output):
+        return "error", "%s, the copy did not build (log in %s)" % (note, log)
+    if CHECK_FIRED.search(output):
+        return "killed", note
+    if result.returncode != 0 or re.search(r"^FAIL ", output, re.M):
+        return "error", "%s, the test failed with no check firing (log in %s)" % (note, log)
+    return "survived", note
 
 
 def run(arguments):
@@ -200,36 +221,56 @@ def run(arguments):
         print("mutants: more than two waivers in %s" % WAIVERS)
         return 1
     rows = [row for row in read_table() if row["unit"] in enabled]
+    if arguments.rows:
+        rows = [row for row in rows if row["id"] in arguments.rows]
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    counts = {"killed": 0, "survived": 0, "error": 0, "line gone": 0, "waived": 0, "equivalent": 0, "known": 0}
-    known = set()
-    if os.path.exists(KNOWN):
-        known = {line.split()[0].split("/")[-1] for line in open(KNOWN) if line.startswith("mutants/")}
     jobs = max(1, int(os.environ.get("JOBS", "2")))
     print("mutants: running %d rows, %d at a time" % (len(rows), jobs), flush=True)
+
+    # Report each row as it finishes
+    outcomes = {}
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, work), rows))
-    for row, outcome in zip(rows, outcomes):
-        print("mutants: %s %s:%s against %s" % (row["id"], row["file"], row["line"], row["test"]), flush=True)
-        counts[outcome] += 1
-        if outcome == "equivalent":
-            print("PASS mutant-%s: proved equivalent with eqy" % row["id"], flush=True)
-            continue
+        futures = {pool.submit(timed, run_one, row, work): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, note, seconds = future.result()
+            outcomes[row["id"]] = (outcome, note, seconds)
+            print("mutants: row %s finished: %s (%s, %d s)" % (row["id"], outcome, note, seconds), flush=True)
+
+    # Tally in table order
+    counts = collections.Counter()
+    for row in rows:
+        outcome, note, seconds = outcomes[row["id"]]
         if outcome == "survived" and row["id"] in waived:
-            counts["waived"] += 1
-            print("PASS mutant-%s: survived, waived: %s" % (row["id"], waived[row["id"]]), flush=True)
-            continue
-        if outcome == "survived" and "mutant-%s" % row["id"] in known:
-            counts["known"] += 1
-            print("KNOWN mutant-%s: survived, listed in dv/known_failures.txt" % row["id"], flush=True)
-            continue
-        print("%s mutant-%s: %s" % ("PASS" if outcome == "killed" else "FAIL", row["id"], outcome), flush=True)
-    print("mutants: %d rows of units %s" % (len(rows), " ".join(sorted(enabled)) or "(none)"))
+            outcome = "waived"
+        counts[outcome] += 1
+        if outcome == "killed":
+            print("PASS mutant-%s: killed by %s" % (row["id"], row["test"]))
+        elif outcome == "equivalent":
+            print("PASS mutant-%s: proved equivalent with eqy" % row["id"])
+        elif outcome == "waived":
+            print("PASS mutant-%s: survived %s, waived: %s" % (row["id"], row["test"], waived[row["id"]]))
+        elif outcome == "survived":
+            print("FAIL mutant-%s: survived %s" % (row["id"], row["test"]))
+        elif outcome == "line gone":
+            print("FAIL mutant-%s: line gone, %s %s; take the row out of the table" % (row["id"], row["file"], note))
+        else:
+            print("FAIL mutant-%s: error, %s" % (row["id"], note))
+    print("mutants: %d rows of units %s in %d s" % (len(rows), " ".join(sorted(enabled)) or "(none)",
+                                                    time.time() - started))
+    print("mutants: " + ", ".join("%d %s" % (counts[state], state) for state in
+                                  ("killed", "equivalent", "waived", "survived", "line gone", "error")))
     good = counts["killed"] + counts["waived"] + counts["equivalent"]
-    print("mutants: %d known survivors" % counts["known"])
-    print("%d passed, %d failed" % (good, len(rows) - good - counts["known"]))
-    return 0 if good + counts["known"] == len(rows) else 1
+    print("%d passed, %d failed" % (good, len(rows) - good))
+    return 0 if rows and good == len(rows) else 1
+
+
+def timed(function, *arguments):
+    start = time.time()
+    outcome, note = function(*arguments)
+    return outcome, note, time.time() - start
 
 
 def main():
@@ -241,7 +282,8 @@ def main():
     draw_parser.add_argument("--seed", default="marostica")
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("files", nargs="+")
-    commands.add_parser("run")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("rows", nargs="*", help="row ids to run, all enabled rows by default")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)

@@ -51,7 +51,7 @@ run() {
   echo "rob: running $top"
   timeout 600 "$out/$top/V$top" +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/coverage/$top.dat" || {
-    echo "FAIL $top: simulation stopped early"
+    echo "FAIL $top: simulation stopped early, exit status $?"
     return 1
   }
 }
