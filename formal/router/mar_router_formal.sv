@@ -329,12 +329,23 @@ module mar_router_formal (
   end
 
 `ifdef COVER
+  // Remember an empty credit counter, to see a credit come back to it
+  reg emptied_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.credit_reg[8] == 3'd0) begin
+      emptied_reg <= 1'b1;
+    end
+  end
+
   // Show a watched flit leaving, an empty credit counter and a fully held output
   always @(posedge clk) begin
     if (checking_reg) begin
       cover (|watched_out && m_flit_tail[0]);
       cover (dut.credit_reg[8] == 3'd0);
       cover (&dut.u_vca.busy_reg[11:8]);
+      cover (dut.vc_count[4*`MAR_CREDIT_W+:`MAR_CREDIT_W] == DEPTH);
+      cover (emptied_reg && (dut.credit_reg[8] != 3'd0));
     end
   end
 `endif
