@@ -90,7 +90,7 @@ perf:
 
 # Proofs in SymbiYosys
 formal:
-	@bash formal/run.sh
+	@JOBS=$(JOBS) bash formal/run.sh
 
 # Ordering protocol models (outside CI)
 model:
@@ -99,7 +99,9 @@ model:
 # Planted test bugs: run the enabled rows of the mutant table. The copies build with the
 # test stage's flags so that ccache serves every file the fault does not touch.
 mutants:
-	@JOBS=$(JOBS) TB_VFLAGS="$(COVERAGE_FLAGS) $(TB_GROUPS)" python3 scripts/mutants.py run
+	@$(if $(OBJCACHE),ccache --zero-stats > /dev/null)
+	@JOBS=$(JOBS) TB_VFLAGS="$(COVERAGE_FLAGS) $(TB_GROUPS)" python3 scripts/mutants.py run; status=$$?; \
+	$(if $(OBJCACHE),echo "mutants: compiler cache during this stage"; ccache --show-stats | sed -n '1,8p';) exit $$status
 
 mutants-draw:
 	@python3 scripts/mutants.py draw
