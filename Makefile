@@ -101,7 +101,7 @@ model:
 mutants:
 	@$(if $(OBJCACHE),ccache --zero-stats > /dev/null)
 	@JOBS=$(JOBS) TB_VFLAGS="$(COVERAGE_FLAGS) $(TB_GROUPS)" python3 scripts/mutants.py run; status=$$?; \
-	$(if $(OBJCACHE),echo "mutants: compiler cache during this stage"; ccache --show-stats | sed -n '1,8p';) exit $$status
+	$(if $(OBJCACHE),echo "mutants: compiler cache during this stage"; ccache --show-stats | head -8;) exit $$status
 
 mutants-draw:
 	@python3 scripts/mutants.py draw
