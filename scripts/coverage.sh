@@ -63,11 +63,9 @@ if [ ! -f "$exclusions" ]; then
 fi
 lcov_options=(--quiet --rc branch_coverage=1 --ignore-errors unused,empty)
 remove=()
-omit=()
 while read -r kind pattern _; do
   case "$kind" in
     file) remove+=("$pattern") ;;
-    text) omit+=(--omit-lines "$pattern") ;;
     '' | '#'*) ;;
     *)
       fail "exclusions: unknown kind '$kind' in $exclusions"
@@ -75,12 +73,12 @@ while read -r kind pattern _; do
       ;;
   esac
 done < <(grep -v '^#' "$exclusions")
-echo "coverage: ${#remove[@]} files and $((${#omit[@]} / 2)) source patterns excluded, reasons in dv/coverage/exclusions.txt"
+echo "coverage: ${#remove[@]} files excluded, reasons in dv/coverage/exclusions.txt"
 if [ ${#remove[@]} -eq 0 ]; then
   remove=('/nothing/excluded')
 fi
 if ! lcov "${lcov_options[@]}" --extract "$out/all.info" 'rtl/*' --output-file "$out/rtl.info" > "$out/lcov.log" 2>&1 ||
-  ! lcov "${lcov_options[@]}" --remove "$out/rtl.info" "${remove[@]}" "${omit[@]}" \
+  ! lcov "${lcov_options[@]}" --remove "$out/rtl.info" "${remove[@]}" \
     --output-file "$out/kept.info" >> "$out/lcov.log" 2>&1; then
   cat "$out/lcov.log"
   fail "lcov: filtering failed"
