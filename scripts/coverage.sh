@@ -103,7 +103,8 @@ genhtml --quiet --branch-coverage --output-directory "$out/html" "$out/kept.info
 
 # Every cover property of the bound checkers must be hit
 verilator_coverage --filter-type user --write-info "$out/user.info" "$out/merged.dat" > /dev/null 2>&1
-covers=$(awk -F'[:,]' '/^SF:/ { file = $2 } /^DA:/ { print file ":" $2, $3 }' "$out/user.info" 2> /dev/null)
+covers=$(awk -F'[:,]' -v root="$root/" '/^SF:/ { file = $2; sub(root, "", file) } /^DA:/ { hits[file ":" $2] += $3 }
+  END { for (point in hits) print point, hits[point] }' "$out/user.info" 2> /dev/null | sort -V)
 if [ -z "$covers" ]; then
   fail "cover-properties: no cover property in the coverage data"
 fi
