@@ -333,7 +333,7 @@ module mar_router_formal (
   reg emptied_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (dut.credit_reg[8] == 3'd0) begin
+    if (checking_reg && (dut.credit_reg[8] == 3'd0)) begin
       emptied_reg <= 1'b1;
     end
   end
