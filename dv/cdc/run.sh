@@ -5,7 +5,7 @@ set -o pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/cdc
-mkdir -p "$build"
+mkdir -p "$build/coverage"
 cd "$root" || exit 2
 
 status=0
@@ -19,7 +19,7 @@ run_bench() {
   local source=$2
   local seed
   echo "cdc: building $top"
-  if ! timeout 900 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! timeout 900 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${TB_VFLAGS:-} \
       --x-initial unique --x-assign unique -Irtl/include --top-module "$top" -Mdir "$build/obj_$top" \
       $rtl $checkers "$source" > "$build/$top.build.log" 2>&1; then
     echo "FAIL $top.build: verilator build failed, see $build/$top.build.log"
@@ -28,7 +28,8 @@ run_bench() {
   fi
   # Start every flop from a random value, with a fixed seed
   echo "cdc: running $top"
-  timeout 600 "$build/obj_$top/V$top" +verilator+rand+reset+2 +verilator+seed+1 | tee "$build/$top.log"
+  timeout 600 "$build/obj_$top/V$top" +verilator+rand+reset+2 +verilator+seed+1 \
+    +verilator+coverage+file+"$build/coverage/$top.dat" | tee "$build/$top.log"
   if [ "${PIPESTATUS[0]}" -ne 0 ]; then
     status=1
   fi
@@ -71,7 +72,9 @@ run_x_bench() {
   fi
 }
 
-run_bench mar_cdc_fifo_tb dv/cdc/mar_cdc_fifo_tb.sv
-run_bench mar_cdc_tb dv/cdc/mar_cdc_tb.sv
-run_x_bench
+# Run both testbenches, or only those named on the command line
+wanted=${*:-mar_cdc_fifo_tb mar_cdc_tb mar_cdc_x_tb}
+[[ " $wanted " == *" mar_cdc_fifo_tb "* ]] && run_bench mar_cdc_fifo_tb dv/cdc/mar_cdc_fifo_tb.sv
+[[ " $wanted " == *" mar_cdc_tb "* ]] && run_bench mar_cdc_tb dv/cdc/mar_cdc_tb.sv
+[[ " $wanted " == *" mar_cdc_x_tb "* ]] && run_x_bench
 exit $status

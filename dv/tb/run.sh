@@ -6,7 +6,7 @@ set -o pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}/tbv
 jobs=${JOBS:-2}
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/coverage"
 build=$(cd "$build" && pwd)
 
 # Tests as name, mesh size, test task and extra plusargs
@@ -125,14 +125,14 @@ build_mesh() {
     "${build_flags[@]}" -MAKEFLAGS "$make_flags" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD ${TB_VFLAGS:-} \
-    +incdir+"$root/rtl/include" -GMESH_X="$size" -GMESH_Y="$size" \
+    +incdir+rtl/include -GMESH_X="$size" -GMESH_Y="$size" \
     --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
     dv/tb/mar_perf_probe.sv \
     $(unit_checkers) \
-    dv/tb/mar_tb_top.sv +incdir+"$root/dv/tb") > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
+    dv/tb/mar_tb_top.sv +incdir+dv/tb) > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
   local status=$?
   if [ $status -ne 0 ]; then
     grep -E '%Error' "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" | head -20
@@ -158,7 +158,8 @@ run_one() {
   {
     echo "tbv: running $name (${size}x${size}, seed $seed)"
     (cd "$build" && timeout "${TEST_TIMEOUT:-900}" "$(build_dir "$size")/mar_tb" +TEST="$task" +LABEL="$name" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
+      +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
+      "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
     echo "  run time $(( $(date +%s) - started )) s"
     grep -E "^\\[|^\\|| rate | latency|transpose|uniform|^$name: " "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -400
     grep -E 'ERROR' "$log" | head -5 | sed 's/^/  /'
