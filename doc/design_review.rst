@@ -60,8 +60,9 @@ named.
      - Two saturating high-priority streams share an output with a
        low-priority read. Priority outranks age, and the read never wins.
      - Medium
-     - A request becomes aged after a fixed wait at its input, and aged
-       requests rank above priority.
+     - Arbitration ranks packets by their age since injection, and high
+       priority only adds 64 cycles to the age, so an older low-priority
+       packet wins (see R3-3).
      - Router ``aging`` and ``aging_long``
    * - DR-6
      - Router stage 1 takes about 3.4 ns, with the congestion compare in
