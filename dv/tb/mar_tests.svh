@@ -1636,7 +1636,10 @@ class mar_tests;
       while (env.managers[tile].aw_queue.size() < 4) begin
         int dest = $urandom_range(nodes - 2);
         if (dest >= tile) dest++;
-        txn = make(1, 8'(block % 4), mar_ref_model::tile_address(dest, 40'(tile) * 40'h1_0000 + 40'(block % 32) * 256), 15, 4);
+        // Spread the writes over 16 AXI IDs, the size of the remap table. A write waits
+        // while its ID is in flight to another tile, so four IDs would cap a tile at four
+        // writes per round trip whatever the mesh can carry.
+        txn = make(1, 8'(block % 16), mar_ref_model::tile_address(dest, 40'(tile) * 40'h1_0000 + 40'(block % 32) * 256), 15, 4);
         env.managers[tile].submit(txn);
         block++;
       end
