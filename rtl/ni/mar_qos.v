@@ -32,7 +32,6 @@ module mar_qos (
   localparam DIRECTIONS = 2;
   localparam DIR_READ = 0;
   localparam DIR_WRITE = 1;
-  localparam signed [LEVEL_W-1:0] ONE_TOKEN = 1 <<< FRACTION_W;
   localparam signed [LEVEL_W-1:0] FLOOR = -(`MAR_PKT_FLITS <<< FRACTION_W);
 
   wire [DIRECTIONS-1:0] enable;
@@ -61,45 +60,82 @@ module mar_qos (
   assign wr_allow = allow[DIR_WRITE];
 
   genvar dir;
+  genvar flits;
   generate
     for (dir = 0; dir < DIRECTIONS; dir = dir + 1) begin : g_bucket
-      reg signed  [LEVEL_W-1:0] level_reg;
-      reg signed  [LEVEL_W-1:0] level_next;
+      reg signed [LEVEL_W-1:0] last_level_reg;
+      reg [`MAR_FLITS_W-1:0] last_charge_reg;
+      reg last_enable_reg;
+      reg [RATE_W-1:0] last_rate_reg;
+      reg [DEPTH_W-1:0] last_depth_reg;
+      reg allow_reg;
+      reg signed [LEVEL_W-1:0] level;
       wire signed [LEVEL_W-1:0] full_level;
       wire signed [LEVEL_W-1:0] refill;
       wire signed [LEVEL_W-1:0] charge;
       wire signed [LEVEL_W-1:0] sum;
+      wire fraction_carry;
+      wire signed [LEVEL_W-FRACTION_W-1:0] spare;
+      wire [`MAR_FLITS_W-1:0] charge_now;
+      wire [(1<<`MAR_FLITS_W)-1:0] enough;
+      wire allow_next;
 
-      assign full_level = $signed({2'b00, depth[dir], {FRACTION_W{1'b0}}});
-      assign refill = $signed({{(LEVEL_W - RATE_W) {1'b0}}, rate[dir]});
-      assign charge = charge_valid[dir] ? $signed(
-          {{(LEVEL_W - `MAR_FLITS_W - FRACTION_W) {1'b0}}, charge_flits[dir], {FRACTION_W{1'b0}}}
-      ) : {LEVEL_W{1'b0}};
-      assign sum = level_reg + refill - charge;
+      // Rebuild this cycle's level from last cycle's bucket and inputs
+      // The charge of an issuing packet arrives late in the cycle, so every input of the
+      // bucket is registered first and the level is computed one cycle later.
+      assign full_level = $signed({2'b00, last_depth_reg, {FRACTION_W{1'b0}}});
+      assign refill = $signed({{(LEVEL_W - RATE_W) {1'b0}}, last_rate_reg});
+      assign charge = $signed(
+          {{(LEVEL_W - `MAR_FLITS_W - FRACTION_W) {1'b0}}, last_charge_reg, {FRACTION_W{1'b0}}}
+      );
+      assign sum = last_level_reg + refill - charge;
 
       // Hold a disabled bucket full, so enabling it starts from DEPTH
       always @(*) begin
-        if (!enable[dir]) begin
-          level_next = full_level;
+        if (!last_enable_reg) begin
+          level = full_level;
         end else if (sum > full_level) begin
-          level_next = full_level;
+          level = full_level;
         end else if (sum < FLOOR) begin
-          level_next = FLOOR;
+          level = FLOOR;
         end else begin
-          level_next = sum;
+          level = sum;
         end
       end
 
+      // Decide next cycle's issue against every possible charge of this cycle
+      // Next cycle's level holds a whole token exactly when the whole tokens in
+      // level + RATE, less one, cover this cycle's charge. A bucket of DEPTH 0 never does.
+      assign charge_now = charge_valid[dir] ? charge_flits[dir] : {`MAR_FLITS_W{1'b0}};
+      assign fraction_carry = ({1'b0, level[FRACTION_W-1:0]} + {1'b0, rate[dir]}) >
+          {1'b0, {FRACTION_W{1'b1}}};
+      assign spare = level[LEVEL_W-1:FRACTION_W] + fraction_carry - 1'b1;
+      for (flits = 0; flits < (1 << `MAR_FLITS_W); flits = flits + 1) begin : g_enough
+        assign enough[flits] = spare >= flits;
+      end
+      assign allow_next = (depth[dir] != {DEPTH_W{1'b0}}) && (!enable[dir] || enough[charge_now]);
+
+      // Resetting the last inputs to an enabled, empty bucket gives a level of zero
       always @(posedge clk) begin
         if (!rst_n) begin
-          level_reg <= {LEVEL_W{1'b0}};
+          last_level_reg <= {LEVEL_W{1'b0}};
+          last_charge_reg <= {`MAR_FLITS_W{1'b0}};
+          last_enable_reg <= 1'b1;
+          last_rate_reg <= {RATE_W{1'b0}};
+          last_depth_reg <= {DEPTH_W{1'b0}};
+          allow_reg <= 1'b0;
         end else begin
-          level_reg <= level_next;
+          last_level_reg <= level;
+          last_charge_reg <= charge_now;
+          last_enable_reg <= enable[dir];
+          last_rate_reg <= rate[dir];
+          last_depth_reg <= depth[dir];
+          allow_reg <= allow_next;
         end
       end
 
       // Issue while one whole token remains
-      assign allow[dir] = !enable[dir] || (level_reg >= ONE_TOKEN);
+      assign allow[dir] = !enable[dir] || allow_reg;
     end
   endgenerate
 
