@@ -102,6 +102,7 @@ module mar_regs #(
   wire write;
   wire [DATA_W-1:0] byte_mask;
   wire [`MAR_APB_ADDR_W-1:0] offset;
+  reg [`MAR_APB_ADDR_W-1:0] read_offset_reg;
 
   // Configuration seen by software (pending values included)
   reg [`MAR_MODE_W-1:0] mode_reg;
@@ -459,11 +460,21 @@ module mar_regs #(
     end
   endgenerate
 
+  // Capture the read offset in the setup phase
+  // PADDR holds still into the access phase, so the read mux is steered from a register and
+  // PRDATA does not wait for the address decode. It is sampled in reset too, so an access that
+  // starts in the last cycle of a reset reads the right register.
+  always @(posedge clk) begin
+    if (s_apb_psel && !s_apb_penable) begin
+      read_offset_reg <= offset;
+    end
+  end
+
   // Read mux
   always @(*) begin
     s_apb_prdata = {DATA_W{1'b0}};
     if (s_apb_psel && !s_apb_pwrite) begin
-      case (offset)
+      case (read_offset_reg)
         `MAR_REG_ID: s_apb_prdata = `MAR_ID_VALUE;
         `MAR_REG_NODE: begin
           s_apb_prdata = {{(DATA_W - 8 - `MAR_COORD_W) {1'b0}}, node_y, 5'b00000, node_x};
