@@ -59,14 +59,24 @@ mutants:
 mutants-draw:
 	@python3 scripts/mutants.py draw
 
-# Synthesis and timing of the whole mesh and of the router and interface
+# Synthesis and timing of the router, the interface and the whole mesh
 synth:
-	@SYN_OUT=$(BUILD)/syn/mar_router bash syn/synth.sh mar_router rtl/router.f
-	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS=fakeram7_64x256 bash syn/synth.sh mar_ni rtl/ni.f
+	@SYN_OUT=$(BUILD)/syn/mar_router bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
+	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS=fakeram7_64x256 bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
+	@SYN_OUT=$(BUILD)/syn/mar_mesh bash syn/mesh.sh rtl/mesh.f $(BUILD)/syn/mar_router $(BUILD)/syn/mar_ni
+
+# Layout of each unit in the OpenROAD flow (outside CI)
+PNR_UNITS ?= mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_ni_req mar_ni_rob mar_ni_tgt mar_ni_port mar_cdc mar_regs mar_qos
 
 pnr:
-	@echo "pnr: the layout flow is not written yet" >&2
-	@exit 1
+	@mkdir -p $(abspath $(BUILD))/pnr
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit, log in $(BUILD)/pnr/$$unit.log"; \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$$unit \
+	    FLOW_VARIANT=$$unit WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=2 > $(BUILD)/pnr/$$unit.log 2>&1 || \
+	    { echo "pnr: $$unit: flow failed" >&2; exit 1; }; \
+	  bash syn/pnr/check.sh $(abspath $(BUILD))/pnr $$unit || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,46 @@
+# Layout of one unit of the router or the interface
+
+# Repository root and the unit to lay out
+MAR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_UNIT ?= mar_rt_vca
+
+# Take the file list and constraints of the block that holds the unit
+ifneq ($(filter mar_rt_% mar_router,$(PNR_UNIT)),)
+  MAR_BLOCK := mar_router
+  MAR_FILELIST := $(MAR_ROOT)/rtl/router.f
+else
+  MAR_BLOCK := mar_ni
+  MAR_FILELIST := $(MAR_ROOT)/rtl/ni.f
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = marostica
+export VERILOG_FILES = $(addprefix $(MAR_ROOT)/,$(shell grep -v '^+' $(MAR_FILELIST)))
+export VERILOG_INCLUDE_DIRS = $(MAR_ROOT)/rtl/include
+export VERILOG_DEFINES = -D MAR_ASAP7_MACROS
+export SDC_FILE = $(MAR_ROOT)/syn/$(MAR_BLOCK).sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = 2353
+export ADDER_MAP_FILE :=
+
+# Reorder buffer macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for the flow, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
