@@ -3,6 +3,7 @@
 # Mesh clock and one clock per tile, all at 425 MHz, in ps
 set clock_period 2353
 create_clock -name mesh_clk -period $clock_period [get_ports mesh_clk]
+create_clock -name mesh_io -period $clock_period
 set tiles [llength [get_ports tile_clk*]]
 for {set tile 0} {$tile < $tiles} {incr tile} {
   create_clock -name tile_clk_$tile -period $clock_period [get_ports "tile_clk\[$tile\]"]
@@ -14,9 +15,10 @@ set wire_max 500
 set send_min 20
 
 # Charge the link wire
-# Only paths between block ports are left at this level, and every one of them crosses a
-# link or local wire, so the wire budget is taken from the mesh clock's setup time.
-set_clock_uncertainty -setup $wire_max [get_clocks mesh_clk]
+# Inside the mesh only paths between block ports are left at this level, and every one of them
+# crosses a link or local wire, so the wire budget is taken from their setup time. The mesh
+# ports are timed against mesh_io, a copy of the mesh clock, and keep their own budget.
+set_clock_uncertainty -setup $wire_max -from [get_clocks mesh_clk] -to [get_clocks mesh_clk]
 
 # Count the bits of each top-level bus
 set ports [concat [all_inputs] [all_outputs]]
@@ -27,13 +29,13 @@ foreach port $ports {
   }
 }
 
-# Give each tile port its tile's clock, everything else the mesh clock
+# Give each tile port its tile's clock, everything else the copy of the mesh clock
 foreach port $ports {
   set name [get_full_name $port]
   if {$name eq "mesh_clk" || [string match "tile_clk*" $name]} {
     continue
   }
-  set clock mesh_clk
+  set clock mesh_io
   if {[regexp {^((s_axi|m_axi)_\w+|tile_rst_n)\[(\d+)\]$} $name -> bus prefix bit]} {
     set clock tile_clk_[expr {$bit / ($bits($bus) / $tiles)}]
   }

@@ -30,6 +30,9 @@ puts "timing: router to router links [worst_path -path_delay max -from $routers 
 puts "timing: router to interface links [worst_path -path_delay max -from $routers -to $interfaces]"
 puts "timing: interface to router links [worst_path -path_delay max -from $interfaces -to $routers]"
 
+# Worst setup slack of the mesh's own APB and interrupt outputs
+puts "timing: mesh outputs [worst_path -path_delay max -to [get_clocks mesh_io]]"
+
 # Worst setup slack over the tile clocks
 puts "timing: tile clocks setup [worst_path -path_delay max -to [get_clocks tile_clk_*]]"
 
