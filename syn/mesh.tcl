@@ -22,7 +22,7 @@ proc worst_path {args} {
   return "worst slack [path_line [lindex $paths 0]]"
 }
 
-# Worst setup slack of the mesh clock, by kind of link
+# Report the worst setup slack of the mesh clock, by kind of link
 puts "timing: clock mesh_clk setup [worst_path -path_delay max -to [get_clocks mesh_clk]]"
 set routers [get_cells *u_router]
 set interfaces [get_cells *u_ni]
@@ -30,13 +30,13 @@ puts "timing: router to router links [worst_path -path_delay max -from $routers 
 puts "timing: router to interface links [worst_path -path_delay max -from $routers -to $interfaces]"
 puts "timing: interface to router links [worst_path -path_delay max -from $interfaces -to $routers]"
 
-# Worst setup slack of the mesh's own APB and interrupt outputs
+# Report the mesh outputs
 puts "timing: mesh outputs [worst_path -path_delay max -to [get_clocks mesh_io]]"
 
-# Worst setup slack over the tile clocks
+# Report the tile clocks
 puts "timing: tile clocks setup [worst_path -path_delay max -to [get_clocks tile_clk_*]]"
 
-# Worst hold slack, with no wire delay
+# Report hold, with no wire delay
 puts "timing: hold [worst_path -path_delay min]"
 
 # List what is not constrained

@@ -27,7 +27,7 @@ proc worst_path {args} {
 }
 
 proc report_block {top model} {
-  # Worst setup slack per clock
+  # Report the worst setup slack per clock
   set worst {}
   foreach clock [all_clocks] {
     set name [get_name $clock]
@@ -45,7 +45,7 @@ proc report_block {top model} {
   }
   puts "timing: block $top worst slack [format %.0f $worst] ps"
 
-  # Worst setup slack by kind of path
+  # Report the worst setup slack by kind of path
   set registers [all_registers -clock_pins]
   set data_inputs [all_inputs -no_clocks]
   puts "timing: flop to flop [worst_path -from $registers -to [all_registers -data_pins]]"
