@@ -290,6 +290,10 @@ module mar_ni_reqrob_tb;
   longint ar_cycles[$];
   longint aw_cycles[$];
   longint w_cycles[$];
+  longint head_cycles[2][256][$];
+  longint done_cycles[2][256][$];
+  int watch_id;
+  int full_cycles[2];
   longint cycle;
   int errors;
   int test_errors;
@@ -515,7 +519,11 @@ module mar_ni_reqrob_tb;
     if (rst_n && m_flit_valid && m_flit_ready) begin
       incoming.push_back(m_flit_data);
       if (m_flit_head != (incoming.size() == 1)) report_error("head flag out of place");
-      if (m_flit_head) injected(m_flit_data);
+      if (m_flit_head) begin
+        injected(m_flit_data);
+        head_cycles[m_flit_data[`MAR_H_TYPE]==`MAR_PKT_WR_REQ][m_flit_data[`MAR_H_AXI_ID]].push_back(
+            cycle);
+      end
       if (m_flit_tail) begin
         request_queue[queue_index(incoming[0])].push_back(incoming);
         incoming.delete();
@@ -589,6 +597,20 @@ module mar_ni_reqrob_tb;
     if (rst_n && arvalid && arready) ar_cycles.push_back(cycle);
     if (rst_n && awvalid && awready) aw_cycles.push_back(cycle);
     if (rst_n && wvalid && wready) w_cycles.push_back(cycle);
+    if (rst_n && rvalid && rready && rlast) done_cycles[0][rid].push_back(cycle);
+    if (rst_n && bvalid && bready) done_cycles[1][bid].push_back(cycle);
+  end
+
+  // Count cycles in which the watched ID is looked up while every remap group is in flight
+  always @(posedge clk) begin
+    if (rst_n && watch_id >= 0) begin
+      if (u_req.u_rd.ar_valid && u_req.u_rd.u_rd_table.u_group.lookup_id == 8'(watch_id) &&
+          &u_req.u_rd.u_rd_table.u_group.valid_reg)
+        full_cycles[0]++;
+      if (u_req.u_wr.aw_valid && u_req.u_wr.u_wr_table.u_group.lookup_id == 8'(watch_id) &&
+          &u_req.u_wr.u_wr_table.u_group.valid_reg)
+        full_cycles[1]++;
+    end
   end
 
   function automatic void check_r(int id, logic [127:0] data, logic [1:0] resp, logic last);
@@ -738,6 +760,112 @@ module mar_ni_reqrob_tb;
     if (!rob_empty()) report_error("reorder slots still held");
   endtask
 
+  // Hold 16 IDs of one direction in flight, then present a 17th ID and the first ID again
+  // toward another tile. R and B stay held at the port after the responses land, because a
+  // landing must not end a group.
+  task automatic group_limit(bit write_side);
+    int first_id = 40;
+    int late_id = 56;
+    int waited;
+    bit all_issued;
+    longint first_done;
+    string kind = write_side ? "write" : "read";
+
+    // Fill every remap group
+    request_hold   = 1;
+    rready_percent = 0;
+    bready_percent = 0;
+    for (int g = 0; g < 16; g++) begin
+      longint start = (longint'(g) << 28) + 64'h300 + 16 * g;
+      if (write_side) write(first_id + g, start, 4, 0, 1);
+      else read(first_id + g, start, 4, 0, 1);
+    end
+    waited = 0;
+    all_issued = 0;
+    while (!all_issued && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+      all_issued = 1;
+      for (int g = 0; g < 16; g++)
+      if (head_cycles[write_side][first_id+g].size() == 0) all_issued = 0;
+    end
+    if (!all_issued) report_error($sformatf("16 %s IDs not all issued", kind));
+    $display("  16 %s IDs issued and held at their targets", kind);
+
+    // Present the 17th ID, then the first ID toward another tile
+    watch_id = late_id;
+    fork
+      if (write_side) begin
+        fork
+          begin
+            send_aw(late_id, 64'(17) << 28, 4, 0, 1);
+            send_aw(first_id, 64'(16) << 28, 4, 0, 1);
+          end
+          begin
+            send_w(64'(17) << 28, 4, 0, 1);
+            send_w(64'(16) << 28, 4, 0, 1);
+          end
+        join
+      end else begin
+        read(late_id, 64'(17) << 28, 4, 0, 1);
+        read(first_id, 64'(16) << 28, 4, 0, 1);
+      end
+    join_none
+    repeat (300) @(negedge clk);
+
+    // Let the responses land but keep them at the port
+    request_hold = 0;
+    repeat (300) @(negedge clk);
+    $display("  ID %0d looked up for %0d cycles with all %s groups in flight", late_id,
+             full_cycles[write_side], kind);
+    if (full_cycles[write_side] == 0)
+      report_error($sformatf("%s lookup of ID %0d did not meet 16 busy groups", kind, late_id));
+    if (head_cycles[write_side][late_id].size() != 0)
+      report_error($sformatf("%s ID %0d issued with 16 groups in flight", kind, late_id));
+
+    // Take the responses
+    rready_percent = 70;
+    bready_percent = 70;
+    wait fork;
+    wait_idle(20000);
+    watch_id   = -1;
+
+    // Check issue against the end of each group
+    first_done = -1;
+    for (int g = 0; g < 16; g++) begin
+      if (done_cycles[write_side][first_id+g].size() == 0)
+        report_error($sformatf("%s ID %0d never completed", kind, first_id + g));
+      else if (first_done < 0 || done_cycles[write_side][first_id+g][0] < first_done)
+        first_done = done_cycles[write_side][first_id+g][0];
+    end
+    if (head_cycles[write_side][late_id].size() != 1 || done_cycles[write_side][late_id].size() != 1)
+      report_error($sformatf("%s ID %0d did not complete once", kind, late_id));
+    else if (head_cycles[write_side][late_id][0] <= first_done)
+      report_error($sformatf(
+                   "%s ID %0d issued at cycle %0d, first group ended at cycle %0d",
+                   kind,
+                   late_id,
+                   head_cycles[write_side][late_id][0],
+                   first_done
+                   ));
+    else
+      $display(
+          "  ID %0d issued %0d cycles after the first group ended",
+          late_id,
+          head_cycles[write_side][late_id][0] - first_done
+      );
+    if (head_cycles[write_side][first_id].size() != 2 || done_cycles[write_side][first_id].size() != 2)
+      report_error($sformatf("%s ID %0d did not complete twice", kind, first_id));
+    else if (head_cycles[write_side][first_id][1] <= done_cycles[write_side][first_id][0])
+      report_error($sformatf(
+                   "%s ID %0d to another tile issued at cycle %0d, before its group ended at cycle %0d",
+                   kind,
+                   first_id,
+                   head_cycles[write_side][first_id][1],
+                   done_cycles[write_side][first_id][0]
+                   ));
+  endtask
+
   task automatic start_test(string name);
     $display("RUN  %s", name);
     test_errors = 0;
@@ -774,6 +902,15 @@ module mar_ni_reqrob_tb;
     ar_cycles.delete();
     aw_cycles.delete();
     w_cycles.delete();
+    for (int i = 0; i < 256; i++) begin
+      for (int d = 0; d < 2; d++) begin
+        head_cycles[d][i].delete();
+        done_cycles[d][i].delete();
+      end
+    end
+    watch_id = -1;
+    full_cycles[0] = 0;
+    full_cycles[1] = 0;
   endtask
 
   task automatic end_test(string name);
@@ -893,6 +1030,15 @@ module mar_ni_reqrob_tb;
     wait_idle(20000);
     if (error_events != 1) report_error($sformatf("%0d error events, expected 1", error_events));
     end_test("c5_decode_error_order");
+
+    // A 17th AXI ID waits for a free remap group in each direction
+    start_test("seventeenth_id_read");
+    group_limit(0);
+    end_test("seventeenth_id_read");
+
+    start_test("seventeenth_id_write");
+    group_limit(1);
+    end_test("seventeenth_id_write");
 
     // A pending change stops acceptance but lets accepted bursts finish
     start_test("pending_change");
