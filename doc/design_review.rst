@@ -254,6 +254,20 @@ named.
        RREADY stay high, and the target injects from whichever lane has a
        credit.
      - Top-level ``r3_5_lane_stall``
+   * - R4-1
+     - The QoS bonus is added to the age before bucketing, and above an
+       age of 128 a bucket spans more than 64 cycles. A PRIO 1 head of age
+       959 then gets the same key as a PRIO 0 head of age 959, and a PRIO
+       1 head of age 1,000 ties a PRIO 0 head of age 1,500. At a saturated
+       merge where both flows wait about 300 cycles, priority has no
+       effect.
+     - Medium
+     - Not fixed yet. The proposed fix adds the bonus to the key after
+       bucketing (two keys, one octave), saturating at the largest key,
+       and states the rule as a key comparison. Starvation freedom holds
+       either way, because a waiting key keeps rising and equal keys fall
+       to round robin.
+     - None yet. Listed in the README's known issues
    * - R4-2
      - Reads of ID 1 (32 bytes) to a slow tile alternate with reads of
        ID 2 (224 bytes), 16 of each. Each read took a contiguous run of
@@ -297,3 +311,15 @@ named.
      - Clock crossing ``cdc.short_tile_reset_1`` and ``_2`` (pulses driven
        from the tile clock), top-level ``reset_short_pulses`` (tile pulses
        of two and three edges). No test pulses a reset below the minimum.
+   * - R4-5
+     - The target's write table registers a B taken from the crossing in
+       the cycle before the tile is isolated. The match is gated by the
+       isolation, so the registered B is dropped and its write is answered
+       SLVERR, although the memory returned OKAY and the reset window table
+       says a response passed before isolation is passed on. The last R
+       beat of a read can be dropped the same way.
+     - Low
+     - Not fixed yet. Apply the registered B or R beat whatever the
+       isolation in the next cycle, or stop the crossing's pop a cycle
+       earlier.
+     - None yet. Listed in the README's known issues
