@@ -742,21 +742,14 @@ waits, and its channel stalls, until an entry frees. AW and AR each accept
 one request per mesh clock cycle while nothing stalls them, and up to two
 accepted requests per channel can wait for an outstanding entry.
 
-The reorder buffer holds 128 slots of one data flit each, 64 in each of two
-banks. A read packet of n data flits reserves n free slots, taken from the
-two banks in turn, so it needs (n + 1) / 2 free slots in the bank it starts
-in and n / 2 in the other, rounded down. The slots need not be adjacent, and
-any free slot of a bank can be taken. A packet starts in the bank after the
-last slot of the previous packet that reserved any, or in the other bank
-when the packet fits only there. A read packet issues only once all its
-slots are reserved, so a single 4 KB read burst fills the whole buffer.
-
-Each slot is given back as soon as the beats of its data flit have been
-read out toward R, whatever the state of older packets of other groups. A
-group whose responses are delayed therefore holds only its own slots, and
-other groups keep reading in the rest at full rate, however the held slots
-are scattered. A decode-error read reserves no slot, because no data returns
-for it, but each of its packets counts against the 128 read packets.
+A read packet issues only once reorder buffer space for all its data flits
+is reserved, so a single 4 KB read burst fills the whole buffer. The space
+of a packet is given back as soon as its beats have been read out toward R,
+whatever the state of older packets of other groups. A group whose responses are delayed
+therefore holds only its own space, and other groups keep reading in the
+rest at full rate. A decode-error read reserves no data space, because no
+data returns for it, but each of its packets counts against the 128 read
+packets.
 
 The target side of a node takes each write packet off the ejection link at
 one flit per cycle into its write data store, so a packet leaves the network
