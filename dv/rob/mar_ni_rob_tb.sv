@@ -152,6 +152,8 @@ module mar_ni_rob_tb;
   int next_entry;
   bit decode_error_reads;
   int park_id;
+  longint offer_cycle;
+  longint issue_cycle;
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin
@@ -265,7 +267,9 @@ module mar_ni_rob_tb;
       begin
         int slots = decode_error_reads ? 0 : packet.flits;
         rd_want_slots = slots[`MAR_FLITS_W-1:0];
+        offer_cycle = cycle;
         while (rob_slot_run < slots || !rob_handle_ready) @(negedge clk);
+        issue_cycle = cycle;
         rd_want_slots = '0;
         packet.slot = rob_next_handle;
         rd_issue_valid = 1'b1;
@@ -686,6 +690,47 @@ module mar_ni_rob_tb;
     drain(20000);
     in_order_delivery = 0;
     end_test("slow_group_holds_slots");
+
+    // Slots freed between the held slots of a slow group are reused by a longer read.
+    // ID 1 takes every eighth slot with 32-byte reads, ID 2 the 224-byte runs between.
+    // Once ID 2 has left on R, 112 slots are free, so a 256-byte read of ID 3 must
+    // issue within 8 cycles and return before ID 1's tile answers 2000 cycles later.
+    start_test("fragmented_free_slots");
+    park_id = 1;
+    in_order_delivery = 1;
+    begin
+      longint stall_start;
+      longint wait_cycles;
+      stall_start = cycle;
+      network_paused = 1;
+      for (int t = 0; t < 16; t++) begin
+        issue_read(1, 64'h80_0000_0000 + 256 * t, 4, 1, 1, -1);
+        issue_read(2, 64'h81_0000_0000 + 256 * t, 4, 13, 1, -1);
+      end
+      $display("  %0d slots held after 32 reads", slots_used());
+      network_paused = 0;
+      while (expected[2].size() > 0 && cycle - stall_start < 2000) @(negedge clk);
+      if (expected[2].size() > 0) report_error("ID 2 did not return while ID 1 was held");
+      next_entry = 1;
+      fork
+        begin
+          while (cycle - stall_start < 2000) @(negedge clk);
+          foreach (pool[i]) pool[i].parked = 0;
+          park_id = -1;
+        end
+      join_none
+      issue_read(3, 64'h82_0000_0000, 4, 15, 1, -1);
+      wait_cycles = issue_cycle - offer_cycle;
+      $display("  256-byte read of ID 3 waited %0d cycles", wait_cycles);
+      if (wait_cycles > 8)
+        report_error($sformatf("ID 3 waited %0d cycles for 8 of 112 free slots", wait_cycles));
+      while (expected[3].size() > 0 && park_id == 1) @(negedge clk);
+      if (expected[3].size() > 0) report_error("ID 3 did not return before ID 1's tile answered");
+      wait (park_id == -1);
+    end
+    drain(20000);
+    in_order_delivery = 0;
+    end_test("fragmented_free_slots");
 
     // Decode error reads reserve no slot, even with every slot held, and keep group order
     start_test("decode_error_no_slots");
