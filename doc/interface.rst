@@ -743,11 +743,14 @@ one request per mesh clock cycle while nothing stalls them, and up to two
 accepted requests per channel can wait for an outstanding entry.
 
 A read packet issues only once reorder buffer space for all its data flits
-is reserved, so a single 4 KB read burst fills the whole buffer. The space
-of a packet is given back as soon as its beats have been read out toward R,
-whatever the state of older packets of other groups. A group whose responses are delayed
-therefore holds only its own space, and other groups keep reading in the
-rest at full rate. A decode-error read reserves no data space, because no
+is reserved, so a single 4 KB read burst fills the whole buffer. A packet's
+flits take a run of consecutive slots, and the run is given back as soon as
+the packet's beats have been read out toward R, whatever the state of older
+packets of other groups. A group whose responses are delayed therefore holds
+only its own space. Note that the free space can be split into runs shorter
+than a waiting packet: small packets of a delayed group that sit between
+freed runs make a longer read wait, with every read behind it on AR, until
+the delayed group returns. A decode-error read reserves no data space, because no
 data returns for it, but each of its packets counts against the 128 read
 packets.
 
