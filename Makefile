@@ -64,7 +64,12 @@ else
 TEST_ENV := TB_VFLAGS="$(TB_GROUPS)"
 endif
 
-test: test-unit test-top
+# Run both suites even when the first fails, so that every result is reported
+test:
+	@status=0; \
+	$(MAKE) --no-print-directory test-unit || status=1; \
+	$(MAKE) --no-print-directory test-top || status=1; \
+	exit $$status
 
 test-unit:
 	@$(TEST_ENV) JOBS=$(JOBS) bash scripts/run_tests.sh unit
