@@ -275,13 +275,11 @@ named.
        out, 112 slots are free, but no run of eight is, and a 256-byte read
        of ID 3 waits for ID 1's tile, with every read behind it on AR.
      - Medium
-     - Not fixed yet. A free-slot list per bank, with each packet's slots
-       linked in a per-slot table, was built and then taken out, because
-       it returned wrong read data from some random initial states in the
-       request-side loopback testbench. The interface specification states
-       that a read waits for a contiguous run of free slots.
-     - Reorder buffer ``fragmented_free_slots`` (ID 1 held for 2,000
-       cycles, ID 3 bound to issue within 8 cycles), a known failure
+     - Each bank keeps a list of its free slots. A packet takes any free
+       slots from the two banks in turn and links them in a per-slot table,
+       and each slot is returned as read-out passes it.
+     - Reorder buffer ``fragmented_free_slots``, with ID 1 held for 2,000
+       cycles and ID 3 bound to issue within 8 cycles
    * - R4-3
      - A master offers W beats 1 to 3 of a four-beat burst ahead of its
        AW, and the tile half takes them, because WREADY followed only the

@@ -742,17 +742,21 @@ waits, and its channel stalls, until an entry frees. AW and AR each accept
 one request per mesh clock cycle while nothing stalls them, and up to two
 accepted requests per channel can wait for an outstanding entry.
 
-A read packet issues only once reorder buffer space for all its data flits
-is reserved, so a single 4 KB read burst fills the whole buffer. A packet's
-flits take a run of consecutive slots, and the run is given back as soon as
-the packet's beats have been read out toward R, whatever the state of older
-packets of other groups. A group whose responses are delayed therefore holds
-only its own space. Note that the free space can be split into runs shorter
-than a waiting packet: small packets of a delayed group that sit between
-freed runs make a longer read wait, with every read behind it on AR, until
-the delayed group returns. A decode-error read reserves no data space, because no
-data returns for it, but each of its packets counts against the 128 read
-packets.
+The reorder buffer holds 128 slots of one data flit each, 64 in each of two
+banks. A read packet of n data flits reserves n free slots, taken from the
+two banks in turn, so it needs (n + 1) / 2 free slots in the bank it starts
+in and n / 2 in the other, rounded down. The slots need not be adjacent, and
+any free slot of a bank can be taken. A packet starts in the bank after the
+last slot of the previous packet that reserved any, or in the other bank
+when the packet fits only there. A read packet issues only once all its
+slots are reserved, so a single 4 KB read burst fills the whole buffer.
+
+Each slot is given back as soon as the beats of its data flit have been
+read out toward R, whatever the state of older packets of other groups. A
+group whose responses are delayed therefore holds only its own slots, and
+other groups keep reading in the rest at full rate, however the held slots
+are scattered. A decode-error read reserves no slot, because no data returns
+for it, but each of its packets counts against the 128 read packets.
 
 The target side of a node takes each write packet off the ejection link at
 one flit per cycle into its write data store, so a packet leaves the network

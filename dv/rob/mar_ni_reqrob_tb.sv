@@ -739,7 +739,7 @@ module mar_ni_reqrob_tb;
   endtask
 
   function automatic bit rob_empty();
-    return u_rob.u_alloc.used_reg == 0 && u_rob.u_alloc.handle_busy_reg == '0;
+    return u_rob.u_alloc.used == 0 && u_rob.u_alloc.handle_busy_reg == '0;
   endfunction
 
   task automatic wait_idle(int limit);

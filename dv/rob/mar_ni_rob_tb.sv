@@ -267,10 +267,9 @@ module mar_ni_rob_tb;
       begin
         int slots = decode_error_reads ? 0 : packet.flits;
         rd_want_slots = slots[`MAR_FLITS_W-1:0];
-        offer_cycle = cycle;
+        offer_cycle   = cycle;
         while (rob_slot_run < slots || !rob_handle_ready) @(negedge clk);
         issue_cycle = cycle;
-        rd_want_slots = '0;
         packet.slot = rob_next_handle;
         rd_issue_valid = 1'b1;
         rd_issue_slots = slots[`MAR_FLITS_W-1:0];
@@ -285,6 +284,7 @@ module mar_ni_rob_tb;
       rd_issue_last = p == piece_first.size() - 1;
       @(negedge clk);
       rd_issue_valid = 1'b0;
+      rd_want_slots  = '0;
 
       // Expected beats
       for (int n = first; n < stop; n++) begin
@@ -377,7 +377,7 @@ module mar_ni_rob_tb;
   int used_expected;
   always @(posedge clk) begin
     int freed;
-    freed = dut.u_alloc.free_valid ? int'(dut.u_alloc.free_slots) : 0;
+    freed = int'(dut.u_alloc.return_valid[0]) + int'(dut.u_alloc.return_valid[1]);
     if (!rst_n) begin
       used_expected <= 0;
     end else begin
@@ -390,11 +390,11 @@ module mar_ni_rob_tb;
   end
 
   function automatic int slots_used();
-    return int'(dut.u_alloc.used_reg);
+    return int'(dut.u_alloc.used);
   endfunction
 
   function automatic bit rob_empty();
-    return dut.u_alloc.used_reg == 0 && dut.u_alloc.handle_busy_reg == '0;
+    return dut.u_alloc.used == 0 && dut.u_alloc.handle_busy_reg == '0;
   endfunction
 
   // Take credits back

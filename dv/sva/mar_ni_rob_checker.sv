@@ -40,7 +40,12 @@ module mar_ni_rob_checker (
     input logic order_ready,
     input logic [`MAR_ROB_SLOT_W-1:0] order_handle,
     input logic order_pop,
-    input logic order_count_nonzero
+    input logic order_count_nonzero,
+    input logic [1:0] return_valid,
+    input logic [`MAR_ROB_SLOT_W-1:0] return_slot0,
+    input logic [`MAR_ROB_SLOT_W-1:0] return_slot1,
+    input logic unpack_done,
+    input logic [`MAR_FLITS_W-1:0] unpack_left
 );
 
   default clocking cb @(posedge clk);
@@ -115,6 +120,15 @@ module mar_ni_rob_checker (
   assert property (order_pop |-> order_count_nonzero)
   else $error("release list popped while empty");
 
+  // Every reserved slot goes back at read-out
+  a_return_banks :
+  assert property (return_valid == 2'b11 |-> return_slot0[0] != return_slot1[0])
+  else $error("two slots returned to one bank in one cycle");
+
+  a_return_all :
+  assert property (unpack_done |-> unpack_left == return_valid[0] + return_valid[1])
+  else $error("packet read out with slots not returned");
+
   // One access per bank per cycle
   a_bank_conflict :
   assert property (ram_write && ram_read_valid |-> data_slot[0] != ram_read_slot[0])
@@ -160,5 +174,10 @@ bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
     .order_ready(order_ready),
     .order_handle(order_handle),
     .order_pop(u_order.pop),
-    .order_count_nonzero(u_order.count_reg[u_order.pick] != 0)
+    .order_count_nonzero(u_order.count_reg[u_order.pick] != 0),
+    .return_valid(return_valid),
+    .return_slot0(return_slot0),
+    .return_slot1(return_slot1),
+    .unpack_done(unpack_done_valid),
+    .unpack_left(u_unpack.cur_left_reg)
 );

@@ -52,7 +52,7 @@ module mar_ni_rob #(
 );
 
   localparam EJECT_W = `MAR_FLIT_W + 2;
-  localparam INDEX_W = 3;
+  localparam SLOT_W = `MAR_ROB_SLOT_W;
   localparam TAG_SLOT_LSB = `MAR_OST_W;
   localparam TAG_W = `MAR_TAG_W;
 
@@ -70,8 +70,7 @@ module mar_ni_rob #(
 
   // Lane context of the read packet being received
   reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
-  reg [`MAR_ROB_SLOT_W-1:0] lane_base_reg[0:1];
-  reg [INDEX_W-1:0] lane_index_reg[0:1];
+  reg [`MAR_ROB_SLOT_W-1:0] lane_slot_reg[0:1];
   reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
   reg last_lane_reg;
@@ -79,8 +78,9 @@ module mar_ni_rob #(
   // Landed packets, by handle
   reg [`MAR_ROB_SLOTS-1:0] done_reg;
 
-  // Packet descriptors, by handle
-  reg [`MAR_ROB_SLOT_W-1:0] desc_base_reg[0:`MAR_ROB_SLOTS-1];
+  // Packet descriptors, by handle, and the next slot of each packet, by slot
+  reg [`MAR_ROB_SLOT_W-1:0] desc_first_reg[0:`MAR_ROB_SLOTS-1];
+  reg [`MAR_ROB_SLOT_W-1:0] link_reg[0:`MAR_ROB_SLOTS-1];
   reg [`MAR_FLITS_W-1:0] desc_slots_reg[0:`MAR_ROB_SLOTS-1];
   reg [WINDOW_W-1:0] desc_addr_reg[0:`MAR_ROB_SLOTS-1];
   reg [`MAR_LEN_W-1:0] desc_len_reg[0:`MAR_ROB_SLOTS-1];
@@ -119,7 +119,14 @@ module mar_ni_rob #(
   wire land_now;
   wire [`MAR_ROB_SLOT_W-1:0] land_handle;
   wire [`MAR_RESP_W-1:0] land_resp;
-  wire [`MAR_ROB_SLOT_W-1:0] alloc_base;
+  wire [`MAR_PKT_FLITS*SLOT_W-1:0] alloc_list;
+  wire [`MAR_ROB_SLOT_W-1:0] link_slot;
+  wire [1:0] return_valid;
+  wire [`MAR_ROB_SLOT_W-1:0] return_slot0;
+  wire [`MAR_ROB_SLOT_W-1:0] return_slot1;
+  wire [1:0] bank_return;
+  wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_return_row0;
+  wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_return_row1;
   wire order_valid;
   wire order_ready;
   wire [`MAR_ROB_SLOT_W-1:0] order_handle;
@@ -165,8 +172,8 @@ module mar_ni_rob #(
   );
 
   // Keep data flits off the bank being read this cycle
-  assign data_slot0 = lane_base_reg[0] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[0]};
-  assign data_slot1 = lane_base_reg[1] + {{(`MAR_ROB_SLOT_W - INDEX_W) {1'b0}}, lane_index_reg[1]};
+  assign data_slot0 = lane_slot_reg[0];
+  assign data_slot1 = lane_slot_reg[1];
   assign blocked[0] = !eject_data0[EJECT_W-1] && ram_read_valid && (data_slot0[0] == ram_read_slot[0]);
   assign blocked[1] = !eject_data1[EJECT_W-1] && ram_read_valid && (data_slot1[0] == ram_read_slot[0]);
   assign eligible = eject_valid & ~blocked;
@@ -203,16 +210,17 @@ module mar_ni_rob #(
     end
   end
 
+  // Follow the packet's slot list, one slot per data flit
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < 2; i = i + 1) begin
-        lane_index_reg[i] <= {INDEX_W{1'b0}};
+        lane_slot_reg[i] <= {SLOT_W{1'b0}};
       end
     end else if (pop_valid) begin
       if (pop_head) begin
-        lane_index_reg[pop_lane] <= {INDEX_W{1'b0}};
+        lane_slot_reg[pop_lane] <= desc_first_reg[head_handle];
       end else begin
-        lane_index_reg[pop_lane] <= lane_index_reg[pop_lane] + 1'b1;
+        lane_slot_reg[pop_lane] <= link_reg[lane_slot_reg[pop_lane]];
       end
     end
   end
@@ -220,7 +228,6 @@ module mar_ni_rob #(
   always @(posedge clk) begin
     if (pop_valid && pop_head) begin
       lane_handle_reg[pop_lane] <= head_handle;
-      lane_base_reg[pop_lane]   <= desc_base_reg[head_handle];
       lane_entry_reg[pop_lane]  <= pop_entry;
       lane_resp_reg[pop_lane]   <= pop_flit[`MAR_H_RESP];
     end
@@ -284,18 +291,34 @@ module mar_ni_rob #(
       .want_slots(rd_want_slots),
       .free_valid(unpack_done_valid),
       .free_handle(unpack_done_handle),
-      .free_base(desc_base_reg[unpack_done_handle]),
-      .free_slots(desc_slots_reg[unpack_done_handle]),
+      .return_valid(bank_return),
+      .return_row0(bank_return_row0),
+      .return_row1(bank_return_row1),
       .slot_run(rob_slot_run),
-      .slot_base(alloc_base),
+      .slot_list(alloc_list),
       .handle_ready(rob_handle_ready),
       .handle_next(rob_next_handle)
   );
 
-  // Record descriptors at issue
+  // Return read-out slots to their banks. Two slots returned in one cycle are
+  // consecutive in their packet, so they never share a bank.
+  assign bank_return[0] = (return_valid[0] && !return_slot0[0]) || (return_valid[1] && !return_slot1[0]);
+  assign bank_return[1] = (return_valid[0] && return_slot0[0]) || (return_valid[1] && return_slot1[0]);
+  assign bank_return_row0 = (return_valid[0] && !return_slot0[0]) ? return_slot0[SLOT_W-1:1] : return_slot1[SLOT_W-1:1];
+  assign bank_return_row1 = (return_valid[0] && return_slot0[0]) ? return_slot0[SLOT_W-1:1] : return_slot1[SLOT_W-1:1];
+
+  // Record descriptors and link the packet's slots at issue
+  always @(posedge clk) begin
+    for (i = 0; i < `MAR_PKT_FLITS - 1; i = i + 1) begin
+      if (rd_issue_valid && (i + 1 < rd_issue_slots)) begin
+        link_reg[alloc_list[i*SLOT_W+:SLOT_W]] <= alloc_list[(i+1)*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rd_issue_valid) begin
-      desc_base_reg[rob_next_handle]  <= alloc_base;
+      desc_first_reg[rob_next_handle] <= alloc_list[SLOT_W-1:0];
       desc_slots_reg[rob_next_handle] <= rd_issue_slots;
       desc_addr_reg[rob_next_handle]  <= rd_issue_addr;
       desc_len_reg[rob_next_handle]   <= rd_issue_len;
@@ -352,7 +375,8 @@ module mar_ni_rob #(
       .pkt_valid(order_valid),
       .pkt_ready(order_ready),
       .pkt_handle(order_handle),
-      .pkt_base(desc_base_reg[order_handle]),
+      .pkt_first(desc_first_reg[order_handle]),
+      .pkt_slots(desc_slots_reg[order_handle]),
       .pkt_addr(desc_addr_reg[order_handle]),
       .pkt_len(desc_len_reg[order_handle]),
       .pkt_size(desc_size_reg[order_handle]),
@@ -363,6 +387,11 @@ module mar_ni_rob #(
       .pkt_resp(desc_resp_reg[order_handle]),
       .ram_read_valid(ram_read_valid),
       .ram_read_slot(ram_read_slot),
+      .link_slot(link_slot),
+      .link_next(link_reg[link_slot]),
+      .return_valid(return_valid),
+      .return_slot0(return_slot0),
+      .return_slot1(return_slot1),
       .bank0_rdata(bank0_rdata),
       .bank1_rdata(bank1_rdata),
       .done_valid(unpack_done_valid),

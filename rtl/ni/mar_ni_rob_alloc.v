@@ -10,140 +10,125 @@ module mar_ni_rob_alloc (
     input wire [`MAR_FLITS_W-1:0] want_slots,
     input wire free_valid,
     input wire [`MAR_ROB_SLOT_W-1:0] free_handle,
-    input wire [`MAR_ROB_SLOT_W-1:0] free_base,
-    input wire [`MAR_FLITS_W-1:0] free_slots,
+    input wire [1:0] return_valid,
+    input wire [`MAR_ROB_BANK_ADDR_W-1:0] return_row0,
+    input wire [`MAR_ROB_BANK_ADDR_W-1:0] return_row1,
     output wire [`MAR_FLITS_W-1:0] slot_run,
-    output wire [`MAR_ROB_SLOT_W-1:0] slot_base,
+    output wire [`MAR_PKT_FLITS*`MAR_ROB_SLOT_W-1:0] slot_list,
     output wire handle_ready,
     output wire [`MAR_ROB_SLOT_W-1:0] handle_next
 );
 
   localparam SLOTS = `MAR_ROB_SLOTS;
   localparam SLOT_W = `MAR_ROB_SLOT_W;
+  localparam ROWS = `MAR_ROB_BANK_ROWS;
+  localparam ROW_W = `MAR_ROB_BANK_ADDR_W;
+  localparam COUNT_W = ROW_W + 1;
   localparam WINDOW = `MAR_PKT_FLITS;
 
-  // Next-fit pointer over the data slots, and the busy maps
-  reg [SLOT_W-1:0] ptr_reg;
-  reg [SLOTS-1:0] slot_busy_reg;
+  // Free rows of each bank, kept as a circular list
+  reg [ROW_W-1:0] list_reg[0:SLOTS-1];
+  reg [ROW_W-1:0] list_head_reg[0:1];
+  reg [COUNT_W-1:0] free_count_reg[0:1];
+  reg start_bank_reg;
+
+  // Handle pool
   reg [SLOTS-1:0] handle_busy_reg;
   reg handle_ready_reg;
   reg [SLOT_W-1:0] handle_next_reg;
-  reg [SLOT_W:0] used_reg;
 
-  reg [WINDOW-1:0] window;
-  reg [SLOTS-1:0] window_mask;
-  reg [`MAR_FLITS_W-1:0] run;
-  reg run_open;
-  reg [SLOT_W-1:0] gap_offset;
-  reg gap_found;
-  reg [SLOTS-1:0] candidates;
-  reg [SLOT_W-1:0] beyond_high;
-  reg beyond_high_found;
-  reg [SLOT_W-1:0] beyond_low;
-  reg beyond_low_found;
-  reg [SLOTS-1:0] alloc_mask;
-  reg [SLOTS-1:0] free_mask;
+  reg [COUNT_W:0] fit[0:1];
+  reg [SLOT_W*WINDOW-1:0] list_out;
   reg [SLOTS-1:0] handle_busy_next;
   reg [SLOT_W-1:0] handle_pick;
   reg handle_pick_found;
-  reg [SLOT_W-1:0] ptr_next;
-  wire [SLOT_W-1:0] window_end;
-  wire skip;
+  wire start_bank;
+  wire [COUNT_W:0] start_fit;
+  wire [`MAR_FLITS_W-1:0] take[0:1];
+  wire [ROW_W-1:0] list_tail[0:1];
+  wire [ROW_W-1:0] return_row[0:1];
+  // Read only by the checker and the testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_W:0] used;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ROW_W-1:0] list_index;
+  reg bank;
+  integer b;
   integer k;
-  integer s;
+  integer p;
 
-  // Look at the slots under the pointer
+  // Find the longest packet that fits when starting in each bank
   always @(*) begin
-    window_mask = {SLOTS{1'b0}};
-    run = {`MAR_FLITS_W{1'b0}};
-    run_open = 1'b1;
+    for (b = 0; b < 2; b = b + 1) begin
+      if (free_count_reg[b] > free_count_reg[1-b]) begin
+        fit[b] = {free_count_reg[1-b], 1'b1};
+      end else begin
+        fit[b] = {free_count_reg[b], 1'b0};
+      end
+    end
+  end
+
+  // Start where the previous packet left off, unless the waiting read fits only in the other bank
+  assign start_bank = (fit[start_bank_reg] >= {{(COUNT_W + 1 - `MAR_FLITS_W) {1'b0}}, want_slots}) ?
+      start_bank_reg : !start_bank_reg;
+  assign start_fit = fit[start_bank];
+  assign slot_run = (start_fit > WINDOW) ? WINDOW[`MAR_FLITS_W-1:0] : start_fit[`MAR_FLITS_W-1:0];
+
+  // Take alternate banks for consecutive flits
+  always @(*) begin
+    list_out = {(SLOT_W * WINDOW) {1'b0}};
     for (k = 0; k < WINDOW; k = k + 1) begin
-      window[k] = !slot_busy_reg[ptr_reg+k[SLOT_W-1:0]];
-      window_mask[ptr_reg+k[SLOT_W-1:0]] = 1'b1;
-      run_open = run_open && window[k];
-      if (run_open) begin
-        run = k[`MAR_FLITS_W-1:0] + 1'b1;
-      end
+      bank = start_bank ^ k[0];
+      list_index = list_head_reg[bank] + k[ROW_W:1];
+      list_out[k*SLOT_W+:SLOT_W] = {list_reg[{bank, list_index}], bank};
     end
   end
 
-  // Skip a run too short for the waiting read, to the first free slot after a
-  // busy one in the window or else to the next free slot beyond the window
-  always @(*) begin
-    gap_offset = {SLOT_W{1'b0}};
-    gap_found  = 1'b0;
-    for (k = WINDOW - 1; k > 0; k = k - 1) begin
-      if (window[k] && (k > run)) begin
-        gap_offset = k[SLOT_W-1:0];
-        gap_found  = 1'b1;
-      end
-    end
-  end
+  assign take[0] = !issue_valid ? {`MAR_FLITS_W{1'b0}} :
+      (start_bank ? (issue_slots >> 1) : ((issue_slots + 1'b1) >> 1));
+  assign take[1] = !issue_valid ? {`MAR_FLITS_W{1'b0}} :
+      (start_bank ? ((issue_slots + 1'b1) >> 1) : (issue_slots >> 1));
 
-  assign window_end = ptr_reg + WINDOW[SLOT_W-1:0];
+  // Append returned rows behind the free ones
+  assign list_tail[0] = list_head_reg[0] + free_count_reg[0][ROW_W-1:0];
+  assign list_tail[1] = list_head_reg[1] + free_count_reg[1][ROW_W-1:0];
+  assign return_row[0] = return_row0;
+  assign return_row[1] = return_row1;
 
-  always @(*) begin
-    candidates = ~slot_busy_reg & ~window_mask;
-    beyond_high = {SLOT_W{1'b0}};
-    beyond_high_found = 1'b0;
-    beyond_low = {SLOT_W{1'b0}};
-    beyond_low_found = 1'b0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (candidates[s] && (s[SLOT_W-1:0] >= window_end)) begin
-        beyond_high = s[SLOT_W-1:0];
-        beyond_high_found = 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p = 0; p < SLOTS; p = p + 1) begin
+        list_reg[p] <= p[ROW_W-1:0];
       end
-      if (candidates[s]) begin
-        beyond_low = s[SLOT_W-1:0];
-        beyond_low_found = 1'b1;
-      end
-    end
-  end
-
-  assign skip = !issue_valid && (want_slots > run);
-
-  always @(*) begin
-    ptr_next = ptr_reg;
-    if (issue_valid) begin
-      ptr_next = ptr_reg + {{(SLOT_W - `MAR_FLITS_W) {1'b0}}, issue_slots};
-    end else if (skip) begin
-      if (gap_found) begin
-        ptr_next = ptr_reg + gap_offset;
-      end else if (beyond_high_found) begin
-        ptr_next = beyond_high;
-      end else if (beyond_low_found) begin
-        ptr_next = beyond_low;
-      end
-    end
-  end
-
-  // Mark the slots taken at issue and given back at read-out
-  always @(*) begin
-    alloc_mask = {SLOTS{1'b0}};
-    free_mask  = {SLOTS{1'b0}};
-    for (k = 0; k < WINDOW; k = k + 1) begin
-      if (issue_valid && (k < issue_slots)) begin
-        alloc_mask[ptr_reg+k[SLOT_W-1:0]] = 1'b1;
-      end
-      if (free_valid && (k < free_slots)) begin
-        free_mask[free_base+k[SLOT_W-1:0]] = 1'b1;
+    end else begin
+      for (b = 0; b < 2; b = b + 1) begin
+        if (return_valid[b]) begin
+          list_reg[{b[0], list_tail[b]}] <= return_row[b];
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ptr_reg <= {SLOT_W{1'b0}};
-      slot_busy_reg <= {SLOTS{1'b0}};
-      used_reg <= {(SLOT_W + 1) {1'b0}};
+      for (b = 0; b < 2; b = b + 1) begin
+        list_head_reg[b]  <= {ROW_W{1'b0}};
+        free_count_reg[b] <= ROWS[COUNT_W-1:0];
+      end
+      start_bank_reg <= 1'b0;
     end else begin
-      ptr_reg <= ptr_next;
-      slot_busy_reg <= (slot_busy_reg | alloc_mask) & ~free_mask;
-      used_reg <= used_reg
-          + (issue_valid ? {{(SLOT_W + 1 - `MAR_FLITS_W) {1'b0}}, issue_slots} : {(SLOT_W + 1) {1'b0}})
-          - (free_valid ? {{(SLOT_W + 1 - `MAR_FLITS_W) {1'b0}}, free_slots} : {(SLOT_W + 1) {1'b0}});
+      for (b = 0; b < 2; b = b + 1) begin
+        list_head_reg[b] <= list_head_reg[b] + {{(ROW_W - `MAR_FLITS_W) {1'b0}}, take[b]};
+        free_count_reg[b] <= free_count_reg[b] - {{(COUNT_W - `MAR_FLITS_W) {1'b0}}, take[b]}
+            + {{(COUNT_W - 1) {1'b0}}, return_valid[b]};
+      end
+      if (issue_valid && (issue_slots != {`MAR_FLITS_W{1'b0}})) begin
+        start_bank_reg <= start_bank ^ issue_slots[0];
+      end
     end
   end
+
+  assign used = SLOTS[SLOT_W:0] - free_count_reg[0] - free_count_reg[1];
 
   // Keep the lowest free handle ready for the next issue
   always @(*) begin
@@ -156,9 +141,9 @@ module mar_ni_rob_alloc (
     end
     handle_pick = {SLOT_W{1'b0}};
     handle_pick_found = 1'b0;
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (!handle_busy_next[s]) begin
-        handle_pick = s[SLOT_W-1:0];
+    for (p = SLOTS - 1; p >= 0; p = p - 1) begin
+      if (!handle_busy_next[p]) begin
+        handle_pick = p[SLOT_W-1:0];
         handle_pick_found = 1'b1;
       end
     end
@@ -176,8 +161,7 @@ module mar_ni_rob_alloc (
     end
   end
 
-  assign slot_run = run;
-  assign slot_base = ptr_reg;
+  assign slot_list = list_out;
   assign handle_ready = handle_ready_reg;
   assign handle_next = handle_next_reg;
 

@@ -11,7 +11,8 @@ module mar_ni_rob_unpack #(
     input wire pkt_valid,
     output wire pkt_ready,
     input wire [`MAR_ROB_SLOT_W-1:0] pkt_handle,
-    input wire [`MAR_ROB_SLOT_W-1:0] pkt_base,
+    input wire [`MAR_ROB_SLOT_W-1:0] pkt_first,
+    input wire [`MAR_FLITS_W-1:0] pkt_slots,
     input wire [WINDOW_W-1:0] pkt_addr,
     input wire [`MAR_LEN_W-1:0] pkt_len,
     input wire [`MAR_SIZE_W-1:0] pkt_size,
@@ -22,6 +23,11 @@ module mar_ni_rob_unpack #(
     input wire [`MAR_RESP_W-1:0] pkt_resp,
     output wire ram_read_valid,
     output wire [`MAR_ROB_SLOT_W-1:0] ram_read_slot,
+    output wire [`MAR_ROB_SLOT_W-1:0] link_slot,
+    input wire [`MAR_ROB_SLOT_W-1:0] link_next,
+    output wire [1:0] return_valid,
+    output wire [`MAR_ROB_SLOT_W-1:0] return_slot0,
+    output wire [`MAR_ROB_SLOT_W-1:0] return_slot1,
     input wire [`MAR_DATA_W-1:0] bank0_rdata,
     input wire [`MAR_DATA_W-1:0] bank1_rdata,
     output wire done_valid,
@@ -46,7 +52,9 @@ module mar_ni_rob_unpack #(
   // Packet being read out
   reg cur_valid_reg;
   reg [`MAR_ROB_SLOT_W-1:0] cur_handle_reg;
-  reg [`MAR_ROB_SLOT_W-1:0] cur_base_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] cur_slot_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] cur_next_reg;
+  reg [`MAR_FLITS_W-1:0] cur_left_reg;
   reg [WINDOW_W-1:0] cur_addr_reg;
   reg [WORD_W-1:0] cur_word0_reg;
   reg [WORD_W-1:0] cur_word_reg;
@@ -77,6 +85,10 @@ module mar_ni_rob_unpack #(
   wire cur_error;
   wire [WORD_W-1:0] word;
   wire need_read;
+  wire advance;
+  wire return_current;
+  wire [`MAR_FLITS_W-1:0] left_after;
+  wire load;
   wire [`MAR_ROB_SLOT_W-1:0] word_slot;
   wire [WINDOW_W-1:0] size_mask;
   wire [WINDOW_W-1:0] next_addr;
@@ -103,7 +115,8 @@ module mar_ni_rob_unpack #(
   // Locate the beat in the stored words
   assign word = cur_fixed_reg ? cur_beat_reg[WORD_W-1:0] : cur_addr_reg[WINDOW_W-1:WORD_LSB] - cur_word0_reg;
   assign need_read = !cur_error && ((cur_beat_reg == {`MAR_LEN_W{1'b0}}) || cur_fixed_reg || (word != cur_word_reg));
-  assign word_slot = cur_base_reg + {{(`MAR_ROB_SLOT_W - WORD_W) {1'b0}}, word};
+  assign advance = emit && (word != cur_word_reg);
+  assign word_slot = (word != cur_word_reg) ? cur_next_reg : cur_slot_reg;
   assign ram_read_valid = emit && need_read;
   assign ram_read_slot = word_slot;
 
@@ -113,6 +126,18 @@ module mar_ni_rob_unpack #(
 
   assign done_valid = emit && last_beat;
   assign done_handle = cur_handle_reg;
+
+  // Give a slot back once its word has been read, none for a decode error
+  assign left_after = cur_left_reg - {{(`MAR_FLITS_W - 1) {1'b0}}, return_valid[0]};
+  assign return_current = done_valid && (left_after != {`MAR_FLITS_W{1'b0}});
+  assign return_valid[0] = advance && (cur_left_reg != {`MAR_FLITS_W{1'b0}});
+  assign return_valid[1] = return_current;
+  assign return_slot0 = cur_slot_reg;
+  assign return_slot1 = word_slot;
+
+  // Look up the slot after the next one to be read
+  assign load = pkt_ready && pkt_valid;
+  assign link_slot = load ? pkt_first : cur_next_reg;
 
   // Load the next packet or step the current one
   always @(posedge clk) begin
@@ -124,9 +149,11 @@ module mar_ni_rob_unpack #(
   end
 
   always @(posedge clk) begin
-    if (pkt_ready && pkt_valid) begin
+    if (load) begin
       cur_handle_reg <= pkt_handle;
-      cur_base_reg  <= pkt_base;
+      cur_slot_reg  <= pkt_first;
+      cur_next_reg  <= link_next;
+      cur_left_reg  <= pkt_slots;
       cur_addr_reg  <= pkt_addr;
       cur_word0_reg <= pkt_addr[WINDOW_W-1:WORD_LSB];
       cur_word_reg  <= {WORD_W{1'b0}};
@@ -141,6 +168,11 @@ module mar_ni_rob_unpack #(
     end else if (emit) begin
       cur_beat_reg <= cur_beat_reg + 1'b1;
       cur_word_reg <= word;
+      cur_left_reg <= left_after;
+      if (advance) begin
+        cur_slot_reg <= cur_next_reg;
+        cur_next_reg <= link_next;
+      end
       if (!cur_fixed_reg) begin
         cur_addr_reg <= next_addr;
       end

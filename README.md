@@ -86,10 +86,8 @@ The synthesis figures come from Yosys and OpenROAD timing before placement, with
 | Clock-crossing FIFO can drop an entry pushed in the first few cycles after the other domain's reset asserts | The reset is seen through a synchronizer, so about 5 read-clock plus 4 write-clock cycles pass before the port closes. |
 | The crossing's handshake flops take no domain reset | They must keep running through either reset, so both domains must be reset together at power-on. A tile reset must last at least 16 cycles of the slower clock. |
 | `STATUS.ISOLATED` reads 1 for a few cycles after a mesh reset alone | The isolation flag resets to 1 and clears once the crossing has resynchronized. |
-| Reorder buffer slots are freed in allocation order | A packet read out early keeps its slots until the oldest packet retires, which costs read capacity under skew. |
 | AR and AW are each accepted at most every other cycle | The request side stages each address for one cycle before decoding. |
 | The error log records the response of a transaction's first failed packet | The specification asks for the most severe one. |
-| A decode-error read reserves reorder-buffer slots | No data comes back for it, so the slots are idle until it retires. |
 | A credit stall on one response lane at the target also holds the other lane | The target has one response queue. |
 | The clock-crossing testbench does not apply B and R backpressure | A duplicated-beat fault in the crossing was found by the top-level tests, not by the unit testbench. |
 | Whole-router proofs are bounded | `make formal` proves the whole router at depth 9 to 10 only; pdr did not converge. |
