@@ -198,14 +198,36 @@ def run_one(row, work):
     with open(log, "w") as handle:
         handle.write(output)
 
+    # Leave out the verdicts of tests that fail without any fault, as listed in the known failures
+    listed = known_tests(suite)
+    kept = []
+    for line in output.splitlines():
+        verdict = re.match(r"^FAIL (\S+?):", line)
+        if verdict and verdict.group(1) in listed:
+            continue
+        kept.append(line)
+    judged = "\n".join(kept)
+
     # A failure counts as a kill only when a check fired, not when the copy failed to build or ran out of time
-    if BUILD_FAILED.search(output):
+    if BUILD_FAILED.search(judged):
         return "error", "%s, the copy did not build (log in %s)" % (note, log)
-    if CHECK_FIRED.search(output):
+    if CHECK_FIRED.search(judged):
         return "killed", note
-    if result.returncode != 0 or re.search(r"^FAIL ", output, re.M):
+    if re.search(r"^FAIL ", judged, re.M):
         return "error", "%s, the test failed with no check firing (log in %s)" % (note, log)
+    if result.returncode != 0 and not re.search(r"^FAIL ", output, re.M):
+        return "error", "%s, the test exited with status %d and no verdict (log in %s)" % (note, result.returncode, log)
     return "survived", note
+
+
+def known_tests(suite):
+    """Names of the suite's tests listed as failing without any fault."""
+    names = set()
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            if line.startswith(suite + "/"):
+                names.add(line.split()[0].split("/", 1)[1])
+    return names
 
 
 def run(arguments):
