@@ -16,21 +16,21 @@ The design is hand-written Verilog-2005. The specification of everything seen at
    memory)    +-----------+            |   +------------+
                                        |   mar_regs (APB4)   mar_qos (AxQOS, token buckets)
 ```
-
 ## Features
 
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop, separable VC allocator, speculative switch allocator with age and QoS ranking, two stages plus one link cycle per hop | built, own testbench passes |
-| Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, burst split, 128-to-256-bit packing, path and lane per ordering group | built |
-| Reorder buffer: 4 KB in two 64x256 single-port banks, slots reserved at issue, per-ID release, split-burst merging, B merging | built, own testbench passes |
-| Target side: depacketizer, AXI4 manager, response packetization, SLVERR and DECERR | built, tested at the top level |
-| Clock crossings: ten Gray-coded FIFOs with a freeze-and-acknowledge reset handshake, tile isolation, mesh-reset record | built, own testbenches pass |
-| Registers (APB4) and QoS regulators | built, tested at the top level (`registers`, `error_log`, `counters`, `regulator`) |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
+| Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
+| Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
+| Clock crossings: ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake reset at power-on, a stated reset window, W taken only after its AW, tile isolation, mesh-reset record | built, own testbenches pass (backpressure on every output, one- and two-cycle resets, window sweeps, power-on from X in Icarus) |
+| Registers (APB4) and QoS regulators | built, tested at the top level |
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
-| Layout (`make pnr`) | not written yet |
+| Whole-mesh synthesis and timing (`make synth`) | built, see results |
+| Layout of each unit (`make pnr`) | flow built, run on one unit |
 
 ## Using the repository
 
@@ -38,15 +38,19 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped file list (`rtl/mesh.f`, `rtl/router.f`, `rtl/ni.f`); waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole mesh (2x2) and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | the unit testbenches (router, reorder buffer, clock crossing) and the quick set of top-level tests |
-| `make perf` | the three performance measurements at 6x6 |
-| `make mutants` | runs the rows of the mutant table whose unit's own tests pass (`dv/mutants/`) |
-| `make formal` | the SymbiYosys proofs |
+| `make test` | the unit testbenches (router, reorder buffer and request side, clock crossing), the 3x3 top-level set, one 6x6 random run and the three targets on a short window at 6x6 |
+| `make perf` | the performance measurements at 6x6 (`dv/tb/README.rst`, section Measurements) |
+| `make coverage` | the tests on coverage builds, then line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points (`dv/coverage/README.rst`) |
+| `make formal` | the SymbiYosys proofs (`formal/README.rst`) |
+| `make mutants` | the mutant table, deliberate test bugs applied to copies of the RTL (`dv/mutants/README.rst`) |
 | `make model` | the Murphi models (needs the `rumur` package) |
-| `make synth` | synthesis and timing of the router and of the interface at the slow ASAP7 corner |
-| `make ci` | what CI runs: lint, elab, test and mutants |
+| `make synth` | synthesis of the router and of the interface with their units kept, each timed against its own SDC, and the 6x6 mesh timed from Liberty models of the two blocks |
+| `make pnr` | the OpenROAD flow on each unit in `PNR_UNITS`, one at a time, at full width from `syn/pnr/config.mk`, checked by `syn/pnr/check.sh` |
+| `make ci` | what CI runs: lint, elab, test on coverage builds, coverage, formal and mutants, each stage timed |
 
-CI runs `.ci/run`, which installs its packages and calls `make ci`. Verilator 5.052, slang and Yosys with `read_slang` must be on the path.
+CI runs `.ci/run`, which installs make, python3, ccache and lcov and calls `make ci`. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must be on the path. The testbench C++ is split into small files and built through ccache, so a mutant copy recompiles only what its fault changed.
+
+`make synth` models each block by its ports only, so the internal paths of a block are timed in that block's own run. A 500 ps wire is charged on every path between blocks. The mesh timing leaves out placement, clock trees and skew, reset paths, block-internal hold and the fast corner. Both blocks exceed 40,000 cells, so `make pnr` takes their units one by one.
 
 ## Results
 
@@ -54,42 +58,44 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
-| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make perf` |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.071 (mean about 0.17), missed | `make perf` |
-| Uniform random 256-byte writes, flits accepted per tile per cycle | at least 0.40 | 0.237 mean, 0.222 lowest, missed | `make perf` |
-| Router stage 1 at the slow ASAP7 corner, after pre-placement buffering | 2.353 ns | 1.729 ns worst path, +598 ps slack, 198,055 cells | `make synth` |
-| Interface (`mar_ni`) at the slow ASAP7 corner, after pre-placement buffering | 2.353 ns | -81 ps worst slack, 230,114 cells | `make synth` |
-| Router testbench | | 53 passed, 0 failed | `make test` |
-| Reorder buffer and request-side loopback testbenches | | 20 passed, 0 failed | `make test` |
-| Clock-crossing testbenches | | 95 passed, 0 failed | `make test` |
-| Top-level quick set (3x3, all bound checkers on) | | 32 passed and 1 known failure; the `regulator` test, added later, passed when run alone | `make test` |
-| Top-level 6x6 functional runs | | 2 passed, 0 failed | `bash dv/tb/run.sh full` |
-| SymbiYosys proofs | | 10 passed: allocator exclusivity and release order unbounded; whole-router credit conservation, exclusivity and order bounded at depth 9 to 10; release progress bounded at depth 11 | `make formal` |
+| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make perf` (`perf_latency`), `make test` (`target_latency_6x6`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`, run alone) |
+| The same on the short window of `make test` | at least 0.22 | 0.133 lowest (tile 13), missed | `make test` (`target_transpose_6x6`) |
+| Transpose in odd-even and XY mode, before age-based arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
+| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
+| The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
+| Router testbench | | 59 passed, 0 failed | `make test` |
+| Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
+| Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
+| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| Line and branch coverage of the RTL | 90% each | 99.9% of lines (1,728 of 1,730), 96.9% of branches (4,893 of 5,047), no exclusion; every cover property and every cover point of the tests hit | `make coverage` |
+| SymbiYosys proofs | | 10 passed in 671 s on 8 cores: allocator exclusivity unbounded (pdr), reorder-buffer release order by k-induction, whole-router credit conservation, exclusivity and order bounded at depth 9 to 10, release progress bounded at depth 11 (`formal/README.rst` gives why those depths cover the credit loop and the buffers) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
-| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | all 30 run in CI: 25 killed, 1 proved equivalent with eqy, 2 waived, 2 surviving and listed below | `make mutants` |
-
-The synthesis figures come from Yosys and OpenROAD timing before placement, with no wire load, so they are optimistic. `make synth` times the router and the interface, not the whole mesh.
+| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | MUTANT_RESULT | `make mutants` |
+| CI on 8 cores | under two hours on 2 cores | CI_RESULT | `.ci/run` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
+| Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
+| Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
+| 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| Transpose target missed (0.071 against 0.22) | The north and south links of columns 2 and 3 in the middle rows run at 0.81 to 0.87 flits per cycle, and the west half of the mesh receives less than the east half. Not yet diagnosed further. |
-| Uniform random write target missed (0.237 against 0.40) | Every tile sits between 0.22 and 0.26. A single tile writing alone reaches 0.50 data flits per cycle (the `regulator` test with the regulator disabled), so the limit appears only under mesh-wide load. Not yet diagnosed. |
-| Interface misses 2.353 ns by 81 ps before placement | Found by `make synth`; the failing path is not yet analysed. Only the mesh clock is constrained in that run, so tile-clock paths are not timed. |
-| Router and interface are about twice the planned cell count | Each flit-buffer bit needs a write multiplexer because the library has no enable flop. Not yet reduced. |
-| `make pnr` is not written | No layout has been run. |
-| `make synth` does not time the whole mesh | The router and the interface are timed one at a time; the links between nodes are register to register. |
-| Coverage target not yet in CI | `make coverage` does not exist yet. |
-| Top-level test `split_last_first` fails | Its stimulus never makes a later read packet land before an earlier one, and the overtaking probe it reads is never written, so the case is not reached. |
-| No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
-| Clock-crossing FIFO can drop an entry pushed in the first few cycles after the other domain's reset asserts | The reset is seen through a synchronizer, so about 5 read-clock plus 4 write-clock cycles pass before the port closes. |
-| The crossing's handshake flops take no domain reset | They must keep running through either reset, so both domains must be reset together at power-on. A tile reset must last at least 16 cycles of the slower clock. |
-| `STATUS.ISOLATED` reads 1 for a few cycles after a mesh reset alone | The isolation flag resets to 1 and clears once the crossing has resynchronized. |
-| AR and AW are each accepted at most every other cycle | The request side stages each address for one cycle before decoding. |
-| The error log records the response of a transaction's first failed packet | The specification asks for the most severe one. |
-| A credit stall on one response lane at the target also holds the other lane | The target has one response queue. |
-| The clock-crossing testbench does not apply B and R backpressure | A duplicated-beat fault in the crossing was found by the top-level tests, not by the unit testbench. |
-| Whole-router proofs are bounded | `make formal` proves the whole router at depth 9 to 10 only; pdr did not converge. |
+| Transpose target missed (0.127 lowest, 0.209 mean against 0.22) | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still run at 0.91 to 0.97 flits per cycle, and column-2 sources fall back only 7 to 18% of the time because both of their outputs lead onto saturated links. A fallback measure that sees downstream load has not been tried. |
+| Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
+| `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
+| `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
+| `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle; at the top level the decode-error path through the local target halves it. Not yet diagnosed. |
+| `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
+| Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
+| Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
+| Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
+| `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
+| No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
+| Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
+| Mutant row 18 survives | A release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
-| Two mutant rows are waived, one is proved equivalent and two survive | Rows 7 and 9 change reset values that are never observed and are waived; row 12 is proved equivalent with eqy. Rows 18 and 28 also change reset values that are never observed, but no proof exists yet, so they are listed as surviving in `dv/known_failures.txt`. |
+| No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
+| A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it; the specification states the minimum and the design does not detect a shorter pulse. |
