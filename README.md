@@ -79,6 +79,22 @@ Every figure below names the make target that measured it. Simulation figures ar
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
 | 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
 
+Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's cells include its submodules):
+
+| unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
+| --- | --- | --- | --- | --- | --- |
+| `mar_rt_in` | 5 | 205,820 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
+| `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
+| `mar_rt_vca` | 1 | 5,941 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 3,228 | 24 | 0 | selection, congestion measure and next-hop set |
+| `mar_ni_rob` | 1 | 87,969 | 13,100 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
+| `mar_ni_tgt` | 1 | 65,296 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
+| `mar_ni_req` | 1 | 51,777 | 9,731 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
+| `mar_cdc` | 1 | 40,441 | 8,514 | 0 | ten depth-8 FIFOs with their data in flops |
+| `mar_regs` | 1 | 3,086 | 636 | 0 | register map, error log, counters |
+| `mar_ni_port` | 1 | 1,807 | 325 | 0 | local link multiplexer and credit counters |
+| `mar_qos` | 1 | 823 | 94 | 0 | priority mapping and token buckets |
+
 ## Known issues
 
 | item | reason |
