@@ -72,7 +72,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | SymbiYosys proofs | | 10 passed in 671 s on 8 cores: allocator exclusivity unbounded (pdr), reorder-buffer release order by k-induction, whole-router credit conservation, exclusivity and order bounded at depth 9 to 10, release progress bounded at depth 11 (`formal/README.rst` gives why those depths cover the credit loop and the buffers) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
-| CI stage times on this 8-core machine, shared with other runs | under two hours on 2 cores | lint 188 s, elab 33 s, test 1,570 s (both mesh sizes built once, on coverage builds), coverage 8 s, formal 671 s; the mutant stage took about 30 minutes on 4 jobs beside other runs. Not measured on 2 cores for this tree | `.ci/run` |
+| CI stage times on this 8-core machine, shared with other runs | under two hours on 2 cores | lint 188 s, elab 33 s, test 1,570 s (both mesh sizes built once, on coverage builds), coverage 8 s, formal 671 s; the mutant stage took about 35 minutes on 4 jobs beside other runs. Not measured on 2 cores for this tree | `.ci/run` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
@@ -103,7 +103,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
-| `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle; at the top level the decode-error path through the local target halves it. Not yet diagnosed. |
+| `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
 | Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
