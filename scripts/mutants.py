@@ -220,14 +220,20 @@ def run_one(row, work):
     return "survived", note
 
 
-def known_tests(suite):
-    """Names of the suite's tests listed as failing without any fault."""
-    names = set()
+def read_known():
+    """The known failures list, as reason by entry name (suite/test)."""
+    entries = {}
     if os.path.exists(KNOWN):
         for line in open(KNOWN):
-            if line.startswith(suite + "/"):
-                names.add(line.split()[0].split("/", 1)[1])
-    return names
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.strip().partition(" ")
+                entries[name] = reason
+    return entries
+
+
+def known_tests(suite):
+    """Names of the suite's tests listed as failing without any fault."""
+    return {name.split("/", 1)[1] for name in read_known() if name.startswith(suite + "/")}
 
 
 def run(arguments):
@@ -243,12 +249,8 @@ def run(arguments):
     if len(waived) > 2:
         print("mutants: more than two waivers in %s" % WAIVERS)
         return 1
-    known = {}
-    if os.path.exists(KNOWN):
-        for line in open(KNOWN):
-            if line.startswith("mutants/mutant-"):
-                name, _, reason = line.strip().partition(" ")
-                known[name.split("-")[-1]] = reason
+    known = {name.split("-")[-1]: reason for name, reason in read_known().items()
+             if name.startswith("mutants/mutant-")}
     rows = [row for row in read_table() if row["unit"] in enabled]
     if arguments.rows:
         rows = [row for row in rows if row["id"] in arguments.rows]
