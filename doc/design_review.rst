@@ -262,12 +262,13 @@ named.
        merge where both flows wait about 300 cycles, priority has no
        effect.
      - Medium
-     - Not fixed yet. The proposed fix adds the bonus to the key after
-       bucketing (two keys, one octave), saturating at the largest key,
-       and states the rule as a key comparison. Starvation freedom holds
-       either way, because a waiting key keeps rising and equal keys fall
-       to round robin.
-     - None yet. Listed in the README's known issues
+     - Fixed. The bonus is added to the key after bucketing (two keys,
+       one octave of age), saturating at key 31, and the specification
+       states the rule as a key comparison. The PRIO 1 head of age 1,000
+       now has key 21 and wins against the PRIO 0 head of age 1,500 (key
+       20). Starvation freedom holds, because a waiting key keeps rising
+       and equal keys fall to round robin.
+     - Router ``aging_prio_old``, ``aging`` and ``aging_long``
    * - R4-2
      - Reads of ID 1 (32 bytes) to a slow tile alternate with reads of
        ID 2 (224 bytes), 16 of each. Each read took a contiguous run of

@@ -4,7 +4,7 @@
 
 module mar_rt_age_key #(
     parameter KEY_W = 5,
-    parameter [`MAR_TIME_W-1:0] PRIO_BONUS = 16'd64
+    parameter [KEY_W-1:0] PRIO_BONUS = 2
 ) (
     input  wire [`MAR_TIME_W-1:0] mesh_time,
     input  wire [`MAR_TIME_W-1:0] packet_time,
@@ -12,25 +12,33 @@ module mar_rt_age_key #(
     output reg  [      KEY_W-1:0] key
 );
 
+  localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
+
   wire    [`MAR_TIME_W-1:0] age;
-  wire    [  `MAR_TIME_W:0] boosted;
-  wire    [`MAR_TIME_W-1:0] rank_age;
+  reg     [      KEY_W-1:0] age_key;
   integer                   bit_index;
 
   // Age as seen in the cycle the key is used, one cycle after this one
   assign age = mesh_time + 1'b1 - packet_time;
 
-  // Add the priority bonus, saturating at the largest age
-  assign boosted = {1'b0, age} + (packet_prio ? {1'b0, PRIO_BONUS} : {(`MAR_TIME_W + 1) {1'b0}});
-  assign rank_age = boosted[`MAR_TIME_W] ? {`MAR_TIME_W{1'b1}} : boosted[`MAR_TIME_W-1:0];
-
   // Bucket by the leading one and the bit below it, two buckets per octave
   always @(*) begin
-    key = {{(KEY_W - 2) {1'b0}}, rank_age[1:0]};
+    age_key = {{(KEY_W - 2) {1'b0}}, age[1:0]};
     for (bit_index = 2; bit_index < `MAR_TIME_W; bit_index = bit_index + 1) begin
-      if (rank_age[bit_index]) begin
-        key = {bit_index[KEY_W-2:0], rank_age[bit_index-1]};
+      if (age[bit_index]) begin
+        age_key = {bit_index[KEY_W-2:0], age[bit_index-1]};
       end
+    end
+  end
+
+  // Add the priority bonus to the key, saturating at the largest key
+  always @(*) begin
+    if (!packet_prio) begin
+      key = age_key;
+    end else if (age_key > KEY_MAX - PRIO_BONUS) begin
+      key = KEY_MAX;
+    end else begin
+      key = age_key + PRIO_BONUS;
     end
   end
 

@@ -45,8 +45,8 @@ module mar_rt_in #(
 
   localparam KEY_W = RANK_W - 1;
 
-  // High priority counts as this many cycles of extra age
-  localparam [`MAR_TIME_W-1:0] PRIO_BONUS = 16'd64;
+  // High priority adds this many keys to the age key
+  localparam [KEY_W-1:0] PRIO_BONUS = 2;
 
   localparam [`MAR_CREDIT_W-1:0] LAST_SLOT = `MAR_VC_DEPTH - 1;
 
