@@ -231,9 +231,9 @@ ejection link between the interface and the router local port.
 Link signals
 ------------
 
-============  =====  ===========================================
+============  =====  ==========================================================
 Signal        Width  Meaning
-============  =====  ===========================================
+============  =====  ==========================================================
 flit_valid    1      A flit is on the link this cycle
 flit_vc       2      {class, lane}
 flit_head     1      First flit of a packet
@@ -241,7 +241,9 @@ flit_tail     1      Last flit of a packet
 flit_data     288    Flit payload
 credit_valid  1      Reverse wire, one credit returned
 credit_vc     2      VC of the returned credit
-============  =====  ===========================================
+congestion    8      Reverse wire, room report of the receiver (mesh links only),
+                     class 1 in bits 7:4 and class 0 in bits 3:0
+============  =====  ==========================================================
 
 Each receiver of a link, whether a router input or the interface, has four
 VCs of six flits. The sender holds one credit counter per VC. The counter is
@@ -250,6 +252,12 @@ at the end of the cycle in which a credit for that VC arrives. A flit is
 never sent without a credit. On each link and VC, the flits sent minus the
 credits returned must stay between 0 and 6, and each flit that enters a
 router must leave it once, without loss or duplication.
+
+The injection and ejection links carry no ``congestion`` wire. On a mesh
+link, the receiving router drives ``congestion`` with the room of its output
+straight ahead, in the direction the link travels (see `Selection`_). A link
+at the mesh edge has no sender, and the router reads its ``congestion`` as 12
+for both classes.
 
 Link outputs are driven from registers. Flits of different VCs can interleave
 on a link flit by flit, but within one VC the flits of a packet are
@@ -486,13 +494,33 @@ When it has two, one is on the Y axis (north or south) and one on the X axis
 
 The rule applies at each router, including the source router.
 
-The congestion measure of output o for class c is the number of free
-credits of the two class-c VCs at o (0 to 12), minus the class-c flits in
-this router's input buffers whose packet is already allocated to o, floored
-at 0. Output o is congested when its measure is below ``THRESH`` of the
-router's node. A threshold of 0 therefore disables fallback. The router
-registers the congested flag and the comparison one cycle ahead, so a
-choice can lag the credits by a cycle.
+The congestion measure combines what the router sees at its own output
+with what the next router sees one link further on, so a loose packet can
+leave an axis before it reaches a saturated link. Both are counted per
+output o and class c.
+
+* The room of o is the number of free credits of the two class-c VCs at o
+  (0 to 12), minus the class-c flits in this router's input buffers whose
+  packet is already allocated to o, floored at 0.
+* The report of o is the ``congestion`` field of class c on the link that
+  enters this router from the neighbor behind o. That neighbor sends the
+  room, by its own count, of its output that continues in the same
+  direction, registered one cycle after it counts it. A router east of the
+  node, for example, reports the room of its own east output.
+* The measure of o is the smaller of the room and the report (0 to 12).
+
+Output o is congested when its measure is below ``THRESH`` of the router's
+node. A threshold of 0 therefore disables fallback. The router registers
+the congested flag and the comparison one cycle ahead, so a choice can lag
+the credits by a cycle and the neighbor's count by two.
+
+For example, take a loose dual-path packet with PATH 0 at a router whose
+``THRESH`` is 6. Its Y output has 12 free credits and no flit allocated, and
+the router behind it reports a room of 4, because the link beyond that
+router is saturated. Its X output has a room of 9 and a report of 12. The Y
+measure is 4 and the X measure is 9, so the packet falls back to X. With a
+report of 6 on Y, or a room of 4 on X, it stays on Y. A strict packet in the
+same case stays on Y.
 
 Because that timing cannot be seen at the ports, a checker must accept any
 loose choice within the admissible set. What it can always check is:
@@ -589,29 +617,33 @@ A head that waits for an output VC gets one by the same key. When a VC is
 free, the waiting head with the largest key takes it, and round robin
 decides among equal keys.
 
-The key of a packet is a bucket of its age in cycles. A packet with PRIO = 1
-first adds a bonus of 64 cycles to its age, and a sum above 65,535 counts as
-65,535. Each octave of age is split into two buckets.
+The key of a packet is a bucket of its age in cycles, and each octave of age
+is split into two buckets.
 
 =================  ==============================================
-Age                Key
+Age                Age key
 =================  ==============================================
 0 to 3             The age itself
 4 and above        2e + b, where bit e is the leading one of the
                    age and b is bit e - 1
 =================  ==============================================
 
-For example, ages 64 to 95 have key 12, ages 96 to 127 key 13 and ages 128 to
-191 key 14. The largest key, 31, holds ages 49,152 to 65,535. An age wraps
-to 0 after 65,535, so a packet that waits that long ranks as a young packet
-once more.
+For example, ages 64 to 95 have age key 12, ages 96 to 127 age key 13 and
+ages 128 to 191 age key 14. The largest age key, 31, holds ages 49,152 to
+65,535. An age wraps to 0 after 65,535, so a packet that waits that long
+ranks as a young packet once more.
 
-A high-priority packet therefore wins against low-priority packets that are
-up to about 64 cycles older, and a low-priority packet that is older still
-wins against every high-priority packet. No packet waits forever behind
-younger ones. PRIO of a request is 1 when its AxQOS is at or above
-``QOS_CTRL.LEVEL`` of the requester, and a response inherits the PRIO of its
-request.
+The key of a packet with PRIO = 0 is its age key. A packet with PRIO = 1
+adds 2 to its age key, and a sum above 31 counts as 31. A high-priority
+packet therefore ranks like a low-priority packet about one octave older, at
+any age. A high-priority head of age 1,000 (age key 19, key 21), for
+example, wins against a low-priority head of age 1,500 (key 20), ties one of
+age 1,600 (key 21), where round robin decides, and loses against one of age
+3,100 (key 23). Because the key of a waiting packet keeps rising and equal
+keys fall to round robin, no packet waits forever behind younger ones.
+
+PRIO of a request is 1 when its AxQOS is at or above ``QOS_CTRL.LEVEL`` of
+the requester, and a response inherits the PRIO of its request.
 
 AXI behaviour
 =============

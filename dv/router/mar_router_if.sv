@@ -18,6 +18,7 @@ interface mar_router_if (
   logic [`MAR_FLIT_W-1:0] s_flit_data[`MAR_PORTS];
   logic s_credit_valid[`MAR_PORTS];
   logic [`MAR_VC_W-1:0] s_credit_vc[`MAR_PORTS];
+  logic [`MAR_CONG_W-1:0] s_congestion[`MAR_PORTS];
 
   // Output links and their credit wires
   logic m_flit_valid[`MAR_PORTS];
@@ -27,4 +28,5 @@ interface mar_router_if (
   logic [`MAR_FLIT_W-1:0] m_flit_data[`MAR_PORTS];
   logic m_credit_valid[`MAR_PORTS];
   logic [`MAR_VC_W-1:0] m_credit_vc[`MAR_PORTS];
+  logic [`MAR_CONG_W-1:0] m_congestion[`MAR_PORTS];
 endinterface

@@ -22,6 +22,8 @@ module mar_router_tb;
   wire [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data;
   wire [`MAR_PORTS-1:0] m_credit_valid;
   wire [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc;
+  wire [`MAR_DIRS*`MAR_CONG_W-1:0] s_congestion;
+  wire [`MAR_DIRS*`MAR_CONG_W-1:0] m_congestion;
 
   // Flatten the links onto the router buses
   for (genvar p = 0; p < `MAR_PORTS; p++) begin : g_port
@@ -39,6 +41,12 @@ module mar_router_tb;
     assign link.m_flit_data[p] = m_flit_data[`MAR_FLIT_W*p+:`MAR_FLIT_W];
     assign m_credit_valid[p] = link.m_credit_valid[p];
     assign m_credit_vc[`MAR_VC_W*p+:`MAR_VC_W] = link.m_credit_vc[p];
+    if (p == `MAR_PORT_LOCAL) begin : g_local
+      assign link.s_congestion[p] = '0;
+    end else begin : g_mesh
+      assign link.s_congestion[p] = s_congestion[`MAR_CONG_W*(p-1)+:`MAR_CONG_W];
+      assign m_congestion[`MAR_CONG_W*(p-1)+:`MAR_CONG_W] = link.m_congestion[p];
+    end
   end
 
   mar_router u_router (
@@ -54,13 +62,15 @@ module mar_router_tb;
       .s_flit_data(s_flit_data),
       .s_credit_valid(s_credit_valid),
       .s_credit_vc(s_credit_vc),
+      .s_congestion(s_congestion),
       .m_flit_valid(m_flit_valid),
       .m_flit_vc(m_flit_vc),
       .m_flit_head(m_flit_head),
       .m_flit_tail(m_flit_tail),
       .m_flit_data(m_flit_data),
       .m_credit_valid(m_credit_valid),
-      .m_credit_vc(m_credit_vc)
+      .m_credit_vc(m_credit_vc),
+      .m_congestion(m_congestion)
   );
 
   // Link outputs are registers, so reset must clear them by the next cycle

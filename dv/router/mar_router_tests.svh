@@ -134,14 +134,19 @@ class mar_router_tests;
 
   // Switch key of an age, as the interface specification gives it
   function int age_key(longint age, bit prio);
-    longint boosted;
+    longint wrapped;
     int exponent;
-    boosted = age % (1 << `MAR_TIME_W) + (prio ? prio_bonus : 0);
-    if (boosted >= (1 << `MAR_TIME_W)) boosted = (1 << `MAR_TIME_W) - 1;
-    if (boosted < 4) return int'(boosted);
-    exponent = 0;
-    while ((boosted >> (exponent + 1)) != 0) exponent++;
-    return 2 * exponent + int'((boosted >> (exponent - 1)) & 1);
+    int key;
+    wrapped = age % (1 << `MAR_TIME_W);
+    if (wrapped < 4) begin
+      key = int'(wrapped);
+    end else begin
+      exponent = 0;
+      while ((wrapped >> (exponent + 1)) != 0) exponent++;
+      key = 2 * exponent + int'((wrapped >> (exponent - 1)) & 1);
+    end
+    if (prio) key += prio_bonus;
+    return (key > 31) ? 31 : key;
   endfunction
 
   // Smallest age of a packet whose key reaches or passes a given key
@@ -226,7 +231,7 @@ class mar_router_tests;
     if (cycles > bound)
       mar_log::error($sformatf("aging: low-priority packet took %0d cycles, bound %0d", cycles,
                                bound));
-    if (oldest >= prio_bonus)
+    if (oldest >= 64)
       mar_log::error($sformatf("aging: a stream flit waited %0d cycles, the streams are not fresh",
                                oldest));
     env.drain("aging");
@@ -485,8 +490,11 @@ class mar_router_tests;
   endtask
 
   function void release_all();
-    for (int p = 0; p < `MAR_PORTS; p++)
+    for (int p = 0; p < `MAR_PORTS; p++) begin
       for (int v = 0; v < `MAR_NUM_VC; v++) env.sinks[p].hold[v] = 1'b0;
+      env.sinks[p].report[0] = `MAR_MEASURE_FULL;
+      env.sinks[p].report[1] = `MAR_MEASURE_FULL;
+    end
   endfunction
 
   // Find a loose descriptor from the local input with two admissible outputs
@@ -536,6 +544,209 @@ class mar_router_tests;
     release_all();
     env.drain("selection");
     env.run(10);
+  endtask
+
+  // One selection case against the neighbors' reports, with every local credit free
+  task remote_case(int kind, int descriptor, bit path, int threshold, int remote_y, int remote_x,
+                   bit expect_y);
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int x_port;
+
+    packet = env.packet_of(`MAR_PORT_LOCAL, kind, descriptor, `MAR_CLASS_RSP, $urandom_range(1),
+                           $urandom_range(`MAR_PKT_FLITS), $urandom_range(1));
+    packet.path = path;
+    packet.build(env.node_x, env.node_y);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+
+    // Report a saturated link beyond a neighbor while its own buffer stays empty
+    env.set_threshold(threshold);
+    env.sinks[y_port].report[`MAR_CLASS_RSP] = remote_y;
+    env.sinks[x_port].report[`MAR_CLASS_RSP] = remote_x;
+    env.sinks[y_port].report[`MAR_CLASS_REQ] = 0;
+    env.sinks[x_port].report[`MAR_CLASS_REQ] = 0;
+    env.run(4);
+
+    packet.expect_port = expect_y ? y_port : x_port;
+    env.send(packet);
+    env.wait_flits(packet, 1, "remote selection");
+    mar_log::info($sformatf("remote: mode %0d %s path %0d threshold %0d, reports %0d on Y, %0d on X, took %0s",
+                            packet.mode, packet.strict ? "strict" : "loose", path, threshold,
+                            remote_y, remote_x, (packet.out_port == y_port) ? "Y" : "X"));
+    release_all();
+    env.drain("remote selection");
+    env.run(10);
+  endtask
+
+  // Fallback on the room beyond the neighbor
+  task fallback_remote();
+    int loose;
+    int strict0;
+    int strict1;
+    int odd_even;
+    loose = two_way(KIND_DP_LOOSE);
+    strict0 = two_way(KIND_DP_STRICT0);
+    strict1 = two_way(KIND_DP_STRICT1);
+    odd_even = two_way(KIND_OE_LOOSE);
+    if (loose < 0 || strict0 < 0 || strict1 < 0 || odd_even < 0) begin
+      mar_log::error("fallback_remote: no two-way route from this node");
+      return;
+    end
+
+    // Loose dual-path heads
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 5, 12, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 6, 12, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 2, 2, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 2, 1, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 0, 3, 0);
+    remote_case(KIND_DP_LOOSE, loose, 1, 6, 12, 3, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 6, 12, 7, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 12, 11, 12, 0);
+
+    // Threshold 0 never falls back
+    remote_case(KIND_DP_LOOSE, loose, 0, 0, 0, 12, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 0, 12, 0, 0);
+
+    // Strict heads never fall back
+    remote_case(KIND_DP_STRICT0, strict0, 0, 6, 0, 12, 1);
+    remote_case(KIND_DP_STRICT0, strict0, 0, 12, 0, 12, 1);
+    remote_case(KIND_DP_STRICT1, strict1, 1, 6, 12, 0, 0);
+    remote_case(KIND_DP_STRICT1, strict1, 1, 12, 12, 0, 0);
+
+    // Loose odd-even heads take the larger measure
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 3, 12, 0);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 12, 3, 1);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 4, 4, 1);
+  endtask
+
+  // The local room and the report combine by taking the smaller
+  task fallback_remote_local();
+    int loose;
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int x_port;
+    loose = two_way(KIND_DP_LOOSE);
+    if (loose < 0) begin
+      mar_log::error("fallback_remote_local: no two-way route from this node");
+      return;
+    end
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, loose, `MAR_CLASS_RSP, 0, 0, 0);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+
+    // Room 6 on Y against a report of 7 on X: the X measure is larger
+    for (int k = 0; k < 2; k++) begin
+      packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, loose, `MAR_CLASS_RSP, k, 0, 0);
+      packet.path = 0;
+      packet.build(env.node_x, env.node_y);
+      env.set_threshold(8);
+      hold_credits(y_port, 6);
+      env.sinks[x_port].report[`MAR_CLASS_RSP] = (k == 0) ? 7 : 5;
+      env.run(10);
+      packet.expect_port = (k == 0) ? x_port : y_port;
+      env.send(packet);
+      env.wait_flits(packet, 1, "remote and local");
+      mar_log::info($sformatf("remote: room 6 on Y, report %0d on X, took %0s",
+                              env.sinks[x_port].report[`MAR_CLASS_RSP],
+                              (packet.out_port == y_port) ? "Y" : "X"));
+      release_all();
+      env.drain("remote and local");
+      env.run(10);
+    end
+  endtask
+
+  // The report on each input is the room of the output straight ahead, a cycle later
+  task congestion_report();
+    int counts[3] = '{3, 7, 12};
+    int checked;
+    int ahead;
+    int expected;
+    int seen;
+    checked = 0;
+    for (int in_port = 1; in_port < `MAR_PORTS; in_port++) begin
+      ahead = mar_route_model::opposite(in_port);
+      if (route_between(`MAR_PORT_LOCAL, ahead, `MAR_CLASS_RSP, 0, 0) == null) continue;
+      foreach (counts[k]) begin
+        int count;
+        count = counts[k];
+        hold_credits(ahead, count);
+        env.run(4);
+        for (int cls = 0; cls < 2; cls++) begin
+          expected = (cls == `MAR_CLASS_RSP) ? 2 * `MAR_VC_DEPTH - count : 2 * `MAR_VC_DEPTH;
+          seen = int'(env.vif.s_congestion[in_port][cls*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W]);
+          if (seen != expected)
+            mar_log::error($sformatf("report on input %0d class %0d: %0d with %0d credits held at output %0d, expected %0d",
+                                     in_port, cls, seen, count, ahead, expected));
+        end
+        release_all();
+        env.drain("report");
+        env.run(4);
+        seen = int'(env.vif.s_congestion[in_port][`MAR_CLASS_RSP*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W]);
+        if (seen != 2 * `MAR_VC_DEPTH)
+          mar_log::error($sformatf("report on input %0d: %0d after the credits returned", in_port, seen));
+        checked++;
+      end
+    end
+    mar_log::info($sformatf("report: %0d cases checked", checked));
+    if (checked == 0) mar_log::error("report: no output reachable from the local input");
+  endtask
+
+  // Two old heads wait for one output VC; the priority bonus counts in keys, not cycles
+  task aging_prio_old();
+    int out_port;
+    int inputs[$];
+    int low_ages[2] = '{1500, 3100};
+    bit high_first[2] = '{1, 0};
+    mar_packet blocker;
+    mar_packet high;
+    mar_packet low;
+
+    out_port = -1;
+    for (int o = 1; o < `MAR_PORTS && out_port < 0; o++) begin
+      inputs.delete();
+      for (int p = 1; p < `MAR_PORTS; p++)
+        if (route_between(p, o, `MAR_CLASS_RSP, 0, 0) != null) inputs.push_back(p);
+      if (inputs.size() >= 2 && route_between(`MAR_PORT_LOCAL, o, `MAR_CLASS_RSP, 0, 0) != null)
+        out_port = o;
+    end
+    if (out_port < 0) begin
+      mar_log::error("aging_prio_old: no output with two mesh inputs here");
+      return;
+    end
+
+    foreach (low_ages[c]) begin
+      // Keep lane 0 of the output busy with a packet that has no credits
+      hold_credits(out_port, 2 * `MAR_VC_DEPTH);
+      blocker = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_RSP, 0, `MAR_PKT_FLITS);
+      env.send(blocker);
+      env.run(10);
+
+      // A high-priority head of age 1000 against a low-priority one
+      high = route_between(inputs[0], out_port, `MAR_CLASS_RSP, 0, 0, 1);
+      high.link_age = 1000;
+      low = route_between(inputs[1], out_port, `MAR_CLASS_RSP, 0, 0, 0);
+      low.link_age = low_ages[c];
+      env.send(high);
+      env.send(low);
+      env.run(20);
+      release_all();
+      env.wait_flits(high, 1, "aging_prio_old");
+      env.wait_flits(low, 1, "aging_prio_old");
+      mar_log::info($sformatf("aging_prio_old: high age 1000 left in cycle %0d, low age %0d in cycle %0d",
+                              high.flit_out_cycle[0], low_ages[c], low.flit_out_cycle[0]));
+      if ((high.flit_out_cycle[0] < low.flit_out_cycle[0]) != high_first[c])
+        mar_log::error($sformatf("aging_prio_old: against a low-priority head of age %0d the %s head left first",
+                                 low_ages[c], high_first[c] ? "low-priority" : "high-priority"));
+      env.drain("aging_prio_old");
+      env.run(10);
+    end
   endtask
 
   // Dual-path fallback against the threshold
@@ -901,6 +1112,10 @@ class mar_router_tests;
           if (env.cycle >= hold_until[p][v]) env.sinks[p].hold[v] = 1'b0;
       if ($urandom_range(999) == 0) env.set_threshold($urandom_range(12));
 
+      // Change a neighbor's report now and then
+      if ($urandom_range(99) == 0)
+        env.sinks[$urandom_range(`MAR_PORTS - 1)].report[$urandom_range(1)] = $urandom_range(12);
+
       if (env.scoreboard.flits_out != last_out) begin
         last_out = env.scoreboard.flits_out;
         last_change = env.cycle;
@@ -960,7 +1175,7 @@ class mar_router_tests;
     seed = 1;
     packets = 100;
     max_idle = 70;
-    prio_bonus = 64;
+    prio_bonus = 2;
     share_tolerance_percent = 5;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("X=%d", x));
@@ -989,6 +1204,10 @@ class mar_router_tests;
       "fallback_saturated": fallback_saturated();
       "fallback_dp": fallback_dp();
       "fallback_oe": fallback_oe();
+      "fallback_remote": fallback_remote();
+      "fallback_remote_local": fallback_remote_local();
+      "congestion_report": congestion_report();
+      "aging_prio_old": aging_prio_old();
       "fallback_parked": fallback_parked();
       "fallback_parked_other": fallback_parked_other();
       "same_column": same_column();

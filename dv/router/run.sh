@@ -52,6 +52,8 @@ run stream_odd +TEST=stream +X=3 +Y=0 +SEED=4 +verilator+seed+4
 run stream_single +TEST=stream_single +X=4 +Y=2 +SEED=22 +verilator+seed+22
 run aging +TEST=aging +X=2 +Y=2 +SEED=5 +verilator+seed+5
 run aging_long +TEST=aging_long +X=3 +Y=3 +SEED=17 +verilator+seed+17
+run aging_prio_old_centre +TEST=aging_prio_old +X=2 +Y=2 +SEED=31 +verilator+seed+31
+run aging_prio_old_odd +TEST=aging_prio_old +X=3 +Y=1 +SEED=32 +verilator+seed+32
 run merge_fairness_centre +TEST=merge_fairness +X=2 +Y=2 +SEED=25 +verilator+seed+25
 run merge_fairness_odd +TEST=merge_fairness +X=3 +Y=1 +SEED=26 +verilator+seed+26
 run local_injection_centre +TEST=local_injection +X=2 +Y=3 +SEED=27 +verilator+seed+27
@@ -66,6 +68,12 @@ run fallback_parked_other_odd +TEST=fallback_parked_other +X=3 +Y=2 +SEED=23 +ve
 run fallback_parked_other_even +TEST=fallback_parked_other +X=2 +Y=3 +SEED=24 +verilator+seed+24
 run fallback_oe_even +TEST=fallback_oe +X=2 +Y=4 +SEED=8 +verilator+seed+8
 run fallback_oe_odd +TEST=fallback_oe +X=1 +Y=1 +SEED=9 +verilator+seed+9
+run fallback_remote_even +TEST=fallback_remote +X=2 +Y=1 +SEED=33 +verilator+seed+33
+run fallback_remote_odd +TEST=fallback_remote +X=3 +Y=4 +SEED=34 +verilator+seed+34
+run fallback_remote_local_even +TEST=fallback_remote_local +X=4 +Y=2 +SEED=35 +verilator+seed+35
+run fallback_remote_local_odd +TEST=fallback_remote_local +X=1 +Y=3 +SEED=36 +verilator+seed+36
+run congestion_report_centre +TEST=congestion_report +X=2 +Y=3 +SEED=37 +verilator+seed+37
+run congestion_report_corner +TEST=congestion_report +X=5 +Y=0 +SEED=38 +verilator+seed+38
 run same_column_centre +TEST=same_column +X=2 +Y=2 +SEED=10 +verilator+seed+10
 run same_column_edge +TEST=same_column +X=5 +Y=3 +SEED=11 +verilator+seed+11
 run route_table_corner_sw +TEST=route_table +X=0 +Y=0 +SEED=12 +verilator+seed+12

@@ -14,13 +14,15 @@ module mar_link_checker (
     input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
     input logic [`MAR_PORTS-1:0] s_credit_valid,
     input logic [`MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc,
+    input logic [`MAR_DIRS*`MAR_CONG_W-1:0] s_congestion,
     input logic [`MAR_PORTS-1:0] m_flit_valid,
     input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
     input logic [`MAR_PORTS-1:0] m_flit_head,
     input logic [`MAR_PORTS-1:0] m_flit_tail,
     input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
     input logic [`MAR_PORTS-1:0] m_credit_valid,
-    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
+    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc,
+    input logic [`MAR_DIRS*`MAR_CONG_W-1:0] m_congestion
 );
   import mar_tb_pkg::*;
 
@@ -34,6 +36,10 @@ module mar_link_checker (
 
   int held[2];
   int node;
+
+  // Bounds on each output's room in the previous cycle, per class
+  int room_most[`MAR_PORTS][2];
+  int room_least[`MAR_PORTS][2];
 
   // Start checking at the first reset, because the links carry random state before it
   bit armed = 0;
@@ -101,10 +107,38 @@ module mar_link_checker (
       end
       held[0] = 0;
       held[1] = 0;
+      foreach (room_most[port, cls]) begin
+        room_most[port][cls] = 2 * `MAR_VC_DEPTH;
+        room_least[port][cls] = 2 * `MAR_VC_DEPTH;
+      end
       mar_probe::router_flits[node] = 0;
       mar_probe::router_credits[node] = 0;
       armed = 1;
     end else if (armed && mar_probe::checkers_on) begin
+
+      // Check each report against the free credits and held flits of the cycle before
+      for (int port = 1; port < `MAR_PORTS; port++) begin
+        int ahead;
+        int report;
+        ahead = (port + 1) % `MAR_DIRS + 1;
+        for (int cls = 0; cls < 2; cls++) begin
+          report = int'(s_congestion[((port-1)*2+cls)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W]);
+          if (report > room_most[ahead][cls] || report < room_least[ahead][cls])
+            mar_log::error($sformatf("router (%0d,%0d) input %0d class %0d: report %0d outside %0d to %0d",
+                                     node_x, node_y, port, cls, report, room_least[ahead][cls],
+                                     room_most[ahead][cls]));
+          if (!edge_port(port) && int'(m_congestion[((port-1)*2+cls)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W])
+              > 2 * `MAR_VC_DEPTH)
+            mar_log::error($sformatf("router (%0d,%0d) output %0d class %0d: report above %0d", node_x,
+                                     node_y, port, cls, 2 * `MAR_VC_DEPTH));
+        end
+      end
+      for (int port = 1; port < `MAR_PORTS; port++)
+        for (int cls = 0; cls < 2; cls++) begin
+          room_most[port][cls] = 2 * `MAR_VC_DEPTH - sent_out[port][cls*2] - sent_out[port][cls*2+1];
+          room_least[port][cls] = room_most[port][cls] > held[cls] ? room_most[port][cls] - held[cls] : 0;
+        end
+
       for (int port = 0; port < `MAR_PORTS; port++) begin
 
         // Check the input side

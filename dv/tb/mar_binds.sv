@@ -30,13 +30,15 @@ bind mar_router mar_link_checker u_link_checker (
     .s_flit_data(s_flit_data),
     .s_credit_valid(s_credit_valid),
     .s_credit_vc(s_credit_vc),
+    .s_congestion(s_congestion),
     .m_flit_valid(m_flit_valid),
     .m_flit_vc(m_flit_vc),
     .m_flit_head(m_flit_head),
     .m_flit_tail(m_flit_tail),
     .m_flit_data(m_flit_data),
     .m_credit_valid(m_credit_valid),
-    .m_credit_vc(m_credit_vc)
+    .m_credit_vc(m_credit_vc),
+    .m_congestion(m_congestion)
 );
 
 bind mar_router mar_cover_monitor u_cover_monitor (

@@ -18,6 +18,7 @@ module mar_router_formal (
 
     input wire [          `MAR_PORTS-1:0] ret_valid,
     input wire [`MAR_PORTS*`MAR_VC_W-1:0] ret_vc,
+    input wire [`MAR_DIRS*`MAR_CONG_W-1:0] ret_congestion,
 
     input wire [ `MAR_COORD_W-1:0] start_node_x,
     input wire [ `MAR_COORD_W-1:0] start_node_y,
@@ -80,6 +81,7 @@ module mar_router_formal (
   // Router under test
   wire [            `MAR_PORTS-1:0] s_credit_valid;
   wire [  `MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc;
+  wire [ `MAR_DIRS*`MAR_CONG_W-1:0] s_congestion;
   wire [            `MAR_PORTS-1:0] m_flit_valid;
   wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc;
   wire [            `MAR_PORTS-1:0] m_flit_head;
@@ -100,13 +102,15 @@ module mar_router_formal (
       .s_flit_data(in_data),
       .s_credit_valid(s_credit_valid),
       .s_credit_vc(s_credit_vc),
+      .s_congestion(s_congestion),
       .m_flit_valid(m_flit_valid),
       .m_flit_vc(m_flit_vc),
       .m_flit_head(m_flit_head),
       .m_flit_tail(m_flit_tail),
       .m_flit_data(m_flit_data),
       .m_credit_valid(ret_valid),
-      .m_credit_vc(ret_vc)
+      .m_credit_vc(ret_vc),
+      .m_congestion(ret_congestion)
   );
 
   // Upstream senders and downstream receivers

@@ -43,6 +43,10 @@
 `define MAR_CREDIT_W 3
 `define MAR_CLASS_CREDIT_W 4
 
+// Congestion report on the reverse wires, one measure per class, class 1 high
+`define MAR_CONG_W 8
+`define MAR_MEASURE_FULL 4'd12
+
 // Flit
 `define MAR_FLIT_W 288
 `define MAR_DATA_W 256

@@ -16,6 +16,7 @@ module mar_router (
     input  wire [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
     output wire [            `MAR_PORTS-1:0] s_credit_valid,
     output wire [  `MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc,
+    output wire [ `MAR_DIRS*`MAR_CONG_W-1:0] s_congestion,
 
     output wire [            `MAR_PORTS-1:0] m_flit_valid,
     output wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
@@ -23,7 +24,8 @@ module mar_router (
     output wire [            `MAR_PORTS-1:0] m_flit_tail,
     output wire [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
     input  wire [            `MAR_PORTS-1:0] m_credit_valid,
-    input  wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
+    input  wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc,
+    input  wire [ `MAR_DIRS*`MAR_CONG_W-1:0] m_congestion
 );
 
   localparam KEY_W = 5;
@@ -170,6 +172,8 @@ module mar_router (
       .node_y(node_y),
       .cfg_threshold(cfg_threshold),
       .credit_count(mesh_credit_count),
+      .remote_measure(m_congestion),
+      .report(s_congestion),
       .vc_active(vc_active),
       .vc_out_port(vc_out_port),
       .vc_count(vc_count),

@@ -9,10 +9,12 @@ module mar_rt_route (
     input wire [ `MAR_COORD_W-1:0] node_y,
     input wire [`MAR_THRESH_W-1:0] cfg_threshold,
 
-    input wire [ `MAR_DIRS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] credit_count,
-    input wire [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_active,
-    input wire [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
-    input wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+    input  wire [ `MAR_DIRS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] credit_count,
+    input  wire [               `MAR_DIRS*`MAR_CONG_W-1:0] remote_measure,
+    output wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report,
+    input  wire [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_active,
+    input  wire [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
+    input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
 
     input  wire [ `MAR_PORTS*`MAR_NUM_VC*`MAR_SET_W-1:0] front_set,
     input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
@@ -30,12 +32,16 @@ module mar_rt_route (
   localparam [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
   localparam [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
 
-  wire [`MAR_CLASS_CREDIT_W-1:0] measure        [2:`MAR_PORTS*2-1];
-  wire [       `MAR_PORTS*2-1:2] congested;
+  wire [  `MAR_CLASS_CREDIT_W-1:0] room           [2:`MAR_PORTS*2-1];
+  wire [  `MAR_CLASS_CREDIT_W-1:0] measure        [2:`MAR_PORTS*2-1];
+  wire [         `MAR_PORTS*2-1:2] congested;
 
-  reg  [            PAIRS*2-1:0] oe_x_reg;
-  reg  [            PAIRS*2-1:0] dp_x_path0_reg;
-  reg  [            PAIRS*2-1:0] dp_x_path1_reg;
+  reg  [              PAIRS*2-1:0] oe_x_reg;
+  reg  [              PAIRS*2-1:0] dp_x_path0_reg;
+  reg  [              PAIRS*2-1:0] dp_x_path1_reg;
+  reg  [`MAR_DIRS*`MAR_CONG_W-1:0] report_reg;
+
+  assign report = report_reg;
 
   genvar o;
   genvar c;
@@ -45,7 +51,10 @@ module mar_rt_route (
 
     // Measure room per mesh output and class
     for (o = 1; o < `MAR_PORTS; o = o + 1) begin : g_out
+      localparam integer OPPOSITE = ((o + 1) % `MAR_DIRS) + 1;
+
       for (c = 0; c < 2; c = c + 1) begin : g_class
+        wire [`MAR_CLASS_CREDIT_W-1:0] remote;
         wire [`MAR_CREDIT_W-1:0] credit_lane0;
         wire [`MAR_CREDIT_W-1:0] credit_lane1;
         wire [`MAR_CLASS_CREDIT_W-1:0] free_credits;
@@ -70,8 +79,21 @@ module mar_rt_route (
           end
         end
 
-        assign measure[o*2+c] = ({2'b00, free_credits} > held) ? free_credits - held[`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
+        assign room[o*2+c] = ({2'b00, free_credits} > held) ? free_credits - held[`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
+
+        // Take the neighbor's room beyond this output when it is smaller
+        assign remote = remote_measure[((o-1)*2+c)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W];
+        assign measure[o*2+c] = (remote < room[o*2+c]) ? remote : room[o*2+c];
         assign congested[o*2+c] = measure[o*2+c] < cfg_threshold;
+
+        // Report the room of this output to the neighbor behind the opposite input
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            report_reg[((OPPOSITE-1)*2+c)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W] <= `MAR_MEASURE_FULL;
+          end else begin
+            report_reg[((OPPOSITE-1)*2+c)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W] <= room[o*2+c];
+          end
+        end
       end
     end
 

@@ -114,6 +114,7 @@ module mar_mesh #(
   wire [LINKS*`MAR_FLIT_W-1:0] out_data;
   wire [LINKS-1:0] out_credit_valid;
   wire [LINKS*`MAR_VC_W-1:0] out_credit_vc;
+  wire [LINKS*`MAR_CONG_W-1:0] out_congestion;
 
   // Links entering each node
   wire [LINKS-1:0] in_valid;
@@ -123,6 +124,7 @@ module mar_mesh #(
   wire [LINKS*`MAR_FLIT_W-1:0] in_data;
   wire [LINKS-1:0] in_credit_valid;
   wire [LINKS*`MAR_VC_W-1:0] in_credit_vc;
+  wire [LINKS*`MAR_CONG_W-1:0] in_congestion;
 
   // Synchronize the mesh reset once for every node
   mar_rst_sync u_rst_sync (
@@ -156,6 +158,7 @@ module mar_mesh #(
             assign in_data[HERE*`MAR_FLIT_W+:`MAR_FLIT_W] = out_data[THERE*`MAR_FLIT_W+:`MAR_FLIT_W];
             assign in_credit_valid[HERE] = out_credit_valid[THERE];
             assign in_credit_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = out_credit_vc[THERE*`MAR_VC_W+:`MAR_VC_W];
+            assign in_congestion[HERE*`MAR_CONG_W+:`MAR_CONG_W] = out_congestion[THERE*`MAR_CONG_W+:`MAR_CONG_W];
           end else begin : g_edge
             assign in_valid[HERE] = 1'b0;
             assign in_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = {`MAR_VC_W{1'b0}};
@@ -164,6 +167,7 @@ module mar_mesh #(
             assign in_data[HERE*`MAR_FLIT_W+:`MAR_FLIT_W] = {`MAR_FLIT_W{1'b0}};
             assign in_credit_valid[HERE] = 1'b0;
             assign in_credit_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = {`MAR_VC_W{1'b0}};
+            assign in_congestion[HERE*`MAR_CONG_W+:`MAR_CONG_W] = {2{`MAR_MEASURE_FULL}};
           end
         end
 
@@ -274,13 +278,15 @@ module mar_mesh #(
             .s_flit_data(in_data[(y*MESH_X+x)*`MAR_DIRS*`MAR_FLIT_W+:`MAR_DIRS*`MAR_FLIT_W]),
             .s_credit_valid(out_credit_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
             .s_credit_vc(out_credit_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
+            .s_congestion(out_congestion[(y*MESH_X+x)*`MAR_DIRS*`MAR_CONG_W+:`MAR_DIRS*`MAR_CONG_W]),
             .m_flit_valid(out_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
             .m_flit_vc(out_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
             .m_flit_head(out_head[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
             .m_flit_tail(out_tail[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
             .m_flit_data(out_data[(y*MESH_X+x)*`MAR_DIRS*`MAR_FLIT_W+:`MAR_DIRS*`MAR_FLIT_W]),
             .m_credit_valid(in_credit_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .m_credit_vc(in_credit_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W])
+            .m_credit_vc(in_credit_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
+            .m_congestion(in_congestion[(y*MESH_X+x)*`MAR_DIRS*`MAR_CONG_W+:`MAR_DIRS*`MAR_CONG_W])
         );
       end
     end

@@ -108,13 +108,15 @@ module mar_node #(
     input wire [`MAR_DIRS*`MAR_FLIT_W-1:0] s_flit_data,
     output wire [`MAR_DIRS-1:0] s_credit_valid,
     output wire [`MAR_DIRS*`MAR_VC_W-1:0] s_credit_vc,
+    output wire [`MAR_DIRS*`MAR_CONG_W-1:0] s_congestion,
     output wire [`MAR_DIRS-1:0] m_flit_valid,
     output wire [`MAR_DIRS*`MAR_VC_W-1:0] m_flit_vc,
     output wire [`MAR_DIRS-1:0] m_flit_head,
     output wire [`MAR_DIRS-1:0] m_flit_tail,
     output wire [`MAR_DIRS*`MAR_FLIT_W-1:0] m_flit_data,
     input wire [`MAR_DIRS-1:0] m_credit_valid,
-    input wire [`MAR_DIRS*`MAR_VC_W-1:0] m_credit_vc
+    input wire [`MAR_DIRS*`MAR_VC_W-1:0] m_credit_vc,
+    input wire [`MAR_DIRS*`MAR_CONG_W-1:0] m_congestion
 );
 
   wire [`MAR_THRESH_W-1:0] cfg_threshold;
@@ -147,13 +149,15 @@ module mar_node #(
       .s_flit_data({s_flit_data, inj_data}),
       .s_credit_valid({s_credit_valid, inj_credit_valid}),
       .s_credit_vc({s_credit_vc, inj_credit_vc}),
+      .s_congestion(s_congestion),
       .m_flit_valid({m_flit_valid, ej_valid}),
       .m_flit_vc({m_flit_vc, ej_vc}),
       .m_flit_head({m_flit_head, ej_head}),
       .m_flit_tail({m_flit_tail, ej_tail}),
       .m_flit_data({m_flit_data, ej_data}),
       .m_credit_valid({m_credit_valid, ej_credit_valid}),
-      .m_credit_vc({m_credit_vc, ej_credit_vc})
+      .m_credit_vc({m_credit_vc, ej_credit_vc}),
+      .m_congestion(m_congestion)
   );
 
   // Network interface

@@ -21,7 +21,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure that takes the smaller of the local room and the room the next router reports for the link beyond, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
@@ -105,7 +105,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
 | `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
-| Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
+| Review row R4-5 is not fixed | A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
