@@ -59,8 +59,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make perf` (`perf_latency`), `make test` (`target_latency_6x6`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`, run alone) |
-| The same on the short window of `make test` | at least 0.22 | 0.133 lowest (tile 13), missed | `make test` (`target_transpose_6x6`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.127 lowest (tile 19), 0.209 mean, missed, measured before the room report was added to the selection; not yet measured with it | `make perf` (`perf_transpose`, run alone) |
+| The same on the short window of `make test` | at least 0.22 | 0.133 lowest (tile 13), missed, measured before the room report; not yet measured with it | `make test` (`target_transpose_6x6`) |
 | Transpose in odd-even and XY mode, before age-based arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
@@ -99,7 +99,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | item | reason |
 | --- | --- |
-| Transpose target missed (0.127 lowest, 0.209 mean against 0.22) | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still run at 0.91 to 0.97 flits per cycle, and column-2 sources fall back only 7 to 18% of the time because both of their outputs lead onto saturated links. A fallback measure that sees downstream load has not been tried. |
+| Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, which the router testbench checks, but the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
