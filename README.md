@@ -73,7 +73,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +297 ps flop to flop, 219,384 cells, 37,779 flop bits | `make synth` (router run, `syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc`) |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
@@ -83,10 +83,10 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
 | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 5 | 205,820 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
+| `mar_rt_in` | 5 | 201,803 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
 | `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
-| `mar_rt_vca` | 1 | 5,941 | 220 | 0 | VC allocation ranked by age key |
-| `mar_rt_route` | 1 | 3,228 | 24 | 0 | selection, congestion measure and next-hop set |
+| `mar_rt_vca` | 1 | 5,879 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 3,484 | 56 | 0 | selection, congestion measure and report, next-hop set |
 | `mar_ni_rob` | 1 | 87,969 | 13,100 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
 | `mar_ni_tgt` | 1 | 65,296 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 51,777 | 9,731 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
