@@ -255,9 +255,9 @@ router must leave it once, without loss or duplication.
 
 The injection and ejection links carry no ``congestion`` wire. On a mesh
 link, the receiving router drives ``congestion`` with the room of its output
-straight ahead, in the direction the link travels (see `Selection`_). A link
-at the mesh edge has no sender, and the router reads its ``congestion`` as 12
-for both classes.
+straight ahead, in the direction the link travels (see `Selection`_), and 12
+for both classes while it is in reset. A link at the mesh edge has no
+sender, and the router reads its ``congestion`` as 12 for both classes.
 
 Link outputs are driven from registers. Flits of different VCs can interleave
 on a link flit by flit, but within one VC the flits of a packet are
@@ -502,7 +502,7 @@ output o and class c.
 * The room of o is the number of free credits of the two class-c VCs at o
   (0 to 12), minus the class-c flits in this router's input buffers whose
   packet is already allocated to o, floored at 0.
-* The report of o is the ``congestion`` field of class c on the link that
+* The report of o is the class-c half of ``congestion`` on the link that
   enters this router from the neighbor behind o. That neighbor sends the
   room, by its own count, of its output that continues in the same
   direction, registered one cycle after it counts it. A router east of the
@@ -516,7 +516,7 @@ the credits by a cycle and the neighbor's count by two.
 
 For example, take a loose dual-path packet with PATH 0 at a router whose
 ``THRESH`` is 6. Its Y output has 12 free credits and no flit allocated, and
-the router behind it reports a room of 4, because the link beyond that
+the neighbor behind it reports a room of 4, because the link beyond that
 router is saturated. Its X output has a room of 9 and a report of 12. The Y
 measure is 4 and the X measure is 9, so the packet falls back to X. With a
 report of 6 on Y, or a room of 4 on X, it stays on Y. A strict packet in the
