@@ -45,9 +45,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Pin-bound units: the crossbar and the local link carry whole flits on every side, so
-# their die is sized for the pins rather than the cells
-ifneq ($(filter mar_rt_swa mar_ni_port,$(PNR_UNIT)),)
-  export CORE_UTILIZATION = 15
-endif
+# Pins of the pin-bound units (the crossbar and the local link carry whole flits on every
+# side) fit the default die only one track apart
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
