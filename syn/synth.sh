@@ -72,6 +72,10 @@ write_verilog -noattr $out/$top.v
 YOSYS
 yosys -q -l "$out/yosys.log" -s "$out/synth.ys" >/dev/null
 
+# Record the commit the netlist comes from
+echo "$(git rev-parse --short HEAD 2>/dev/null || echo unknown)$(git diff --quiet HEAD -- rtl 2>/dev/null ||
+  echo ' with uncommitted RTL changes')" >"$out/commit.txt"
+
 # Sum cells and flop bits per block and per unit
 python3 "$here/cells.py" "$top" "$out/stat.json" | tee "$out/cells.txt"
 
