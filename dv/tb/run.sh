@@ -68,6 +68,11 @@ perf_tests=(
   "perf_uniform 6 perf_uniform"
 )
 
+# Gate-level mesh, built by dv/gates/run.sh with TB_SOURCES and TB_TAG set
+gate_tests=(
+  "gates_burst_kinds 2 burst_kinds"
+)
+
 # The three targets on a short window, and one full-size random run, for make test
 target_tests=(
   "random_full_6x6 6 random_full"
@@ -76,13 +81,15 @@ target_tests=(
   "target_latency_6x6 6 perf_latency"
 )
 
-# Design sources: the shipped file list
+# Design sources: the shipped file list, or the gate-level sources given in TB_SOURCES
 rtl_sources() {
-  echo "-f $root/rtl/mesh.f"
+  echo "${TB_SOURCES:--f $root/rtl/mesh.f}"
 }
 
-# Unit checkers carry their own bind statements
+# Unit checkers carry their own bind statements. A gate-level build leaves them
+# out because they reach inside the blocks; the port-level binds stay.
 unit_checkers() {
+  [ -n "${TB_SOURCES:-}" ] && return
   (cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker | tr '\n' ' ')
 }
 
@@ -121,7 +128,7 @@ build_mesh() {
   echo "tbv: building the ${size}x${size} testbench in $dir"
   started=$(date +%s)
   # shellcheck disable=SC2046,SC2086
-  (cd "$root" && timeout 3600 verilator --binary --timing --assert -j "$jobs" \
+  (cd "$root" && timeout "${BUILD_TIMEOUT:-3600}" verilator --binary --timing --assert -j "$jobs" \
     "${build_flags[@]}" -MAKEFLAGS "$make_flags" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD ${TB_VFLAGS:-} \
@@ -178,7 +185,7 @@ run_one() {
 select_tests() {
   local wanted=$1
   local entry
-  for entry in "${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}" "${target_tests[@]}"; do
+  for entry in "${quick_tests[@]}" "${full_tests[@]}" "${perf_tests[@]}" "${target_tests[@]}" "${gate_tests[@]}"; do
     [ "${entry%% *}" = "$wanted" ] && echo "$entry"
   done
 }
@@ -211,6 +218,9 @@ for entry in "${selected[@]}"; do
     if build_mesh "$size"; then built[$size]=ok; else built[$size]=bad; fi
   fi
 done
+
+# Stop here when only the build was asked for
+[ -n "${BUILD_ONLY:-}" ] && { [[ " ${built[*]} " != *" bad "* ]]; exit $?; }
 
 # Run the tests, two at a time by default
 running=0
