@@ -24,7 +24,7 @@ TOP_router := mar_router
 TOP_ni := mar_ni
 
 .PHONY: all ci lint elab test test-unit test-top perf coverage coverage-report formal model mutants mutants-draw \
-	synth pnr clean $(addprefix lint-,$(BUILDS))
+	synth gates pnr clean $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
 
@@ -116,6 +116,22 @@ synth:
 	@SYN_OUT=$(BUILD)/syn/mar_router bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
 	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeram7_64x256 fakeram7_256x32" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
 	@SYN_OUT=$(BUILD)/syn/mar_mesh bash syn/mesh.sh rtl/mesh.f $(BUILD)/syn/mar_router $(BUILD)/syn/mar_ni
+
+# Gate-level checks (outside CI): the synthesized router and interface run one top-level
+# test in a 2x2 mesh in Verilator and start from X in Icarus. The interface netlist fixes
+# the mesh size, so it is synthesized for 2x2 here; the router netlist is the one of synth.
+GATE_ROUTER := $(BUILD)/syn/mar_router/mar_router.v
+GATE_NI := $(BUILD)/gates/mar_ni/mar_ni.v
+
+$(GATE_ROUTER): rtl/router.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rtl/router.f))
+	@SYN_OUT=$(@D) bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
+
+$(GATE_NI): rtl/ni.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rtl/ni.f))
+	@SYN_OUT=$(@D) SYN_DEFINES="-D MAR_ASAP7_MACROS -G MESH_X=2 -G MESH_Y=2" \
+	  SYN_MACROS="fakeram7_64x256 fakeram7_256x32" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
+
+gates: $(GATE_ROUTER) $(GATE_NI)
+	@BUILD=$(BUILD) GATE_ROUTER=$(GATE_ROUTER) GATE_NI=$(GATE_NI) JOBS=$(JOBS) bash dv/gates/run.sh
 
 # Layout of each unit in the OpenROAD flow (outside CI)
 PNR_UNITS ?= mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_ni_req mar_ni_rob mar_ni_tgt mar_ni_port mar_cdc mar_regs mar_qos
