@@ -45,10 +45,13 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | `make mutants` | the mutant table, deliberate test bugs applied to copies of the RTL (`dv/mutants/README.rst`) |
 | `make model` | the Murphi models (needs the `rumur` package) |
 | `make synth` | synthesis of the router and of the interface with their units kept, each timed against its own SDC, and the 6x6 mesh timed from Liberty models of the two blocks |
+| `make gates` | gate-level checks outside CI: synthesizes the router and a 2x2 interface when their RTL changed, runs `burst_kinds` on a 2x2 mesh of the two netlists in Verilator, and starts one gate-level node from X in Icarus (`dv/gates/run.sh`) |
 | `make pnr` | the OpenROAD flow on each unit in `PNR_UNITS`, one at a time, at full width from `syn/pnr/config.mk`, checked by `syn/pnr/check.sh` |
 | `make ci` | what CI runs: lint, elab, test on coverage builds, coverage, formal and mutants, each stage timed |
 
 CI runs `.ci/run`, which installs make, python3, ccache and lcov and calls `make ci`. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must be on the path. The testbench C++ is split into small files and built through ccache, so a mutant copy recompiles only what its fault changed.
+
+`make gates` builds the mesh from the RTL top (`mar_mesh`, `mar_node`) around the router netlist of `make synth` and an interface netlist of its own, because the interface netlist fixes the mesh size (`MESH_X` and `MESH_Y` are 2 there). The ASAP7 cell models and the fakeram models are read where the OpenROAD flow's platform directory keeps them. The script copies the fakeram models into the build folder with their write corrected to store the word (the shipped model ORs it into the old one) and their zero-delay specify block removed for Icarus, and it derives the 64x256 model from the 256x256 one. Their read port goes to X when the macro is not enabled, as shipped. The cell models are used unchanged. The mesh testbench leaves out the unit checkers that bind inside the blocks and keeps the checkers on the router ports and the AXI ports (`dv/tb/README.rst`). The Verilator build is not started with less than `GATE_MIN_GB` (16) GB free, and `BUILD_LOCK` names a lock file to hold while it builds. The power-on test (`dv/gates/mar_node_x_tb.v`) holds both resets of one gate-level node for 16 tile cycles with every flop and RAM word starting at X, then checks on every mesh and tile clock edge that the AXI valid and ready outputs, `pready`, `pslverr`, `irq` and the valid and credit outputs of every link, the local link included, are 0 or 1, and reads the `ID` and `NODE` registers.
 
 `make synth` models each block by its ports only, so the internal paths of a block are timed in that block's own run. A 500 ps wire is charged on every path between blocks. The mesh timing leaves out placement, clock trees and skew, reset paths, block-internal hold and the fast corner. Both blocks exceed 40,000 cells, so `make pnr` takes their units one by one.
 
@@ -73,6 +76,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
+| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router and 2x2 interface netlists from commit 5084ddc | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 268 s to build and run | `make gates` |
+| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run: Verilator needs more than 9.5 GB for the two netlists (about 23 KB per cell instance, from lint runs) and 6 GB were free | `make gates` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
@@ -109,7 +114,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
-| No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
+| No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because Verilator needs more than 9.5 GB for the router and interface netlists (about 23 KB per cell instance) and this machine had 6 GB free. A lint run of the whole gate-level mesh was killed at 9.5 GB. It needs a machine with more memory. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
