@@ -44,3 +44,7 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Pins of the pin-bound units (the crossbar and the local link carry whole flits on every
+# side) fit the default die only one track apart
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
