@@ -115,6 +115,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because Verilator needs more than 9.5 GB for the router and interface netlists (about 23 KB per cell instance) and this machine had 6 GB free. A lint run of the whole gate-level mesh was killed at 9.5 GB. It needs a machine with more memory. |
+| Router exclusivity proof not timed on an idle machine since the congestion report was added | With the report as a free input of the proof harness, `router_exclusive` passed in 2,630 s under a machine load of about 30, after a first run timed out at the 1,200 s limit of `make formal` (`FORMAL_TIMEOUT=3600 bash formal/run.sh router_exclusive`). The other router proofs passed within the limit. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
