@@ -168,13 +168,15 @@ module mar_node_x_tb;
       .s_flit_data({(`MAR_DIRS * `MAR_FLIT_W) {1'b0}}),
       .s_credit_valid(s_credit_valid),
       .s_credit_vc(),
+      .s_congestion(),
       .m_flit_valid(m_flit_valid),
       .m_flit_vc(),
       .m_flit_head(),
       .m_flit_tail(),
       .m_flit_data(),
       .m_credit_valid({`MAR_DIRS{1'b0}}),
-      .m_credit_vc({(`MAR_DIRS * `MAR_VC_W) {1'b0}})
+      .m_credit_vc({(`MAR_DIRS * `MAR_VC_W) {1'b0}}),
+      .m_congestion({(`MAR_DIRS * 2) {`MAR_MEASURE_FULL}})
   );
 
   // Include the local link between router and interface, which has no port of its own

@@ -21,7 +21,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure that takes the smaller of the local room and the room the next router reports for the link beyond, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
@@ -62,12 +62,12 @@ Every figure below names the make target that measured it. Simulation figures ar
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make perf` (`perf_latency`), `make test` (`target_latency_6x6`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`, run alone) |
-| The same on the short window of `make test` | at least 0.22 | 0.133 lowest (tile 13), missed | `make test` (`target_transpose_6x6`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.127 lowest (tile 19), 0.209 mean, missed, measured before the room report was added to the selection; not yet measured with it | `make perf` (`perf_transpose`, run alone) |
+| The same on the short window of `make test` | at least 0.22 | 0.133 lowest (tile 13), missed, measured before the room report; not yet measured with it | `make test` (`target_transpose_6x6`) |
 | Transpose in odd-even and XY mode, before age-based arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
-| Router testbench | | 59 passed, 0 failed | `make test` |
+| Router testbench | | 67 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
@@ -78,7 +78,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router and 2x2 interface netlists from commit 5084ddc | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 268 s to build and run | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run: Verilator needs more than 9.5 GB for the two netlists (about 23 KB per cell instance, from lint runs) and 6 GB were free | `make gates` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +297 ps flop to flop, 219,384 cells, 37,779 flop bits | `make synth` (router run, `syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc`) |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
@@ -88,10 +88,10 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
 | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 5 | 205,820 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
+| `mar_rt_in` | 5 | 201,803 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
 | `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
-| `mar_rt_vca` | 1 | 5,941 | 220 | 0 | VC allocation ranked by age key |
-| `mar_rt_route` | 1 | 3,228 | 24 | 0 | selection, congestion measure and next-hop set |
+| `mar_rt_vca` | 1 | 5,879 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 3,484 | 56 | 0 | selection, congestion measure and report, next-hop set |
 | `mar_ni_rob` | 1 | 87,969 | 13,100 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
 | `mar_ni_tgt` | 1 | 65,296 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 51,777 | 9,731 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
@@ -104,17 +104,18 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | item | reason |
 | --- | --- |
-| Transpose target missed (0.127 lowest, 0.209 mean against 0.22) | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still run at 0.91 to 0.97 flits per cycle, and column-2 sources fall back only 7 to 18% of the time because both of their outputs lead onto saturated links. A fallback measure that sees downstream load has not been tried. |
+| Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, which the router testbench checks, but the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
 | `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
-| Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
+| Review row R4-5 is not fixed | A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because Verilator needs more than 9.5 GB for the router and interface netlists (about 23 KB per cell instance) and this machine had 6 GB free. A lint run of the whole gate-level mesh was killed at 9.5 GB. It needs a machine with more memory. |
+| Router exclusivity proof not timed on an idle machine since the congestion report was added | With the report as a free input of the proof harness, `router_exclusive` passed in 2,630 s under a machine load of about 30, after a first run timed out at the 1,200 s limit of `make formal` (`FORMAL_TIMEOUT=3600 bash formal/run.sh router_exclusive`). The other router proofs passed within the limit. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
