@@ -22,6 +22,31 @@ class mar_perf;
   // Count reorder-buffer slots reserved by read requests on the injection link
   static longint read_flits_issued[64];
 
+  // Count write path stalls per node, in mesh cycles
+  typedef enum int {
+    AW_ADMITTED,
+    AW_WAIT,
+    AW_TABLE_FULL,
+    AW_SAME_ID,
+    AW_NO_GROUP,
+    AW_SPLIT_BUSY,
+    W_WAIT,
+    W_NO_PIECE,
+    W_BUFFER_FULL,
+    W_RECORDS_FULL,
+    PKT_WAIT,
+    PKT_LINK_BUSY,
+    PKT_REGULATOR,
+    PKT_LINK_HELD,
+    DATA_GAP,
+    DATA_EMPTY,
+    PORT_NO_CREDIT,
+    PORT_RESPONSE,
+    TABLE_SUM,
+    WRITE_COUNTS
+  } write_count_e;
+  static longint write_count[64][WRITE_COUNTS];
+
   // Clear what a measurement window reads, but keep packets already timed
   static function void clear();
     foreach (two_way[node]) begin
@@ -31,6 +56,7 @@ class mar_perf;
       eject_full_cycles[node][0] = 0;
       eject_full_cycles[node][1] = 0;
     end
+    foreach (write_count[node, index]) write_count[node][index] = 0;
     foreach (wait_cycles[node, port, class_index]) begin
       wait_cycles[node][port][class_index] = 0;
       waited_flits[node][port][class_index] = 0;

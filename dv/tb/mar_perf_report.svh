@@ -24,6 +24,25 @@ class mar_perf_report;
   longint samples = 0;
   bit sampling = 0;
 
+  // Count write handshakes and stalls per tile, in tile cycles
+  longint s_cycles[64];
+  longint s_aw_stall[64];
+  longint s_w_stall[64];
+  longint s_w_idle[64];
+  longint s_w_beats[64];
+  longint s_writes_done[64];
+  longint s_round_trip_sum[64];
+  longint s_writes_inflight_sum[64];
+  longint s_aw_time[64][bit [7:0]][$];
+  longint s_aw_total[64];
+  longint s_b_total[64];
+  longint m_cycles[64];
+  longint m_w_beats[64];
+  longint m_w_stall[64];
+  longint m_w_idle[64];
+  longint m_aw_count[64];
+  longint m_b_count[64];
+
   // Keep link counts from the start of the window
   longint start_flits[64][5][2];
   longint start_data_flits[64][5][2];
@@ -76,6 +95,59 @@ class mar_perf_report;
     end
   endtask
 
+  // Watch s_axi and m_axi writes on every tile
+  task start_write_monitors();
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        watch_manager_writes(index);
+        watch_memory_writes(index);
+      join_none
+    end
+  endtask
+
+  task watch_manager_writes(int tile);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    longint issued;
+    forever begin
+      @(posedge port.clk);
+      if (port.awvalid === 1'b1 && port.awready === 1'b1) begin
+        s_aw_time[tile][port.awid].push_back(mar_probe::mesh_cycle);
+        s_aw_total[tile]++;
+      end
+      if (port.bvalid === 1'b1 && port.bready === 1'b1 && s_aw_time[tile].exists(port.bid) &&
+          s_aw_time[tile][port.bid].size() > 0) begin
+        issued = s_aw_time[tile][port.bid].pop_front();
+        s_b_total[tile]++;
+        if (sampling) begin
+          s_writes_done[tile]++;
+          s_round_trip_sum[tile] += mar_probe::mesh_cycle - issued;
+        end
+      end
+      if (!sampling) continue;
+      s_cycles[tile]++;
+      s_writes_inflight_sum[tile] += s_aw_total[tile] - s_b_total[tile];
+      if (port.awvalid === 1'b1 && port.awready !== 1'b1) s_aw_stall[tile]++;
+      if (port.wvalid !== 1'b1) s_w_idle[tile]++;
+      else if (port.wready !== 1'b1) s_w_stall[tile]++;
+      else s_w_beats[tile]++;
+    end
+  endtask
+
+  task watch_memory_writes(int tile);
+    virtual mar_axi_if #(.ID_W(14)) port = env.memories[tile].vif;
+    forever begin
+      @(posedge port.clk);
+      if (!sampling) continue;
+      m_cycles[tile]++;
+      if (port.awvalid === 1'b1 && port.awready === 1'b1) m_aw_count[tile]++;
+      if (port.bvalid === 1'b1 && port.bready === 1'b1) m_b_count[tile]++;
+      if (port.wvalid !== 1'b1) m_w_idle[tile]++;
+      else if (port.wready !== 1'b1) m_w_stall[tile]++;
+      else m_w_beats[tile]++;
+    end
+  endtask
+
   // Estimate reorder-buffer use from the links and s_axi, for the 16-byte beats these tests use.
   // Slots are reserved before the request is injected, so the estimate trails by a few cycles,
   // and a slot counts as free once its first beat has left.
@@ -119,6 +191,20 @@ class mar_perf_report;
       rob_reserved_max[tile] = 0;
       rob_filled_sum[tile] = 0;
       rob_filled_max[tile] = 0;
+      s_cycles[tile] = 0;
+      s_aw_stall[tile] = 0;
+      s_w_stall[tile] = 0;
+      s_w_idle[tile] = 0;
+      s_w_beats[tile] = 0;
+      s_writes_done[tile] = 0;
+      s_round_trip_sum[tile] = 0;
+      s_writes_inflight_sum[tile] = 0;
+      m_cycles[tile] = 0;
+      m_w_beats[tile] = 0;
+      m_w_stall[tile] = 0;
+      m_w_idle[tile] = 0;
+      m_aw_count[tile] = 0;
+      m_b_count[tile] = 0;
     end
     samples = 0;
     sampling = 1;
@@ -263,6 +349,76 @@ class mar_perf_report;
     line($sformatf("class %0d wait per flit beyond the three-cycle hop: %0.2f cycles on mesh links, %0.2f on ejection links",
                    class_index, flits == 0 ? 0.0 : real'(cycles) / flits,
                    eject_flits == 0 ? 0.0 : real'(eject_cycles) / eject_flits));
+  endfunction
+
+  function real share(longint count, longint cycles);
+    return cycles == 0 ? 0.0 : real'(count) / cycles;
+  endfunction
+
+  // Print the write path per tile: the s_axi port, why the request side holds AW, W and
+  // packets, the write round trip, and the target's m_axi port
+  function void write_path_table();
+    longint total[mar_perf::WRITE_COUNTS];
+    longint port_cycles = 0;
+    longint port_aw_stall = 0;
+    longint port_w_stall = 0;
+    longint port_w_idle = 0;
+    longint trips = 0;
+    longint trip_sum = 0;
+    line("s_axi writes per tile: AW stalled, W beats, W stalled and W idle as shares of tile cycles, writes in flight from AW to B, round trip from AW to B in mesh cycles");
+    $display("| tile | AW stalled | W beats | W stalled | W idle | in flight | round trip |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      $display("| %4d | %10.3f | %7.3f | %9.3f | %6.3f | %9.1f | %10.1f |", tile, share(s_aw_stall[tile], s_cycles[tile]),
+               share(s_w_beats[tile], s_cycles[tile]), share(s_w_stall[tile], s_cycles[tile]),
+               share(s_w_idle[tile], s_cycles[tile]), share(s_writes_inflight_sum[tile], s_cycles[tile]),
+               share(s_round_trip_sum[tile], s_writes_done[tile]));
+      port_cycles += s_cycles[tile];
+      port_aw_stall += s_aw_stall[tile];
+      port_w_stall += s_w_stall[tile];
+      port_w_idle += s_w_idle[tile];
+      trips += s_writes_done[tile];
+      trip_sum += s_round_trip_sum[tile];
+    end
+    line("request side per tile, shares of mesh cycles: staged AW waiting (table full, same ID to another tile, no free group, split busy with the previous burst), W waiting at the crossing (no piece, packing buffer full, packet records full), complete packet waiting (link busy with a packet, regulator, link register held), gaps inside a packet (buffer empty), local link refusing a request flit (no credit, response class chosen), write table entries in use");
+    $display("| tile | AW wait | full | same ID | no group | split | W wait | no piece | buffer | records | pkt wait | busy | regulator | held | gap | empty | no credit | response | table |");
+    for (int tile = 0; tile < nodes; tile++) begin
+      longint counts[mar_perf::WRITE_COUNTS];
+      foreach (counts[index]) begin
+        counts[index] = mar_perf::write_count[tile][index];
+        total[index] += counts[index];
+      end
+      $display("| %4d | %7.3f | %4.3f | %7.3f | %8.3f | %5.3f | %6.3f | %8.3f | %6.3f | %7.3f | %8.3f | %4.3f | %9.3f | %4.3f | %3.3f | %5.3f | %9.3f | %8.3f | %5.1f |",
+               tile, share(counts[mar_perf::AW_WAIT], window), share(counts[mar_perf::AW_TABLE_FULL], window),
+               share(counts[mar_perf::AW_SAME_ID], window), share(counts[mar_perf::AW_NO_GROUP], window),
+               share(counts[mar_perf::AW_SPLIT_BUSY], window), share(counts[mar_perf::W_WAIT], window),
+               share(counts[mar_perf::W_NO_PIECE], window), share(counts[mar_perf::W_BUFFER_FULL], window),
+               share(counts[mar_perf::W_RECORDS_FULL], window), share(counts[mar_perf::PKT_WAIT], window),
+               share(counts[mar_perf::PKT_LINK_BUSY], window), share(counts[mar_perf::PKT_REGULATOR], window),
+               share(counts[mar_perf::PKT_LINK_HELD], window), share(counts[mar_perf::DATA_GAP], window),
+               share(counts[mar_perf::DATA_EMPTY], window), share(counts[mar_perf::PORT_NO_CREDIT], window),
+               share(counts[mar_perf::PORT_RESPONSE], window), share(counts[mar_perf::TABLE_SUM], window));
+    end
+    line("target m_axi writes per tile: AW and B per cycle, W beats, W stalled and W idle as shares of tile cycles");
+    $display("| tile | AW | B | W beats | W stalled | W idle |");
+    for (int tile = 0; tile < nodes; tile++)
+      $display("| %4d | %5.3f | %5.3f | %7.3f | %9.3f | %6.3f |", tile, share(m_aw_count[tile], m_cycles[tile]),
+               share(m_b_count[tile], m_cycles[tile]), share(m_w_beats[tile], m_cycles[tile]),
+               share(m_w_stall[tile], m_cycles[tile]), share(m_w_idle[tile], m_cycles[tile]));
+    line($sformatf("write path, all tiles: s_axi AW stalled %0.3f, W stalled %0.3f, W idle %0.3f of tile cycles, round trip %0.1f mesh cycles",
+                   share(port_aw_stall, port_cycles), share(port_w_stall, port_cycles), share(port_w_idle, port_cycles),
+                   share(trip_sum, trips)));
+    line($sformatf("write path, all tiles, shares of mesh cycles: AW waiting %0.3f (table full %0.3f, same ID %0.3f, no group %0.3f, split busy %0.3f), W waiting %0.3f (no piece %0.3f, buffer full %0.3f, records full %0.3f)",
+                   share(total[mar_perf::AW_WAIT], window * nodes), share(total[mar_perf::AW_TABLE_FULL], window * nodes),
+                   share(total[mar_perf::AW_SAME_ID], window * nodes), share(total[mar_perf::AW_NO_GROUP], window * nodes),
+                   share(total[mar_perf::AW_SPLIT_BUSY], window * nodes), share(total[mar_perf::W_WAIT], window * nodes),
+                   share(total[mar_perf::W_NO_PIECE], window * nodes), share(total[mar_perf::W_BUFFER_FULL], window * nodes),
+                   share(total[mar_perf::W_RECORDS_FULL], window * nodes)));
+    line($sformatf("write path, all tiles, shares of mesh cycles: packet waiting %0.3f (link busy %0.3f, regulator %0.3f, link register held %0.3f), gaps in a packet %0.3f (buffer empty %0.3f), request flit refused %0.3f (no credit) and %0.3f (response class), write table %0.1f of 32 entries",
+                   share(total[mar_perf::PKT_WAIT], window * nodes), share(total[mar_perf::PKT_LINK_BUSY], window * nodes),
+                   share(total[mar_perf::PKT_REGULATOR], window * nodes), share(total[mar_perf::PKT_LINK_HELD], window * nodes),
+                   share(total[mar_perf::DATA_GAP], window * nodes), share(total[mar_perf::DATA_EMPTY], window * nodes),
+                   share(total[mar_perf::PORT_NO_CREDIT], window * nodes), share(total[mar_perf::PORT_RESPONSE], window * nodes),
+                   share(total[mar_perf::TABLE_SUM], window * nodes)));
   endfunction
 
   // Print how long write packets stay in the network, by hop count

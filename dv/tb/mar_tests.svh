@@ -1599,6 +1599,7 @@ class mar_tests;
       env.managers[tile].max_writes = 32;
       env.managers[tile].early_w_percent = 100;
     end
+    report.start_write_monitors();
     for (int tile = 0; tile < nodes; tile++) begin
       automatic int index = tile;
       fork
@@ -1625,6 +1626,7 @@ class mar_tests;
     report.link_table("request-class load of every mesh link, flits per cycle", 0);
     report.wait_summary(0);
     report.tail_table();
+    report.write_path_table();
     if (mean < 0.40) mar_log::error($sformatf("uniform write rate %0.3f below the 0.40 target", mean));
   endtask
 

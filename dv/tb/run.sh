@@ -130,7 +130,7 @@ build_mesh() {
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
-    dv/tb/mar_perf_probe.sv \
+    dv/tb/mar_perf_probe.sv dv/tb/mar_write_probe.sv \
     $(unit_checkers) \
     dv/tb/mar_tb_top.sv +incdir+dv/tb) > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
   local status=$?
@@ -161,7 +161,7 @@ run_one() {
       +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
       "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
     echo "  run time $(( $(date +%s) - started )) s"
-    grep -E "^\\[|^\\|| rate | latency|transpose|uniform|^$name: " "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -400
+    grep -E "^\\[|^\\|| rate | latency|transpose|uniform|^$name: " "$log" | grep -v 'ERROR' | sed 's/^/  /' | head -600
     grep -E 'ERROR' "$log" | head -5 | sed 's/^/  /'
     if grep -qE "^PASS $name\$" "$log"; then
       echo "PASS $name"
