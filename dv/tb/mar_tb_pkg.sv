@@ -71,6 +71,12 @@ package mar_tb_pkg;
     static longint mesh_cycle = 0;
     static bit checkers_on = 1;
 
+    // Count responses the target took from its memory in the cycle before isolation, with their RESP
+    static int b_before_isolation[64];
+    static bit [1:0] b_before_isolation_resp[64];
+    static int r_before_isolation[64];
+    static bit [1:0] r_before_isolation_resp[64];
+
     // Count flits per node, router port and class
     static longint out_flits[64][5][2];
     static longint out_data_flits[64][5][2];

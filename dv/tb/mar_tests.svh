@@ -167,7 +167,10 @@ class mar_tests;
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
       "perf_transpose_xy": perf_transpose(`MAR_MODE_XY);
       "perf_sweep": perf_sweep();
-      "perf_uniform": perf_uniform();
+      "perf_uniform": perf_uniform(`MAR_MODE_DP);
+      "perf_uniform_oe": perf_uniform(`MAR_MODE_OE);
+      "perf_uniform_xy": perf_uniform(`MAR_MODE_XY);
+      "r4_5_response_before_isolation": r4_5_response_before_isolation();
       default: begin
         $display("FAIL %s: no such test", label);
         return;
@@ -917,6 +920,41 @@ class mar_tests;
     env.memories[target].wready_percent = 100;
   endtask
 
+  // Reset a target at each cycle around the return of a single-beat response, so that one
+  // step lands its B or last R beat in the cycle before the isolation rises
+  task r4_5_response_before_isolation();
+    int target = 1;
+    int hits[2] = '{0, 0};
+    string kinds[2] = '{"write", "read"};
+    env.memories[target].latency = 4;
+    for (int pass = 0; pass < 2; pass++) begin
+      bit write = pass == 0;
+      for (int delay = 0; delay < 120; delay++) begin
+        mar_axi_txn txn = make(write, 8'h3, mar_ref_model::tile_address(target, 40'h2_0000 + 40'(delay) * 16), 0, 4);
+        int seen = write ? mar_probe::b_before_isolation[target] : mar_probe::r_before_isolation[target];
+        bit [1:0] taken;
+        bit [1:0] answered;
+        env.managers[0].submit(txn);
+        env.mesh_cycles(delay);
+        env.reset_tile(target, 4);
+        env.wait_isolation_end(target);
+        wait_done(txn);
+        if ((write ? mar_probe::b_before_isolation[target] : mar_probe::r_before_isolation[target]) == seen)
+          continue;
+        hits[pass]++;
+        taken = write ? mar_probe::b_before_isolation_resp[target] : mar_probe::r_before_isolation_resp[target];
+        answered = write ? txn.bresp : (txn.rresp.size() > 0 ? txn.rresp[0] : 2'bxx);
+        env.progress($sformatf("%s after %0d cycles: response %0d taken in the cycle before isolation, answered %0d",
+                               kinds[pass], delay, taken, answered));
+        if (answered !== taken)
+          mar_log::error($sformatf("%s to tile %0d answered RESP %0d, although its memory response %0d was taken before isolation",
+                                   txn.describe(), target, answered, taken));
+      end
+      if (hits[pass] == 0)
+        mar_log::error($sformatf("no step took a %s response in the cycle before isolation", kinds[pass]));
+    end
+  endtask
+
   // Stream single-beat transfers from tile 0 and compare the rate with the limits
   task single_beat_phase(string name, bit write, bit [39:0] base, real link_bound);
     int warmup = 400;
@@ -1584,7 +1622,7 @@ class mar_tests;
   endtask
 
   // Measure uniform random 256-byte writes
-  task perf_uniform();
+  task perf_uniform(int mode);
     int warmup = 5000;
     int window = 12000;
     real rates[64];
@@ -1594,7 +1632,9 @@ class mar_tests;
     mar_perf_report report = new(env, label);
     void'($value$plusargs("WARMUP=%d", warmup));
     void'($value$plusargs("WINDOW=%d", window));
-    env.progress($sformatf("uniform random writes, warm-up %0d, window %0d cycles", warmup, window));
+    if (mode != `MAR_MODE_DP) env.set_mode_all(mode);
+    env.progress($sformatf("uniform random writes in %s mode, warm-up %0d, window %0d cycles", mode_name(mode), warmup,
+                           window));
     foreach (env.managers[tile]) begin
       env.managers[tile].max_writes = 32;
       env.managers[tile].early_w_percent = 100;
@@ -1619,15 +1659,18 @@ class mar_tests;
         slowest = tile;
       end
     end
-    report.grid("request flits accepted on the injection link per cycle at each tile", rates);
-    report.line($sformatf("mean %0.3f, lowest %0.3f (tile %0d) flits per tile per cycle, target 0.40", mean, lowest,
-                          slowest));
+    report.grid($sformatf("request flits accepted on the injection link per cycle at each tile, %s mode",
+                          mode_name(mode)), rates);
+    report.line($sformatf("mean %0.3f, lowest %0.3f (tile %0d) flits per tile per cycle in %s mode, target 0.40 in dual-path mode",
+                          mean, lowest, slowest, mode_name(mode)));
     report.ejection_table(0);
     report.link_table("request-class load of every mesh link, flits per cycle", 0);
     report.wait_summary(0);
     report.tail_table();
     report.write_path_table();
-    if (mean < 0.40) mar_log::error($sformatf("uniform write rate %0.3f below the 0.40 target", mean));
+    if (mode == `MAR_MODE_DP && mean < 0.40)
+      mar_log::error($sformatf("uniform write rate %0.3f below the 0.40 target", mean));
+    if (lowest == 0.0) mar_log::error($sformatf("tile %0d injected no write flit in the window", slowest));
   endtask
 
   task feed_writes(int tile, int cycles);

@@ -40,6 +40,7 @@ quick_tests=(
   "reset_short_pulses 3 reset_short_pulses"
   "mesh_reset_early_w 3 mesh_reset_early_w"
   "r3_5_lane_stall 3 r3_5_lane_stall"
+  "r4_5_response_before_isolation 3 r4_5_response_before_isolation"
   "slow_target_writes 3 slow_target_writes"
   "single_beat_rate 3 single_beat_rate"
   "rob_fast_group 3 rob_fast_group"
@@ -66,6 +67,8 @@ perf_tests=(
   "perf_transpose_xy 6 perf_transpose_xy"
   "perf_sweep 6 perf_sweep"
   "perf_uniform 6 perf_uniform"
+  "perf_uniform_oe 6 perf_uniform_oe"
+  "perf_uniform_xy 6 perf_uniform_xy"
 )
 
 # The three targets on a short window, and one full-size random run, for make test
@@ -130,7 +133,7 @@ build_mesh() {
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
-    dv/tb/mar_perf_probe.sv dv/tb/mar_write_probe.sv \
+    dv/tb/mar_perf_probe.sv dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv \
     $(unit_checkers) \
     dv/tb/mar_tb_top.sv +incdir+dv/tb) > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
   local status=$?

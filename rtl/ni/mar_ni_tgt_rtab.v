@@ -155,12 +155,13 @@ module mar_ni_tgt_rtab (
     burst_end = burst_end + {5'd0, alloc_aligned} - 13'd1;
   end
 
-  // Match an R beat to the oldest transaction of its ID
+  // Match an R beat to the oldest transaction of its ID. A beat registered in the
+  // cycle before isolation is still applied, so a read whose last beat it is completes.
   always @(*) begin : beat_match
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      hit[i] = r_valid_reg && !tile_isolated && valid_reg[i] && memory_reg[i] &&
+      hit[i] = r_valid_reg && valid_reg[i] && memory_reg[i] &&
           (id_reg[i] == r_id_reg) && ((older_reg[i] & memory_reg) == {ENTRIES{1'b0}});
     end
   end
@@ -514,7 +515,7 @@ module mar_ni_tgt_rtab (
 
         // Answer transactions left at a reset memory with SLVERR. They still
         // leave in ID order through the older mask.
-        if (tile_isolated && valid_reg[i] && memory_reg[i]) begin
+        if (tile_isolated && valid_reg[i] && memory_reg[i] && !(hit[i] && r_last_reg)) begin
           memory_reg[i] <= 1'b0;
           done_reg[i]   <= 1'b1;
           resp_reg[i]   <= `MAR_RESP_SLVERR;

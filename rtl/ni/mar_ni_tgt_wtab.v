@@ -117,12 +117,13 @@ module mar_ni_tgt_wtab (
     end
   end
 
-  // Match a B to the oldest write of its ID
+  // Match a B to the oldest write of its ID. A B registered in the cycle before
+  // isolation is still applied, because the memory answered before its reset.
   always @(*) begin : response_match
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      hit[i] = b_valid_reg && !tile_isolated && valid_reg[i] && memory_reg[i] &&
+      hit[i] = b_valid_reg && valid_reg[i] && memory_reg[i] &&
           (id_reg[i] == b_id_reg) && ((older_reg[i] & memory_reg) == {ENTRIES{1'b0}});
     end
   end
