@@ -319,7 +319,12 @@ named.
        says a response passed before isolation is passed on. The last R
        beat of a read can be dropped the same way.
      - Low
-     - Not fixed yet. Apply the registered B or R beat whatever the
-       isolation in the next cycle, or stop the crossing's pop a cycle
-       earlier.
-     - None yet. Listed in the README's known issues
+     - Fixed. The target's write and read tables match a registered B or R
+       beat whatever the isolation, and a matched B or last R beat takes
+       precedence over the SLVERR that isolation gives the entry.
+     - Top-level ``r4_5_isolation_edge``: a single-beat write and then a
+       single-beat read to a target whose reset is swept over 160 cycles,
+       at a tile clock ratio of 1.7.
+       A probe notes the step whose B or last R beat is registered in the
+       cycle isolation rises, and the test checks that the response carries
+       the memory's RESP.

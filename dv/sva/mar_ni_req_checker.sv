@@ -237,7 +237,7 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .ahead_room(u_wr.u_pack.u_buffer.ahead_ready),
     .bank_write(u_wr.u_pack.u_buffer.ram_write),
     .bank_read(u_wr.u_pack.u_buffer.ram_read),
-    .bank_write_odd(u_wr.u_pack.u_buffer.write_ptr_reg[0]),
+    .bank_write_odd(u_wr.u_pack.u_buffer.write_bank),
     .bank_read_odd(u_wr.u_pack.u_buffer.read_ptr_reg[0]),
     .buffer_stored(6'(u_wr.u_pack.u_buffer.stored_reg)),
     .buffer_level(u_wr.u_pack.u_buffer.level_reg),

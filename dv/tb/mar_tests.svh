@@ -170,7 +170,7 @@ class mar_tests;
       "perf_uniform": perf_uniform(`MAR_MODE_DP);
       "perf_uniform_oe": perf_uniform(`MAR_MODE_OE);
       "perf_uniform_xy": perf_uniform(`MAR_MODE_XY);
-      "r4_5_response_before_isolation": r4_5_response_before_isolation();
+      "r4_5_isolation_edge": r4_5_isolation_edge();
       default: begin
         $display("FAIL %s: no such test", label);
         return;
@@ -921,22 +921,24 @@ class mar_tests;
   endtask
 
   // Reset a target at each cycle around the return of a single-beat response, so that one
-  // step lands its B or last R beat in the cycle before the isolation rises
-  task r4_5_response_before_isolation();
+  // step lands its B or last R beat in the cycle before the isolation rises. The memory model
+  // stops at the raw reset, so the crossing can deliver a response that late only when the tile
+  // clock is slower than the mesh clock, and the test runs at a ratio of 1.7.
+  task r4_5_isolation_edge();
     int target = 1;
     int hits[2] = '{0, 0};
     string kinds[2] = '{"write", "read"};
     env.memories[target].latency = 4;
     for (int pass = 0; pass < 2; pass++) begin
       bit write = pass == 0;
-      for (int delay = 0; delay < 120; delay++) begin
+      for (int delay = 0; delay < 160; delay++) begin
         mar_axi_txn txn = make(write, 8'h3, mar_ref_model::tile_address(target, 40'h2_0000 + 40'(delay) * 16), 0, 4);
         int seen = write ? mar_probe::b_before_isolation[target] : mar_probe::r_before_isolation[target];
         bit [1:0] taken;
         bit [1:0] answered;
         env.managers[0].submit(txn);
         env.mesh_cycles(delay);
-        env.reset_tile(target, 4);
+        env.reset_tile(target, 20);
         env.wait_isolation_end(target);
         wait_done(txn);
         if ((write ? mar_probe::b_before_isolation[target] : mar_probe::r_before_isolation[target]) == seen)
@@ -1015,9 +1017,10 @@ class mar_tests;
     $display("single-beat transfers accepted per cycle at s_axi of tile 0");
     $display("| traffic                | rate  | latency | bound |");
 
-    // A decode error moves one flit each way, so only the port, the crossing and the limits bound the rate
-    single_beat_phase("unmapped writes", 1, 40'h20_0000_0000, 1.0);
-    single_beat_phase("unmapped reads", 0, 40'h20_0000_0000, 1.0);
+    // A decode error goes to the own node, so its request flit and its response flit share the
+    // one injection link and the one ejection link of tile 0, which bounds the rate at 0.5
+    single_beat_phase("unmapped writes", 1, 40'h20_0000_0000, 0.5);
+    single_beat_phase("unmapped reads", 0, 40'h20_0000_0000, 0.5);
 
     // A mapped single-beat packet is two flits, so the injection or ejection link bounds it at 0.5
     single_beat_phase("writes to tile 1", 1, mar_ref_model::tile_address(neighbor, 40'h7_0000), 0.5);

@@ -40,7 +40,7 @@ quick_tests=(
   "reset_short_pulses 3 reset_short_pulses"
   "mesh_reset_early_w 3 mesh_reset_early_w"
   "r3_5_lane_stall 3 r3_5_lane_stall"
-  "r4_5_response_before_isolation 3 r4_5_response_before_isolation"
+  "r4_5_isolation_edge 3 r4_5_isolation_edge +TILE_RATIO=1.7"
   "slow_target_writes 3 slow_target_writes"
   "single_beat_rate 3 single_beat_rate"
   "rob_fast_group 3 rob_fast_group"

@@ -35,13 +35,25 @@ module mar_ni_req_buffer #(
   reg fetch_bank_reg;
   reg [`MAR_STRB_W-1:0] fetch_strb_reg;
 
+  // Flit whose bank write waits a cycle behind a read
+  reg hold_reg;
+  reg hold_bank_reg;
+  reg [BANK_ADDR_W-1:0] hold_row_reg;
+  reg [`MAR_DATA_W-1:0] hold_data_reg;
+
   wire pop;
   wire ahead_room;
   wire bypass;
+  wire store;
+  wire read_wanted;
+  wire collide;
   wire ram_write;
   wire ram_read;
+  wire write_bank;
+  wire [BANK_ADDR_W-1:0] store_row;
   wire [BANK_ADDR_W-1:0] write_row;
   wire [BANK_ADDR_W-1:0] read_row;
+  wire [`MAR_DATA_W-1:0] write_data;
   wire [`MAR_DATA_W-1:0] bank0_rdata;
   wire [`MAR_DATA_W-1:0] bank1_rdata;
   wire [`MAR_DATA_W-1:0] fetch_data;
@@ -62,13 +74,21 @@ module mar_ni_req_buffer #(
   // This push lands in the same cycle, so it needs a free register and cannot count the pop.
   assign bypass = s_valid && (ahead_level != AHEAD[AHEAD_COUNT_W-1:0]) &&
       (stored_reg == {(PTR_W + 1) {1'b0}}) && !fetch_reg;
-  assign ram_write = s_valid && !bypass;
+  assign store = s_valid && !bypass;
 
-  // Read the oldest stored flit unless its bank is being written
-  assign ram_read = ahead_room && (stored_reg != {(PTR_W + 1) {1'b0}}) &&
-      !(ram_write && (write_ptr_reg[0] == read_ptr_reg[0]));
+  // Read the oldest flit in the banks. A held flit is the newest, so it is never the one read.
+  assign read_wanted = ahead_room && (stored_reg != {{PTR_W{1'b0}}, hold_reg});
 
-  assign write_row = {{(BANK_ADDR_W - PTR_W + 1) {1'b0}}, write_ptr_reg[PTR_W-1:1]};
+  // Give a new flit's bank to the read and write the flit a cycle later. A read that lost
+  // each collision would fall into step with the writes and leave a packet at half rate.
+  assign collide = store && read_wanted && (write_ptr_reg[0] == read_ptr_reg[0]);
+  assign ram_write = hold_reg || (store && !collide);
+  assign write_bank = hold_reg ? hold_bank_reg : write_ptr_reg[0];
+  assign ram_read = read_wanted && !(hold_reg && (hold_bank_reg == read_ptr_reg[0]));
+
+  assign store_row = {{(BANK_ADDR_W - PTR_W + 1) {1'b0}}, write_ptr_reg[PTR_W-1:1]};
+  assign write_row = hold_reg ? hold_row_reg : store_row;
+  assign write_data = hold_reg ? hold_data_reg : s_data;
   assign read_row = {{(BANK_ADDR_W - PTR_W + 1) {1'b0}}, read_ptr_reg[PTR_W-1:1]};
 
   mar_ram_sp #(
@@ -77,10 +97,10 @@ module mar_ni_req_buffer #(
       .ADDR_W(BANK_ADDR_W)
   ) u_bank0 (
       .clk(clk),
-      .ce((ram_write && !write_ptr_reg[0]) || (ram_read && !read_ptr_reg[0])),
-      .we(ram_write && !write_ptr_reg[0]),
-      .addr((ram_write && !write_ptr_reg[0]) ? write_row : read_row),
-      .wdata(s_data),
+      .ce((ram_write && !write_bank) || (ram_read && !read_ptr_reg[0])),
+      .we(ram_write && !write_bank),
+      .addr((ram_write && !write_bank) ? write_row : read_row),
+      .wdata(write_data),
       .rdata(bank0_rdata)
   );
 
@@ -90,10 +110,10 @@ module mar_ni_req_buffer #(
       .ADDR_W(BANK_ADDR_W)
   ) u_bank1 (
       .clk(clk),
-      .ce((ram_write && write_ptr_reg[0]) || (ram_read && read_ptr_reg[0])),
-      .we(ram_write && write_ptr_reg[0]),
-      .addr((ram_write && write_ptr_reg[0]) ? write_row : read_row),
-      .wdata(s_data),
+      .ce((ram_write && write_bank) || (ram_read && read_ptr_reg[0])),
+      .we(ram_write && write_bank),
+      .addr((ram_write && write_bank) ? write_row : read_row),
+      .wdata(write_data),
       .rdata(bank1_rdata)
   );
 
@@ -105,21 +125,32 @@ module mar_ni_req_buffer #(
       stored_reg <= {(PTR_W + 1) {1'b0}};
       level_reg <= {COUNT_W{1'b0}};
       fetch_reg <= 1'b0;
+      hold_reg <= 1'b0;
     end else begin
-      if (ram_write) begin
+      if (store) begin
         write_ptr_reg <= write_ptr_reg + 1'b1;
       end
       if (ram_read) begin
         read_ptr_reg <= read_ptr_reg + 1'b1;
       end
-      stored_reg <= stored_reg + {{PTR_W{1'b0}}, ram_write} - {{PTR_W{1'b0}}, ram_read};
+      stored_reg <= stored_reg + {{PTR_W{1'b0}}, store} - {{PTR_W{1'b0}}, ram_read};
       level_reg  <= level_reg + {{(COUNT_W - 1) {1'b0}}, s_valid} - {{(COUNT_W - 1) {1'b0}}, pop};
       fetch_reg  <= ram_read;
+      hold_reg   <= store && (hold_reg || collide);
+    end
+  end
+
+  // Hold a flit that lost its bank, or that arrives while the held one is written
+  always @(posedge clk) begin
+    if (store && (hold_reg || collide)) begin
+      hold_bank_reg <= write_ptr_reg[0];
+      hold_row_reg  <= store_row;
+      hold_data_reg <= s_data;
     end
   end
 
   always @(posedge clk) begin
-    if (ram_write) begin
+    if (store) begin
       strb_reg[write_ptr_reg] <= s_strb;
     end
     if (ram_read) begin
