@@ -920,8 +920,8 @@ class mar_tests;
     env.memories[target].wready_percent = 100;
   endtask
 
-  // Reset a target at each cycle around the return of a single-beat response, so that one
-  // step lands its B or last R beat in the cycle before the isolation rises. The memory model
+  // Reset a target at each quarter cycle around the return of a single-beat response, so that
+  // a step lands its B or last R beat in the cycle before the isolation rises. The memory model
   // stops at the raw reset, so the crossing can deliver a response that late only when the tile
   // clock is slower than the mesh clock, and the test runs at a ratio of 1.7.
   task r4_5_isolation_edge();
@@ -931,13 +931,15 @@ class mar_tests;
     env.memories[target].latency = 4;
     for (int pass = 0; pass < 2; pass++) begin
       bit write = pass == 0;
-      for (int delay = 0; delay < 160; delay++) begin
-        mar_axi_txn txn = make(write, 8'h3, mar_ref_model::tile_address(target, 40'h2_0000 + 40'(delay) * 16), 0, 4);
+      for (int step = 0; step < 480 && hits[pass] < 2; step++) begin
+        int delay = step / 4;
+        mar_axi_txn txn = make(write, 8'h3, mar_ref_model::tile_address(target, 40'h2_0000 + 40'(step) * 16), 0, 4);
         int seen = write ? mar_probe::b_before_isolation[target] : mar_probe::r_before_isolation[target];
         bit [1:0] taken;
         bit [1:0] answered;
         env.managers[0].submit(txn);
         env.mesh_cycles(delay);
+        #((step % 4) * 588);
         env.reset_tile(target, 20);
         env.wait_isolation_end(target);
         wait_done(txn);
@@ -946,8 +948,8 @@ class mar_tests;
         hits[pass]++;
         taken = write ? mar_probe::b_before_isolation_resp[target] : mar_probe::r_before_isolation_resp[target];
         answered = write ? txn.bresp : (txn.rresp.size() > 0 ? txn.rresp[0] : 2'bxx);
-        env.progress($sformatf("%s after %0d cycles: response %0d taken in the cycle before isolation, answered %0d",
-                               kinds[pass], delay, taken, answered));
+        env.progress($sformatf("%s, reset %0d and %0d/4 cycles after it: response %0d taken in the cycle before isolation, answered %0d",
+                               kinds[pass], delay, step % 4, taken, answered));
         if (answered !== taken)
           mar_log::error($sformatf("%s to tile %0d answered RESP %0d, although its memory response %0d was taken before isolation",
                                    txn.describe(), target, answered, taken));

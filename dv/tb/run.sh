@@ -69,6 +69,7 @@ perf_tests=(
   "perf_uniform 6 perf_uniform"
   "perf_uniform_oe 6 perf_uniform_oe"
   "perf_uniform_xy 6 perf_uniform_xy"
+  "perf_uniform_3x3 3 perf_uniform +WARMUP=2000 +WINDOW=4000"
 )
 
 # The three targets on a short window, and one full-size random run, for make test

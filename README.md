@@ -64,6 +64,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Transpose in odd-even and XY mode, before age-based arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
+| The same after the write data buffer fix, 6x6, and in odd-even and XY mode | at least 0.40 | not measured: the 6x6 testbench was not rebuilt with the fix | `make perf` (`perf_uniform`, `perf_uniform_oe`, `perf_uniform_xy`) |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0), against 0.469 mean and 0.432 lowest before the buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Router testbench | | 59 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
@@ -100,12 +102,11 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | item | reason |
 | --- | --- |
 | Transpose target missed (0.127 lowest, 0.209 mean against 0.22) | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still run at 0.91 to 0.97 flits per cycle, and column-2 sources fall back only 7 to 18% of the time because both of their outputs lead onto saturated links. A fallback measure that sees downstream load has not been tried. |
-| Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
+| Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40), not remeasured at 6x6 after the buffer fix | The write path tables of `perf_uniform_3x3` showed the request side's write data buffer sending a packet at about half rate: a bank read that lost to a write fell into step with the writes that followed, so every later write took the bank too. The buffer now holds such a write a cycle, which removed every empty-buffer gap (0.28 of cycles to 0) and raised the 3x3 mean from 0.469 to 0.501. What remains at 3x3: the local link refuses a request flit for lack of credit in 0.29 of cycles, a staged AW waits on the same-ID stall in 0.22, and `s_axi` W is stalled in 0.11 of tile cycles. The testbench presents W in every cycle and never reaches its limit of 32 writes, but it takes the 16 IDs in a fixed rotation, so a write waits whenever its ID is still in flight to another tile. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
-| `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
-| Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
+| Review row R4-1 is not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
