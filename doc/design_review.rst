@@ -323,8 +323,8 @@ named.
        beat whatever the isolation, and a matched B or last R beat takes
        precedence over the SLVERR that isolation gives the entry.
      - Top-level ``r4_5_isolation_edge``: a single-beat write and then a
-       single-beat read to a target whose reset is swept over 160 cycles,
-       at a tile clock ratio of 1.7.
+       single-beat read to a target whose reset is swept in quarter cycles
+       over 120 cycles, at a tile clock ratio of 1.7.
        A probe notes the step whose B or last R beat is registered in the
        cycle isolation rises, and the test checks that the response carries
        the memory's RESP.

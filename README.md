@@ -70,6 +70,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| 3x3 top-level set after the write data buffer and review row R4-5 fixes | | 41 passed and 3 failed: `reset_short_pulses` and `rob_fast_group` as listed, and `r4_5_isolation_edge`, whose earlier one-cycle sweep missed the read case; the quarter-cycle sweep now committed passed when run alone | `bash dv/tb/run.sh quick` and `bash dv/tb/run.sh r4_5_isolation_edge` |
 | Line and branch coverage of the RTL | 90% each | 99.9% of lines (1,728 of 1,730), 96.9% of branches (4,893 of 5,047), no exclusion; every cover property and every cover point of the tests hit | `make coverage` |
 | SymbiYosys proofs | | 10 passed in 664 s on 8 cores: allocator exclusivity unbounded (pdr), reorder-buffer release order by k-induction, whole-router credit conservation, exclusivity and order bounded at depth 9 to 10, release progress bounded at depth 11 (`formal/README.rst` gives why those depths cover the credit loop and the buffers) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
@@ -115,4 +116,5 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
+| A four-cycle tile reset at a slow tile clock upsets the target | A trial of `r4_5_isolation_edge` with the target's reset held four mesh cycles at a tile clock ratio of 1.7 (about 2.4 tile cycles) reported `m_axi` AW withdrawn before AWREADY and, a few hundred cycles later, a B at the target with no outstanding write of its ID (`mar_ni_tgt_checker`). At a ratio of 2.3 the same pulse, below the two-edge minimum, gave the second error. It was seen on the build with the review row R4-5 fix and was not tried without it. The committed test holds the reset 20 cycles. Not yet diagnosed. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it; the specification states the minimum and the design does not detect a shorter pulse. |
