@@ -327,4 +327,5 @@ named.
        over 120 cycles, at a tile clock ratio of 1.7.
        A probe notes the step whose B or last R beat is registered in the
        cycle isolation rises, and the test checks that the response carries
-       the memory's RESP.
+       the memory's RESP. On the design before the fix the same steps return
+       SLVERR and the test fails.
