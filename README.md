@@ -67,10 +67,13 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Transpose in odd-even and XY mode, before age-based arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
+| The same after the write data buffer fix, 6x6, and in odd-even and XY mode | at least 0.40 | not measured: the 6x6 testbench was not rebuilt with the fix | `make perf` (`perf_uniform`, `perf_uniform_oe`, `perf_uniform_xy`) |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0), against 0.469 mean and 0.432 lowest before the buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Router testbench | | 67 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| 3x3 top-level set after the write data buffer and review row R4-5 fixes | | 41 passed and 3 failed: `reset_short_pulses` and `rob_fast_group` as listed, and `r4_5_isolation_edge`, whose earlier one-cycle sweep missed the read case; the quarter-cycle sweep now committed passed when run alone | `bash dv/tb/run.sh quick` and `bash dv/tb/run.sh r4_5_isolation_edge` |
 | Line and branch coverage of the RTL | 90% each | 99.9% of lines (1,728 of 1,730), 96.9% of branches (4,893 of 5,047), no exclusion; every cover property and every cover point of the tests hit | `make coverage` |
 | SymbiYosys proofs | | 10 passed in 664 s on 8 cores: allocator exclusivity unbounded (pdr), reorder-buffer release order by k-induction, whole-router credit conservation, exclusivity and order bounded at depth 9 to 10, release progress bounded at depth 11 (`formal/README.rst` gives why those depths cover the credit loop and the buffers) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
@@ -105,12 +108,10 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | item | reason |
 | --- | --- |
 | Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, which the router testbench checks, but the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
-| Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
+| Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40), not remeasured at 6x6 after the buffer fix | The write path tables of `perf_uniform_3x3` showed the request side's write data buffer sending a packet at about half rate: a bank read that lost to a write fell into step with the writes that followed, so every later write took the bank too. The buffer now holds such a write a cycle, which removed every empty-buffer gap (0.28 of cycles to 0) and raised the 3x3 mean from 0.469 to 0.501. What remains at 3x3: the local link refuses a request flit for lack of credit in 0.29 of cycles, a staged AW waits on the same-ID stall in 0.22, and `s_axi` W is stalled in 0.11 of tile cycles. The testbench presents W in every cycle and never reaches its limit of 32 writes, but it takes the 16 IDs in a fixed rotation, so a write waits whenever its ID is still in flight to another tile. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
-| `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
-| Review row R4-5 is not fixed | A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
@@ -120,4 +121,5 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
+| A four-cycle tile reset at a slow tile clock upsets the target | A trial of `r4_5_isolation_edge` with the target's reset held four mesh cycles at a tile clock ratio of 1.7 (about 2.4 tile cycles) reported `m_axi` AW withdrawn before AWREADY and, a few hundred cycles later, a B at the target with no outstanding write of its ID (`mar_ni_tgt_checker`). At a ratio of 2.3 the same pulse, below the two-edge minimum, gave the second error. It was seen on the build with the review row R4-5 fix and was not tried without it. The committed test holds the reset 20 cycles. Not yet diagnosed. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it; the specification states the minimum and the design does not detect a shorter pulse. |
