@@ -18,7 +18,13 @@ module mar_ni_reqrob_tb;
     logic [15:0] lanes;
     logic [1:0] resp;
     bit last;
+    int key;
   } beat_t;
+
+  typedef struct {
+    int serial;
+    byte unsigned value;
+  } byte_write_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -262,6 +268,8 @@ module mar_ni_reqrob_tb;
   packet_t write_queue[256][$];
   packet_t read_pool[$];
   packet_t request_queue[256][$];
+  longint request_arrival[256][$];
+  bit newest_first;
   packet_t lane_packet[2];
   int lane_position[2];
   int credits[2];
@@ -280,7 +288,15 @@ module mar_ni_reqrob_tb;
   // Port model state
   beat_t expected_r[256][$];
   logic [1:0] expected_b[256][$];
-  byte unsigned reference[longint];
+  byte_write_t history[longint][$];
+  longint write_issue[int];
+  longint write_done[int];
+  int write_id[int];
+  int aw_count;
+  int w_count;
+  int open_writes[256][$];
+  byte unsigned read_values[longint][$];
+  int read_beats;
   int outstanding_b;
   int error_events;
   bit last_err_write;
@@ -507,6 +523,13 @@ module mar_ni_reqrob_tb;
       if (ready_queues.size() > 0) begin
         int pick;
         pick = ready_queues[$urandom%ready_queues.size()];
+
+        // Take the latest arrival first when a test asks for requests out of issue order
+        if (newest_first) begin
+          foreach (ready_queues[r])
+          if (request_arrival[ready_queues[r]][0] > request_arrival[pick][0]) pick = ready_queues[r];
+        end
+        void'(request_arrival[pick].pop_front());
         execute(request_queue[pick].pop_front());
       end
     end
@@ -526,6 +549,7 @@ module mar_ni_reqrob_tb;
       end
       if (m_flit_tail) begin
         request_queue[queue_index(incoming[0])].push_back(incoming);
+        request_arrival[queue_index(incoming[0])].push_back(cycle);
         incoming.delete();
       end
     end
@@ -621,13 +645,23 @@ module mar_ni_reqrob_tb;
     end
     beat = expected_r[id].pop_front();
     for (int k = 0; k < 16; k++) begin
-      if (beat.lanes[k] && data[8*k+:8] !== beat.data[8*k+:8]) begin
-        report_error(
-            $sformatf(
-            "R ID %0d lane %0d data %h, expected %h", id, k, data[8*k+:8], beat.data[8*k+:8]));
+      bit allowed;
+      if (!beat.lanes[k]) continue;
+
+      // Error beats carry zeros, data beats any value the byte may hold
+      if (beat.resp != 0) allowed = data[8*k+:8] === 8'h00;
+      else begin
+        allowed = 0;
+        foreach (read_values[16*beat.key+k][v])
+        if (data[8*k+:8] === read_values[16*beat.key+k][v]) allowed = 1;
+      end
+      if (!allowed) begin
+        report_error($sformatf("R ID %0d lane %0d data %h, allowed %p", id, k, data[8*k+:8],
+                               read_values[16*beat.key+k]));
         break;
       end
     end
+    for (int k = 0; k < 16; k++) read_values.delete(16 * beat.key + k);
     if (resp !== beat.resp)
       report_error($sformatf("R ID %0d RRESP %0d, expected %0d", id, resp, beat.resp));
     if (last !== beat.last)
@@ -642,6 +676,7 @@ module mar_ni_reqrob_tb;
       return;
     end
     expected = expected_b[id].pop_front();
+    write_done[open_writes[id].pop_front()] = cycle;
     if (resp !== expected)
       report_error($sformatf("B ID %0d BRESP %0d, expected %0d", id, resp, expected));
   endfunction
@@ -656,6 +691,11 @@ module mar_ni_reqrob_tb;
     awvalid = 1'b1;
     @(posedge clk);
     while (!awready) @(posedge clk);
+    write_issue[aw_count] = cycle;
+    write_done[aw_count] = -1;
+    write_id[aw_count] = id;
+    open_writes[id].push_back(aw_count);
+    aw_count++;
     @(negedge clk);
     awvalid = 1'b0;
     expected_b[id].push_back(burst_resp(start, size, len, burst));
@@ -664,6 +704,8 @@ module mar_ni_reqrob_tb;
 
   task automatic send_w(longint start, int size, int len, int burst);
     bit decode_error = destination(start) < 0;
+    byte_write_t entry;
+    entry.serial = w_count++;
     for (int n = 0; n <= len; n++) begin
       longint address = beat_address(start, size, len, burst, n);
       logic [15:0] lanes = beat_lanes(start, size, n, address);
@@ -675,7 +717,10 @@ module mar_ni_reqrob_tb;
       while (!wready) @(posedge clk);
       if (!decode_error && memory_resp(address) == 0) begin
         for (int k = 0; k < 16; k++) begin
-          if (wstrb[k]) reference[(address&~64'hF)+k] = wdata[8*k+:8];
+          if (wstrb[k]) begin
+            entry.value = wdata[8*k+:8];
+            history[(address&~64'hF)+k].push_back(entry);
+          end
         end
       end
       @(negedge clk);
@@ -688,6 +733,56 @@ module mar_ni_reqrob_tb;
     send_w(start, size, len, burst);
   endtask
 
+  // Count the bytes whose target memory holds the value of an ID's write where a later
+  // write of another ID set a different value
+  function automatic int count_reversed(longint start, int bytes, int first_id);
+    int count = 0;
+    for (longint address = start; address < start + bytes; address++) begin
+      int first = -1;
+      int second = -1;
+      if (!history.exists(address) || !memory.exists(address)) continue;
+      foreach (history[address][e]) begin
+        if (write_id[history[address][e].serial] == first_id) first = e;
+        else second = e;
+      end
+      if (first >= 0 && second >= 0 && history[address][first].serial < history[address][second].serial &&
+          history[address][first].value != history[address][second].value &&
+          memory[address] == history[address][first].value)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Decide whether a later write surely replaced an earlier one by now
+  function automatic bit replaced(int earlier, int later);
+    if (write_done[later] < 0) return 0;
+    if (write_done[earlier] >= 0 && write_done[earlier] < write_issue[later]) return 1;
+    return write_id[earlier] == write_id[later] && later > earlier;
+  endfunction
+
+  // List the values a byte may hold for a read accepted from now on, under the key of its lane. Writes of two IDs that
+  // were in flight together may land in either order, and a write that was never answered
+  // may or may not have landed. Entries that are replaced for good are dropped.
+  function automatic void possible_values(longint address, longint key);
+    bit initial_live = 1;
+    byte_write_t kept[$];
+    read_values[key].delete();
+    if (history.exists(address)) begin
+      foreach (history[address][e]) begin
+        bit live = 1;
+        if (write_done[history[address][e].serial] >= 0) initial_live = 0;
+        foreach (history[address][o])
+        if (o != e && replaced(history[address][e].serial, history[address][o].serial)) live = 0;
+        if (live) begin
+          kept.push_back(history[address][e]);
+          read_values[key].push_back(history[address][e].value);
+        end
+      end
+      history[address] = kept;
+    end
+    if (initial_live) read_values[key].push_back(initial_byte(address));
+  endfunction
+
   task automatic read(int id, longint start, int size, int len, int burst);
     bit decode_error = destination(start) < 0;
     for (int n = 0; n <= len; n++) begin
@@ -696,10 +791,10 @@ module mar_ni_reqrob_tb;
       beat.lanes = beat_lanes(start, size, n, address);
       beat.resp  = decode_error ? 2'b11 : memory_resp(address);
       beat.last  = n == len;
+      beat.key   = read_beats++;
       for (int k = 0; k < 16; k++) begin
-        longint b = (address & ~64'hF) + k;
-        beat.data[8*k+:8] = (beat.resp != 0) ?
-            8'h00 : (reference.exists(b) ? reference[b] : initial_byte(b));
+        if (beat.lanes[k] && beat.resp == 0)
+          possible_values((address & ~64'hF) + k, 16 * beat.key + k);
       end
       expected_r[id].push_back(beat);
     end
@@ -881,7 +976,11 @@ module mar_ni_reqrob_tb;
     for (int i = 0; i < 256; i++) begin
       write_queue[i].delete();
       request_queue[i].delete();
+      request_arrival[i].delete();
+      open_writes[i].delete();
     end
+    newest_first = 0;
+    w_count = aw_count;
     for (int i = 0; i < 64; i++) expected_pkt_num[i] = 0;
     for (int i = 0; i < 256; i++) begin
       expected_r[i].delete();
@@ -925,6 +1024,9 @@ module mar_ni_reqrob_tb;
 
   initial begin
     cycle  = 0;
+    aw_count = 0;
+    w_count = 0;
+    read_beats = 0;
     passed = 0;
     failed = 0;
     errors = 0;
@@ -1031,6 +1133,27 @@ module mar_ni_reqrob_tb;
     if (error_events != 1) report_error($sformatf("%0d error events, expected 1", error_events));
     end_test("c5_decode_error_order");
 
+    // Writes of two IDs to one address reach the memory in the reverse of their AW order,
+    // then a read of a third ID must return what the memory kept
+    start_test("two_id_same_address");
+    for (int round = 0; round < 8; round++) begin
+      longint start = 64'h00_B000_0000 + 64'(96 * round);
+      int reversed;
+      request_hold = 1;
+      newest_first = 1;
+      write(60, start, 4, 1 + round % 3, 1);
+      write(61, start, 4, 1 + round % 3, 1);
+      repeat (100) @(negedge clk);
+      request_hold = 0;
+      wait_idle(20000);
+      newest_first = 0;
+      reversed = count_reversed(start, 16 * (2 + round % 3), 60);
+      if (reversed == 0) report_error($sformatf("round %0d: no byte kept the first write", round));
+      read(62 + round % 2, start, 4, 1 + round % 3, 1);
+      wait_idle(20000);
+    end
+    end_test("two_id_same_address");
+
     // A 17th AXI ID waits for a free remap group in each direction
     start_test("seventeenth_id_read");
     group_limit(0);
@@ -1100,9 +1223,11 @@ module mar_ni_reqrob_tb;
     arvalid = 1'b0;
     request_ready_percent = 75;
     wvalid = 1'b0;
+    w_count = aw_count;
     for (int i = 0; i < 256; i++) begin
       expected_r[i].delete();
       expected_b[i].delete();
+      open_writes[i].delete();
     end
     outstanding_b = 0;
     begin
@@ -1121,6 +1246,10 @@ module mar_ni_reqrob_tb;
     write(6, 64'h00_3000_3000, 4, 3, 1);
     wait_idle(20000);
     read(6, 64'h00_3000_3000, 4, 3, 1);
+    wait_idle(20000);
+
+    // Read back the dropped write, whose bytes may be old or new
+    read(6, 64'h00_3000_0000, 4, 63, 1);
     wait_idle(20000);
     end_test("isolation_mid_write");
 

@@ -51,11 +51,11 @@ build() {
   fi
 }
 
-# Run on a fixed seed from random initial state
+# Run on a fixed seed (ROB_SEED, 1 by default) from random initial state
 run() {
   local top=$1
   echo "rob: running $top"
-  timeout 600 "$out/$top/V$top" +verilator+seed+1 +verilator+rand+reset+2 \
+  timeout 600 "$out/$top/V$top" +verilator+seed+"${ROB_SEED:-1}" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/coverage/$top.dat" || {
     echo "FAIL $top: simulation stopped early, exit status $?"
     return 1

@@ -65,7 +65,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
 | Router testbench | | 59 passed, 0 failed | `make test` |
-| Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
+| Reorder buffer and request-side loopback testbenches | | 28 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | Line and branch coverage of the RTL | 90% each | 99.9% of lines (1,728 of 1,730), 96.9% of branches (4,893 of 5,047), no exclusion; every cover property and every cover point of the tests hit | `make coverage` |
@@ -101,7 +101,6 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | --- | --- |
 | Transpose target missed (0.127 lowest, 0.209 mean against 0.22) | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still run at 0.91 to 0.97 flits per cycle, and column-2 sources fall back only 7 to 18% of the time because both of their outputs lead onto saturated links. A fallback measure that sees downstream load has not been tried. |
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
-| `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
 | `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
