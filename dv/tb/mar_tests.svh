@@ -158,6 +158,7 @@ class mar_tests;
       "model_c3": model_c3();
       "model_c4": model_c4();
       "model_c5": model_c5();
+      "two_id_same_address": two_id_same_address();
       "interleave": interleave();
       "error_log": error_log();
       "counters": counters();
@@ -1214,6 +1215,42 @@ class mar_tests;
           mar_log::error($sformatf("read after both Bs beat %0d: 0x%032h, expected the second write 0x%032h", beat,
                                    check.rdata[beat], second.wdata[beat]));
     end
+  endtask
+
+  // Write one address with two IDs in flight together, with one path or the other congested,
+  // then read it after both Bs. The memory can keep either write, and the model allows both.
+  task two_id_same_address();
+    int target = nodes - 1;
+    int kept_first = 0;
+    bit [39:0] addr;
+    mar_axi_txn first;
+    mar_axi_txn second;
+    mar_axi_txn check;
+    for (int round = 0; round < 12; round++) begin
+
+      // Load the first row and last column, or the first column and last row, toward the target
+      for (int tile = 1; tile < nodes - 1; tile++) begin
+        bit on_x_path = (tile / env.mesh_x == 0) || (tile % env.mesh_x == env.mesh_x - 1);
+        if (on_x_path != (round % 2 == 0)) continue;
+        for (int index = 0; index < 3; index++)
+          env.managers[tile].submit(make(1, 8'h3, mar_ref_model::tile_address(target, 40'h3_A000 + 40'(tile * 4096 + index * 256)), 15, 4));
+      end
+
+      // Send a long write and a short one to the same bytes under two IDs
+      addr = mar_ref_model::tile_address(target, 40'h3_C000 + 40'(round * 256));
+      first = make(1, 8'h4, addr, 15, 4);
+      second = make(1, 8'h5, addr, 3, 4);
+      env.managers[0].submit(first);
+      env.managers[0].submit(second);
+      wait_done(first);
+      wait_done(second);
+      check = make(0, 8'h6, addr, 3, 4);
+      transfer(0, check);
+      if (check.rdata.size() == 4 && check.rdata[0] == first.wdata[0] && first.wdata[0] != second.wdata[0])
+        kept_first++;
+    end
+    env.progress($sformatf("the memory kept the first write in %0d of 12 rounds", kept_first));
+    if (kept_first == 0) mar_log::error("the second write never reached the memory first");
   endtask
 
   // Split write to an unmapped address, then the same ID to the own tile

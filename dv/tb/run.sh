@@ -50,6 +50,7 @@ quick_tests=(
   "model_c3 3 model_c3"
   "model_c4 3 model_c4"
   "model_c5 3 model_c5"
+  "two_id_same_address 3 two_id_same_address"
   "interleave 3 interleave"
   "error_log 3 error_log"
   "counters 3 counters"
