@@ -26,6 +26,14 @@ module mar_axi_checker #(
   string name = MANAGER_PORT ? "m_axi" : "s_axi";
   bit armed = 0;
 
+  // Reset of each side at this edge and the edge before. The design's port logic runs on the
+  // tile domain's synchronized reset. The memory runs on the reset input, and the master on
+  // the input until its synchronized reset ends.
+  bit design_reset = 0;
+  bit design_reset_before = 0;
+  bit partner_reset = 0;
+  bit partner_reset_before = 0;
+
   // Sampled handshake state of the previous edge
   logic aw_waiting;
   logic w_waiting;
@@ -130,18 +138,38 @@ module mar_axi_checker #(
     stale_b = 0;
   endfunction
 
-  // Check that a presented transfer stays presented and stable
+  // Check that a presented transfer stays presented and stable. A side may withdraw only in
+  // its own reset, which clears its outputs one edge after it is sampled.
   task automatic check_holds();
-    if (aw_waiting && (port.awvalid !== 1'b1 || aw_now() !== aw_payload))
+    bit request_excused = MANAGER_PORT ? design_reset || design_reset_before
+                                       : partner_reset || partner_reset_before;
+    bit response_excused = MANAGER_PORT ? partner_reset || partner_reset_before
+                                        : design_reset || design_reset_before;
+    if (aw_waiting && !request_excused && (port.awvalid !== 1'b1 || aw_now() !== aw_payload))
       fail($sformatf("AW withdrawn or changed before AWREADY (valid %b)", port.awvalid));
-    if (w_waiting && (port.wvalid !== 1'b1 || {port.wdata, port.wstrb, port.wlast} !== w_payload))
+    if (w_waiting && !request_excused && (port.wvalid !== 1'b1 || {port.wdata, port.wstrb, port.wlast} !== w_payload))
       fail($sformatf("W withdrawn or changed before WREADY (valid %b)", port.wvalid));
-    if (ar_waiting && (port.arvalid !== 1'b1 || ar_now() !== ar_payload))
+    if (ar_waiting && !request_excused && (port.arvalid !== 1'b1 || ar_now() !== ar_payload))
       fail($sformatf("AR withdrawn or changed before ARREADY (valid %b)", port.arvalid));
-    if (r_waiting && (port.rvalid !== 1'b1 || {port.rid, port.rdata, port.rresp, port.rlast} !== r_payload))
+    if (r_waiting && !response_excused &&
+        (port.rvalid !== 1'b1 || {port.rid, port.rdata, port.rresp, port.rlast} !== r_payload))
       fail($sformatf("R withdrawn or changed before RREADY (valid %b)", port.rvalid));
-    if (b_waiting && (port.bvalid !== 1'b1 || {port.bid, port.bresp} !== b_payload))
+    if (b_waiting && !response_excused && (port.bvalid !== 1'b1 || {port.bid, port.bresp} !== b_payload))
       fail($sformatf("B withdrawn or changed before BREADY (valid %b)", port.bvalid));
+  endtask
+
+  // Sample what is presented and not yet taken
+  task automatic sample_waiting();
+    aw_waiting = port.awvalid === 1'b1 && port.awready !== 1'b1;
+    w_waiting = port.wvalid === 1'b1 && port.wready !== 1'b1;
+    ar_waiting = port.arvalid === 1'b1 && port.arready !== 1'b1;
+    r_waiting = port.rvalid === 1'b1 && port.rready !== 1'b1;
+    b_waiting = port.bvalid === 1'b1 && port.bready !== 1'b1;
+    aw_payload = aw_now();
+    ar_payload = ar_now();
+    w_payload = {port.wdata, port.wstrb, port.wlast};
+    r_payload = {port.rid, port.rdata, port.rresp, port.rlast};
+    b_payload = {port.bid, port.bresp};
   endtask
 
   // Follow the handshakes of this edge
@@ -243,15 +271,22 @@ module mar_axi_checker #(
 
   always @(posedge port.clk) begin
     cover_resets();
+    design_reset_before = design_reset;
+    partner_reset_before = partner_reset;
+    design_reset = port.domain_rst_n !== 1'b1;
+    partner_reset = port.rst_n !== 1'b1 || (!MANAGER_PORT && design_reset);
+
+    // Hold each side to its transfers until its own reset, which the reset input reaches
+    // the design three tile cycles later
+    if (armed) check_holds();
     if (port.rst_n !== 1'b1) begin
 
-      // The own domain's reset clears both sides of the port
+      // The reset input abandons the transactions of both sides
       clear();
-      {aw_waiting, w_waiting, ar_waiting, r_waiting, b_waiting} = '0;
       armed = 1;
       mesh_reset_start = -1;
+      sample_waiting();
     end else if (armed) begin
-      check_holds();
 
       // Let responses already in the tile half leave for 12 mesh cycles, then expect none for older requests
       if (!MANAGER_PORT) begin
@@ -270,16 +305,7 @@ module mar_axi_checker #(
       end
 
       follow_handshakes();
-      aw_waiting = port.awvalid === 1'b1 && port.awready !== 1'b1;
-      w_waiting = port.wvalid === 1'b1 && port.wready !== 1'b1;
-      ar_waiting = port.arvalid === 1'b1 && port.arready !== 1'b1;
-      r_waiting = port.rvalid === 1'b1 && port.rready !== 1'b1;
-      b_waiting = port.bvalid === 1'b1 && port.bready !== 1'b1;
-      aw_payload = aw_now();
-      ar_payload = ar_now();
-      w_payload = {port.wdata, port.wstrb, port.wlast};
-      r_payload = {port.rid, port.rdata, port.rresp, port.rlast};
-      b_payload = {port.bid, port.bresp};
+      sample_waiting();
     end
   end
 
