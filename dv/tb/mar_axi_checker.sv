@@ -33,6 +33,8 @@ module mar_axi_checker #(
   bit design_reset_before = 0;
   bit partner_reset = 0;
   bit partner_reset_before = 0;
+  bit design_was_reset = 0;
+  int input_low_edges = 0;
 
   // Sampled handshake state of the previous edge
   logic aw_waiting;
@@ -275,6 +277,8 @@ module mar_axi_checker #(
     partner_reset_before = partner_reset;
     design_reset = port.domain_rst_n !== 1'b1;
     partner_reset = port.rst_n !== 1'b1 || (!MANAGER_PORT && design_reset);
+    input_low_edges = port.rst_n !== 1'b1 ? input_low_edges + 1 : 0;
+    if (design_reset && input_low_edges > 3) design_was_reset = 1;
 
     // Hold each side to its transfers until its own reset, which the reset input reaches
     // the design three tile cycles later
@@ -285,7 +289,11 @@ module mar_axi_checker #(
       clear();
       armed = 1;
       mesh_reset_start = -1;
-      sample_waiting();
+
+      // Take nothing the design presents before the input has filled its synchronizer, as
+      // the design and the synchronizer start from random state
+      if (design_was_reset) sample_waiting();
+      else {aw_waiting, w_waiting, ar_waiting, r_waiting, b_waiting} = '0;
     end else if (armed) begin
 
       // Let responses already in the tile half leave for 12 mesh cycles, then expect none for older requests

@@ -103,7 +103,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
 | `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
-| `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
+| `reset_short_pulses` not yet passing with the corrected checker | The design drops RVALID only in its own synchronized reset, and the protocol checker now holds each side of a port to its own reset. A first version of that change reported withdrawals at power-on from the random state ahead of the first reset, and the version that waits for the synchronizer to fill has not been run at the top level. |
 | Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
