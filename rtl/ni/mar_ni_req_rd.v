@@ -79,7 +79,8 @@ module mar_ni_req_rd #(
   // Read transaction being split
   reg rd_active_reg;
   reg [`MAR_ADDR_W-1:0] rd_addr_reg;
-  reg [`MAR_LEN_W:0] rd_left_reg;
+  reg [`MAR_ADDR_W-1:0] rd_after_addr_reg;
+  reg [`MAR_LEN_W:0] rd_after_left_reg;
   reg [`MAR_SIZE_W-1:0] rd_size_reg;
   reg [`MAR_BURST_W-1:0] rd_burst_reg;
   reg [WINDOW_W-1:0] rd_wrap_reg;
@@ -97,6 +98,12 @@ module mar_ni_req_rd #(
   reg rd_decerr_reg;
   reg rd_path_reg;
   reg rd_lane_reg;
+
+  // Piece at the head, cut a cycle ahead
+  reg [`MAR_LEN_W-1:0] rd_len_reg;
+  reg [`MAR_FLITS_W-1:0] rd_flits_reg;
+  reg [`MAR_FLITS_W-1:0] rd_slots_reg;
+  reg rd_last_reg;
 
   // Lane for the next new group
   reg rd_lane_next_reg;
@@ -130,9 +137,16 @@ module mar_ni_req_rd #(
   wire [`MAR_LEN_W:0] rd_beats;
   wire [`MAR_LEN_W-1:0] rd_len;
   wire [`MAR_FLITS_W-1:0] rd_flits;
-  wire [`MAR_FLITS_W-1:0] rd_slots;
   wire [`MAR_ADDR_W-1:0] rd_next_addr;
   wire rd_last;
+  wire [WINDOW_W-1:0] ar_wrap;
+  wire [`MAR_LEN_W:0] ar_left;
+  wire [`MAR_LEN_W:0] ar_beats;
+  wire [`MAR_LEN_W-1:0] ar_piece_len;
+  wire [`MAR_FLITS_W-1:0] ar_flits;
+  wire [`MAR_ADDR_W-1:0] ar_next_addr;
+  wire ar_last;
+  wire rd_advance;
   wire [`MAR_BURST_W-1:0] rd_piece_burst;
   wire rd_drop;
   wire rd_new_group;
@@ -204,7 +218,7 @@ module mar_ni_req_rd #(
   end
 
   // Admit a staged request once an entry and a group allow it
-  assign rd_admit = ar_valid && !tile_isolated && rd_admit_allowed && (!rd_active_reg || (rd_send && rd_last));
+  assign rd_admit = ar_valid && !tile_isolated && rd_admit_allowed && (!rd_active_reg || (rd_send && rd_last_reg));
 
   mar_ni_req_table #(
       .WRITE(0)
@@ -227,7 +241,7 @@ module mar_ni_req_rd #(
       .admit_lane(rd_lane),
       .issue_valid(rd_send || rd_drop),
       .issue_sent(rd_send),
-      .issue_last(rd_last),
+      .issue_last(rd_last_reg),
       .issue_entry(rd_entry_reg),
       .land_valid(land_valid),
       .land_entry(land_entry),
@@ -252,18 +266,61 @@ module mar_ni_req_rd #(
       rd_active_reg <= 1'b0;
     end else if (rd_admit) begin
       rd_active_reg <= 1'b1;
-    end else if ((rd_send || rd_drop) && rd_last) begin
+    end else if (rd_advance && rd_last_reg) begin
       rd_active_reg <= 1'b0;
     end
   end
 
+  // Cut the first piece straight from the request
+  assign ar_wrap = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, ar_len} + 1'b1) << ar_size) - 1'b1;
+  assign ar_left = {1'b0, ar_len} + 1'b1;
+
+  mar_ni_req_split #(
+      .WINDOW_W(WINDOW_W)
+  ) u_ar_split (
+      .addr(ar_addr),
+      .left(ar_left),
+      .size(ar_size),
+      .burst(ar_burst),
+      .wrap_mask(ar_wrap),
+      .beats(ar_beats),
+      .len(ar_piece_len),
+      .flits(ar_flits),
+      .next_addr(ar_next_addr),
+      .last(ar_last)
+  );
+
+  // Cut the piece after the one at the head
+  mar_ni_req_split #(
+      .WINDOW_W(WINDOW_W)
+  ) u_rd_split (
+      .addr(rd_after_addr_reg),
+      .left(rd_after_left_reg),
+      .size(rd_size_reg),
+      .burst(rd_burst_reg),
+      .wrap_mask(rd_wrap_reg),
+      .beats(rd_beats),
+      .len(rd_len),
+      .flits(rd_flits),
+      .next_addr(rd_next_addr),
+      .last(rd_last)
+  );
+
+  // Load the transaction and its first piece, or move to the next piece
+  assign rd_advance = rd_send || rd_drop;
+
   always @(posedge clk) begin
     if (rd_admit) begin
       rd_addr_reg <= ar_addr;
-      rd_left_reg <= {1'b0, ar_len} + 1'b1;
+      rd_after_addr_reg <= ar_next_addr;
+      rd_after_left_reg <= ar_left - ar_beats;
+      rd_len_reg <= ar_piece_len;
+      rd_flits_reg <= ar_flits;
+      rd_slots_reg <= ar_decerr ? {`MAR_FLITS_W{1'b0}} : ar_flits;
+      rd_last_reg <= ar_last;
       rd_size_reg <= ar_size;
       rd_burst_reg <= ar_burst;
-      rd_wrap_reg <= (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, ar_len} + 1'b1) << ar_size) - 1'b1;
+      rd_wrap_reg <= ar_wrap;
       rd_lock_reg <= ar_lock;
       rd_cache_reg <= ar_cache;
       rd_prot_reg <= ar_prot;
@@ -278,35 +335,23 @@ module mar_ni_req_rd #(
       rd_decerr_reg <= ar_decerr;
       rd_path_reg <= rd_path;
       rd_lane_reg <= rd_lane;
-    end else if (rd_send || rd_drop) begin
-      rd_addr_reg <= rd_next_addr;
-      rd_left_reg <= rd_left_reg - rd_beats;
+    end else if (rd_advance) begin
+      rd_addr_reg <= rd_after_addr_reg;
+      rd_after_addr_reg <= rd_next_addr;
+      rd_after_left_reg <= rd_after_left_reg - rd_beats;
+      rd_len_reg <= rd_len;
+      rd_flits_reg <= rd_flits;
+      rd_slots_reg <= rd_decerr_reg ? {`MAR_FLITS_W{1'b0}} : rd_flits;
+      rd_last_reg <= rd_last;
     end
   end
-
-  // Cut the next piece of the transaction
-  mar_ni_req_split #(
-      .WINDOW_W(WINDOW_W)
-  ) u_rd_split (
-      .addr(rd_addr_reg),
-      .left(rd_left_reg),
-      .size(rd_size_reg),
-      .burst(rd_burst_reg),
-      .wrap_mask(rd_wrap_reg),
-      .beats(rd_beats),
-      .len(rd_len),
-      .flits(rd_flits),
-      .next_addr(rd_next_addr),
-      .last(rd_last)
-  );
 
   // Send a WRAP burst as INCR pieces
   assign rd_piece_burst = (rd_burst_reg == `MAR_BURST_WRAP) ? `MAR_BURST_INCR : rd_burst_reg;
 
   // Offer a piece once the regulator, a handle and its reorder slots allow it
   assign rd_drop = rd_active_reg && tile_isolated;
-  assign rd_slots = rd_decerr_reg ? {`MAR_FLITS_W{1'b0}} : rd_flits;
-  assign rd_ready = rd_active_reg && !tile_isolated && qos_rd_allow && rob_handle_ready && (rob_slot_run >= rd_slots);
+  assign rd_ready = rd_active_reg && !tile_isolated && qos_rd_allow && rob_handle_ready && (rob_slot_run >= rd_slots_reg);
 
   // Build the head flit
   always @(*) begin
@@ -326,10 +371,10 @@ module mar_ni_req_rd #(
     rd_head[`MAR_H_RID] = rd_rid_reg;
     rd_head[`MAR_H_TAG] = {rob_next_handle, rd_entry_reg};
     rd_head[`MAR_H_PKT_NUM] = head_pkt_num;
-    rd_head[`MAR_H_FLITS] = rd_flits;
+    rd_head[`MAR_H_FLITS] = rd_flits_reg;
     rd_head[`MAR_H_RESP] = rd_decerr_reg ? `MAR_RESP_DECERR : `MAR_RESP_OKAY;
     rd_head[`MAR_H_ADDR] = rd_addr_reg;
-    rd_head[`MAR_H_LEN] = rd_len;
+    rd_head[`MAR_H_LEN] = rd_len_reg;
     rd_head[`MAR_H_SIZE] = rd_size_reg;
     rd_head[`MAR_H_BURST] = rd_piece_burst;
     rd_head[`MAR_H_LOCK] = rd_lock_reg;
@@ -344,19 +389,19 @@ module mar_ni_req_rd #(
   assign rd_dst_y = rd_dst_y_reg;
   assign rd_node = rd_node_reg;
   assign qos_ar_qos = rd_qos_reg;
-  assign rd_charge_flits = rd_flits;
+  assign rd_charge_flits = rd_flits_reg;
 
   // Reserve reorder slots with the read, none for a decode error as no data comes back
-  assign rd_want_slots = (rd_active_reg && !tile_isolated) ? rd_slots : {`MAR_FLITS_W{1'b0}};
-  assign rd_issue_slots = rd_slots;
+  assign rd_want_slots = (rd_active_reg && !tile_isolated) ? rd_slots_reg : {`MAR_FLITS_W{1'b0}};
+  assign rd_issue_slots = rd_slots_reg;
   assign rd_issue_rid = rd_rid_reg;
   assign rd_issue_id = rd_id_reg;
   assign rd_issue_entry = rd_entry_reg;
   assign rd_issue_addr = rd_addr_reg[WINDOW_W-1:0];
-  assign rd_issue_len = rd_len;
+  assign rd_issue_len = rd_len_reg;
   assign rd_issue_size = rd_size_reg;
   assign rd_issue_fixed = rd_burst_reg == `MAR_BURST_FIXED;
-  assign rd_issue_last = rd_last;
+  assign rd_issue_last = rd_last_reg;
 
   assign busy = ar_busy || rd_active_reg || rd_table_busy;
 

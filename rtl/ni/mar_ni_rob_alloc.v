@@ -37,14 +37,24 @@ module mar_ni_rob_alloc (
   reg handle_ready_reg;
   reg [SLOT_W-1:0] handle_next_reg;
 
-  reg [COUNT_W:0] fit[0:1];
+  reg [COUNT_W:0] fit_reg[0:1];
+  reg [COUNT_W:0] fit_issue[0:1];
+  reg [COUNT_W:0] fit_hold[0:1];
+  reg [COUNT_W-1:0] free_issue[0:1];
+  reg [COUNT_W-1:0] free_hold[0:1];
   reg [SLOT_W*WINDOW-1:0] list_out;
-  reg [SLOTS-1:0] handle_busy_next;
-  reg [SLOT_W-1:0] handle_pick;
-  reg handle_pick_found;
+  reg [SLOTS-1:0] handle_busy_hold;
+  reg [SLOTS-1:0] handle_busy_issue;
+  reg [SLOT_W-1:0] handle_pick_hold;
+  reg [SLOT_W-1:0] handle_pick_issue;
+  reg handle_found_hold;
+  reg handle_found_issue;
   wire start_bank;
   wire [COUNT_W:0] start_fit;
   wire [`MAR_FLITS_W-1:0] take[0:1];
+  wire [ROW_W-1:0] list_take[0:1];
+  wire [COUNT_W-1:0] count_take[0:1];
+  wire [COUNT_W-1:0] count_return[0:1];
   wire [ROW_W-1:0] list_tail[0:1];
   wire [ROW_W-1:0] return_row[0:1];
   // Read only by the checker and the testbenches
@@ -57,21 +67,12 @@ module mar_ni_rob_alloc (
   integer k;
   integer p;
 
-  // Find the longest packet that fits when starting in each bank
-  always @(*) begin
-    for (b = 0; b < 2; b = b + 1) begin
-      if (free_count_reg[b] > free_count_reg[1-b]) begin
-        fit[b] = {free_count_reg[1-b], 1'b1};
-      end else begin
-        fit[b] = {free_count_reg[b], 1'b0};
-      end
-    end
-  end
-
   // Start where the previous packet left off, unless the waiting read fits only in the other bank
-  assign start_bank = (fit[start_bank_reg] >= {{(COUNT_W + 1 - `MAR_FLITS_W) {1'b0}}, want_slots}) ?
+  // The longest packet that fits from each bank is registered, so the issue decision
+  // starts from flops and no count arithmetic lies between it and the list update.
+  assign start_bank = (fit_reg[start_bank_reg] >= {{(COUNT_W + 1 - `MAR_FLITS_W) {1'b0}}, want_slots}) ?
       start_bank_reg : !start_bank_reg;
-  assign start_fit = fit[start_bank];
+  assign start_fit = fit_reg[start_bank];
   assign slot_run = (start_fit > WINDOW) ? WINDOW[`MAR_FLITS_W-1:0] : start_fit[`MAR_FLITS_W-1:0];
 
   // Take alternate banks for consecutive flits
@@ -84,16 +85,44 @@ module mar_ni_rob_alloc (
     end
   end
 
-  assign take[0] = !issue_valid ? {`MAR_FLITS_W{1'b0}} :
-      (start_bank ? (issue_slots >> 1) : ((issue_slots + 1'b1) >> 1));
-  assign take[1] = !issue_valid ? {`MAR_FLITS_W{1'b0}} :
-      (start_bank ? ((issue_slots + 1'b1) >> 1) : (issue_slots >> 1));
+  // Count the rows an issue would take from each bank
+  assign take[0] = start_bank ? (issue_slots >> 1) : ((issue_slots + 1'b1) >> 1);
+  assign take[1] = start_bank ? ((issue_slots + 1'b1) >> 1) : (issue_slots >> 1);
 
   // Append returned rows behind the free ones
   assign list_tail[0] = list_head_reg[0] + free_count_reg[0][ROW_W-1:0];
   assign list_tail[1] = list_head_reg[1] + free_count_reg[1][ROW_W-1:0];
   assign return_row[0] = return_row0;
   assign return_row[1] = return_row1;
+
+  // Form both next counts and fits, so the issue only selects one
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_count
+      assign list_take[g] = {{(ROW_W - `MAR_FLITS_W) {1'b0}}, take[g]};
+      assign count_take[g] = {{(COUNT_W - `MAR_FLITS_W) {1'b0}}, take[g]};
+      assign count_return[g] = {{(COUNT_W - 1) {1'b0}}, return_valid[g]};
+    end
+  endgenerate
+
+  always @(*) begin
+    for (b = 0; b < 2; b = b + 1) begin
+      free_hold[b]  = free_count_reg[b] + count_return[b];
+      free_issue[b] = free_hold[b] - count_take[b];
+    end
+    for (b = 0; b < 2; b = b + 1) begin
+      if (free_hold[b] > free_hold[1-b]) begin
+        fit_hold[b] = {free_hold[1-b], 1'b1};
+      end else begin
+        fit_hold[b] = {free_hold[b], 1'b0};
+      end
+      if (free_issue[b] > free_issue[1-b]) begin
+        fit_issue[b] = {free_issue[1-b], 1'b1};
+      end else begin
+        fit_issue[b] = {free_issue[b], 1'b0};
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -114,13 +143,19 @@ module mar_ni_rob_alloc (
       for (b = 0; b < 2; b = b + 1) begin
         list_head_reg[b]  <= {ROW_W{1'b0}};
         free_count_reg[b] <= ROWS[COUNT_W-1:0];
+        fit_reg[b]        <= {ROWS[COUNT_W-1:0], 1'b0};
       end
       start_bank_reg <= 1'b0;
     end else begin
       for (b = 0; b < 2; b = b + 1) begin
-        list_head_reg[b] <= list_head_reg[b] + {{(ROW_W - `MAR_FLITS_W) {1'b0}}, take[b]};
-        free_count_reg[b] <= free_count_reg[b] - {{(COUNT_W - `MAR_FLITS_W) {1'b0}}, take[b]}
-            + {{(COUNT_W - 1) {1'b0}}, return_valid[b]};
+        if (issue_valid) begin
+          list_head_reg[b]  <= list_head_reg[b] + list_take[b];
+          free_count_reg[b] <= free_issue[b];
+          fit_reg[b]        <= fit_issue[b];
+        end else begin
+          free_count_reg[b] <= free_hold[b];
+          fit_reg[b]        <= fit_hold[b];
+        end
       end
       if (issue_valid && (issue_slots != {`MAR_FLITS_W{1'b0}})) begin
         start_bank_reg <= start_bank ^ issue_slots[0];
@@ -131,20 +166,27 @@ module mar_ni_rob_alloc (
   assign used = SLOTS[SLOT_W:0] - free_count_reg[0] - free_count_reg[1];
 
   // Keep the lowest free handle ready for the next issue
+  // Both picks are formed from flops, with and without this cycle's issue, because the
+  // issue decision arrives late and a 128-entry search cannot follow it.
   always @(*) begin
-    handle_busy_next = handle_busy_reg;
-    if (issue_valid) begin
-      handle_busy_next[handle_next_reg] = 1'b1;
-    end
+    handle_busy_hold = handle_busy_reg;
     if (free_valid) begin
-      handle_busy_next[free_handle] = 1'b0;
+      handle_busy_hold[free_handle] = 1'b0;
     end
-    handle_pick = {SLOT_W{1'b0}};
-    handle_pick_found = 1'b0;
+    handle_busy_issue = handle_busy_hold;
+    handle_busy_issue[handle_next_reg] = 1'b1;
+    handle_pick_hold = {SLOT_W{1'b0}};
+    handle_found_hold = 1'b0;
+    handle_pick_issue = {SLOT_W{1'b0}};
+    handle_found_issue = 1'b0;
     for (p = SLOTS - 1; p >= 0; p = p - 1) begin
-      if (!handle_busy_next[p]) begin
-        handle_pick = p[SLOT_W-1:0];
-        handle_pick_found = 1'b1;
+      if (!handle_busy_hold[p]) begin
+        handle_pick_hold  = p[SLOT_W-1:0];
+        handle_found_hold = 1'b1;
+      end
+      if (!handle_busy_issue[p]) begin
+        handle_pick_issue  = p[SLOT_W-1:0];
+        handle_found_issue = 1'b1;
       end
     end
   end
@@ -154,10 +196,14 @@ module mar_ni_rob_alloc (
       handle_busy_reg  <= {SLOTS{1'b0}};
       handle_ready_reg <= 1'b1;
       handle_next_reg  <= {SLOT_W{1'b0}};
+    end else if (issue_valid) begin
+      handle_busy_reg  <= handle_busy_issue;
+      handle_ready_reg <= handle_found_issue;
+      handle_next_reg  <= handle_pick_issue;
     end else begin
-      handle_busy_reg  <= handle_busy_next;
-      handle_ready_reg <= handle_pick_found;
-      handle_next_reg  <= handle_pick;
+      handle_busy_reg  <= handle_busy_hold;
+      handle_ready_reg <= handle_found_hold;
+      handle_next_reg  <= handle_pick_hold;
     end
   end
 

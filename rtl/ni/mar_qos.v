@@ -79,6 +79,8 @@ module mar_qos (
       wire [`MAR_FLITS_W-1:0] charge_now;
       wire [(1<<`MAR_FLITS_W)-1:0] enough;
       wire allow_next;
+      wire allow_charged;
+      wire allow_idle;
 
       // Rebuild this cycle's level from last cycle's bucket and inputs
       // The charge of an issuing packet arrives late in the cycle, so every input of the
@@ -113,7 +115,10 @@ module mar_qos (
       for (flits = 0; flits < (1 << `MAR_FLITS_W); flits = flits + 1) begin : g_enough
         assign enough[flits] = spare >= flits;
       end
-      assign allow_next = (depth[dir] != {DEPTH_W{1'b0}}) && (!enable[dir] || enough[charge_now]);
+      // Select on the late charge only after both outcomes are known
+      assign allow_charged = (depth[dir] != {DEPTH_W{1'b0}}) && (!enable[dir] || enough[charge_flits[dir]]);
+      assign allow_idle = (depth[dir] != {DEPTH_W{1'b0}}) && (!enable[dir] || enough[0]);
+      assign allow_next = charge_valid[dir] ? allow_charged : allow_idle;
 
       // Resetting the last inputs to an enabled, empty bucket gives a level of zero
       always @(posedge clk) begin
