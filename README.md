@@ -74,8 +74,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
-| Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
-| Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
+| Interface (`mar_ni`), mesh clock | 2.353 ns | -303 ps, 15 failing endpoints, missed (timed before the last burst split change, see known issues); 251,350 cells, 44,148 flop bits, 10 macros | `make synth` |
+| Interface (`mar_ni`), tile clock | 2.353 ns | +312 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
 | 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
 
@@ -87,13 +87,13 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
 | `mar_rt_vca` | 1 | 5,941 | 220 | 0 | VC allocation ranked by age key |
 | `mar_rt_route` | 1 | 3,228 | 24 | 0 | selection, congestion measure and next-hop set |
-| `mar_ni_rob` | 1 | 87,969 | 13,100 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
-| `mar_ni_tgt` | 1 | 65,296 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
-| `mar_ni_req` | 1 | 51,777 | 9,731 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
-| `mar_cdc` | 1 | 40,441 | 8,514 | 0 | ten depth-8 FIFOs with their data in flops |
+| `mar_ni_rob` | 1 | 88,901 | 13,117 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
+| `mar_ni_tgt` | 1 | 65,166 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
+| `mar_ni_req` | 1 | 52,301 | 9,788 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
+| `mar_cdc` | 1 | 39,267 | 8,514 | 0 | ten depth-8 FIFOs with their data in flops |
 | `mar_regs` | 1 | 3,086 | 636 | 0 | register map, error log, counters |
 | `mar_ni_port` | 1 | 1,807 | 325 | 0 | local link multiplexer and credit counters |
-| `mar_qos` | 1 | 823 | 94 | 0 | priority mapping and token buckets |
+| `mar_qos` | 1 | 821 | 94 | 0 | priority mapping and token buckets |
 
 ## Known issues
 
@@ -102,11 +102,11 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Transpose target missed (0.127 lowest, 0.209 mean against 0.22) | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still run at 0.91 to 0.97 flits per cycle, and column-2 sources fall back only 7 to 18% of the time because both of their outputs lead onto saturated links. A fallback measure that sees downstream load has not been tried. |
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
-| `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
+| `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | The limit is the fast tile's read table, not the reorder buffer. One AXI ID toward one tile is one ordering group, which keeps its LANE while in flight, and the target holds at most 3 read packets per lane. In the test every fast packet went on lane 1 and held its target entry for 81 mesh cycles (AR crossing, 40-cycle memory, 16 beats, R crossing, 9-flit injection), so 3 x 16 / 81 = 0.59 beats per cycle. Even with no crossing or injection time the specification's limits allow one group 3 x 16 / (40 + 16) = 0.857, so the test's 0.9 cannot be met by one ID. The earlier 0.863 is above that bound, which suggests the group then emptied between reads and restarted on the other lane. |
 | `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
 | Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
-| Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
+| Interface misses 2.353 ns by 303 ps before placement | A read issue no longer runs through the burst split or the slot arithmetic. Each piece is cut a cycle ahead, the longest fit per bank is registered, both handle picks are formed from flops, and the regulator selects its allow on the charge last. This took the mesh clock from -1,749 ps (12,089 failing endpoints) to -303 ps (15), with no added issue latency. The 15 left ran from the first piece's split into the 32-bit increment of the next address. The split now selects a precomputed increment instead, which a Yosys SAT miter proves equivalent, but `make synth` has not been rerun on it. The link outputs (+144 to +147 ps) and APB PSLVERR (+120 ps) stay under a 150 ps margin, because they leave straight from flops into the link budget or through the zero-wait-state APB decode. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
