@@ -74,7 +74,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
-| Interface (`mar_ni`), mesh clock | 2.353 ns | -303 ps, 15 failing endpoints, missed (timed before the last burst split change, see known issues); 251,350 cells, 44,148 flop bits, 10 macros | `make synth` |
+| Interface (`mar_ni`), mesh clock | 2.353 ns | -303 ps, 15 failing endpoints, missed (timed before the last burst split change, see known issues); 251,259 cells, 44,131 flop bits, 10 macros on the final RTL | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +312 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
 | 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
@@ -88,8 +88,8 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `mar_rt_vca` | 1 | 5,941 | 220 | 0 | VC allocation ranked by age key |
 | `mar_rt_route` | 1 | 3,228 | 24 | 0 | selection, congestion measure and next-hop set |
 | `mar_ni_rob` | 1 | 88,901 | 13,117 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
-| `mar_ni_tgt` | 1 | 65,166 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
-| `mar_ni_req` | 1 | 52,301 | 9,788 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
+| `mar_ni_tgt` | 1 | 65,065 | 11,657 | 6 | ejection lanes, write and read tables, per-lane response queues |
+| `mar_ni_req` | 1 | 52,311 | 9,788 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
 | `mar_cdc` | 1 | 39,267 | 8,514 | 0 | ten depth-8 FIFOs with their data in flops |
 | `mar_regs` | 1 | 3,086 | 636 | 0 | register map, error log, counters |
 | `mar_ni_port` | 1 | 1,807 | 325 | 0 | local link multiplexer and credit counters |
