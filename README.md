@@ -74,7 +74,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
-| Interface (`mar_ni`), mesh clock | 2.353 ns | -303 ps, 15 failing endpoints, missed (timed before the last burst split change, see known issues); 251,259 cells, 44,131 flop bits, 10 macros on the final RTL | `make synth` |
+| Interface (`mar_ni`), mesh clock | 2.353 ns | -12 ps, 1 failing endpoint, missed; 251,259 cells, 44,131 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +312 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
 | 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
@@ -106,7 +106,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `single_beat_rate`: unmapped single-beat AW and AR accepted at 0.50 per cycle | The request-side loopback testbench takes one per cycle, and mapped single-beat transfers reach their 0.50 link bound, but unmapped ones stay at 0.50 against 0.85 at the top level. Not yet diagnosed. |
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
 | Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
-| Interface misses 2.353 ns by 303 ps before placement | A read issue no longer runs through the burst split or the slot arithmetic. Each piece is cut a cycle ahead, the longest fit per bank is registered, both handle picks are formed from flops, and the regulator selects its allow on the charge last. This took the mesh clock from -1,749 ps (12,089 failing endpoints) to -303 ps (15), with no added issue latency. The 15 left ran from the first piece's split into the 32-bit increment of the next address. The split now selects a precomputed increment instead, which a Yosys SAT miter proves equivalent, but `make synth` has not been rerun on it. The link outputs (+144 to +147 ps) and APB PSLVERR (+120 ps) stay under a 150 ps margin, because they leave straight from flops into the link budget or through the zero-wait-state APB decode. |
+| Interface misses 2.353 ns by 12 ps before placement | A read issue no longer runs through the burst split or the slot arithmetic. Each piece is cut a cycle ahead, the longest fit per bank is registered, both handle picks are formed from flops, and the regulator selects its allow on the charge last. This took the mesh clock from -1,749 ps (12,089 failing endpoints) to -303 ps (15), with no added issue latency. The split then selected a precomputed window increment for the next address (a Yosys SAT miter proves it equivalent), which gave -12 ps with one failing endpoint, the top bit of the next address after the first piece (`rd_after_addr_reg`). Synthesis merged the increment back into a carry chain behind the piece size, so that path still runs from the AR stage through the whole split. Cutting the first piece from the AR stage a cycle earlier, or registering the window increment there, is the next step. The link outputs (+144 to +147 ps) and APB PSLVERR (+120 ps) stay under a 150 ps margin, because they leave straight from flops into the link budget or through the zero-wait-state APB decode. |
 | Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
