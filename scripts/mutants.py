@@ -19,6 +19,9 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
+# Name of each test folder's suite in the known failures list
+SUITES = {"tb": "top"}
+
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -163,24 +166,12 @@ def run_one(row, work):
         handle.writelines(lines)
     log = os.path.join(work, "m%s.log" % row["id"])
 
-    # Prove a mutant equivalent where the table's row has an equivalence check
-    check = os.path.join(ROOT, "dv", "mutants", "equivalence", "m%s.eqy" % row["id"])
-    if os.path.exists(check):
-        with open(check) as handle:
-            text = handle.read().replace("{root}", ROOT).replace("{copy}", copy)
-        config = os.path.join(work, "m%s.eqy" % row["id"])
-        with open(config, "w") as handle:
-            handle.write(text)
-        try:
-            result = subprocess.run(["eqy", "-j", "1", "-f", config, "-d", os.path.join(work, "m%s_eqy" % row["id"])],
-                                    capture_output=True, text=True, timeout=1800)
-        except subprocess.TimeoutExpired:
-            return "error", "%s, eqy ran out of time" % note
-        with open(log, "w") as handle:
-            handle.write(result.stdout + result.stderr)
-        if result.returncode == 0 and "DONE (PASS" in result.stdout:
-            return "equivalent", note
-        return "error", "%s, eqy did not prove it (log in %s)" % (note, log)
+    # Prove a mutant equivalent where the table's row has an equivalence check, in eqy or, for a
+    # miter of the RTL and a copy of the faulted module renamed with _gate, in SymbiYosys
+    for tool in ("eqy", "sby"):
+        check = os.path.join(ROOT, "dv", "mutants", "equivalence", "m%s.%s" % (row["id"], tool))
+        if os.path.exists(check):
+            return prove(row, work, copy, path, note, log, tool, check)
 
     suite, _, tests = row["test"].partition(" ")
     command = ["bash", "dv/%s/run.sh" % suite] + tests.split()
@@ -198,26 +189,56 @@ def run_one(row, work):
     with open(log, "w") as handle:
         handle.write(output)
 
-    # Leave out the verdicts of tests that fail without any fault, as listed in the known failures
-    listed = known_tests(suite)
-    kept = []
+    # Judge each test on its own output, leaving out the tests listed as failing without any fault
+    listed = known_tests(SUITES.get(suite, suite))
+    sections = []
+    current = []
     for line in output.splitlines():
-        verdict = re.match(r"^FAIL (\S+?):", line)
-        if verdict and verdict.group(1) in listed:
-            continue
-        kept.append(line)
-    judged = "\n".join(kept)
+        current.append(line)
+        verdict = re.match(r"^(PASS|FAIL) ([^\s:]+)", line)
+        if verdict:
+            sections.append((verdict.group(1), verdict.group(2), "\n".join(current)))
+            current = []
+    sections.append(("", "", "\n".join(current)))
+    judged = "\n".join(text for state, name, text in sections if name not in listed)
+    failed = [text for state, name, text in sections if state == "FAIL" and name not in listed]
 
     # A failure counts as a kill only when a check fired, not when the copy failed to build or ran out of time
     if BUILD_FAILED.search(judged):
         return "error", "%s, the copy did not build (log in %s)" % (note, log)
-    if CHECK_FIRED.search(judged):
+    if any(CHECK_FIRED.search(text) for text in failed):
         return "killed", note
-    if re.search(r"^FAIL ", judged, re.M):
+    if failed:
         return "error", "%s, the test failed with no check firing (log in %s)" % (note, log)
     if result.returncode != 0 and not re.search(r"^FAIL ", output, re.M):
         return "error", "%s, the test exited with status %d and no verdict (log in %s)" % (note, result.returncode, log)
     return "survived", note
+
+
+def prove(row, work, copy, path, note, log, tool, check):
+    gate = os.path.join(work, "m%s_gate" % row["id"], os.path.basename(path).replace(".v", "_gate.v"))
+    os.makedirs(os.path.dirname(gate), exist_ok=True)
+    with open(os.path.join(copy, path)) as handle:
+        text = re.sub(r"^module (\w+)", r"module \1_gate", handle.read(), flags=re.M)
+    with open(gate, "w") as handle:
+        handle.write(text)
+    with open(check) as handle:
+        text = handle.read().replace("{root}", ROOT).replace("{copy}", copy).replace("{gate}", gate)
+    config = os.path.join(work, "m%s.%s" % (row["id"], tool))
+    with open(config, "w") as handle:
+        handle.write(text)
+    output = os.path.join(work, "m%s_%s" % (row["id"], tool))
+    shutil.rmtree(output, ignore_errors=True)
+    command = ["eqy", "-j", "1", "-f", config, "-d", output] if tool == "eqy" else ["sby", "-f", "-d", output, config]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "error", "%s, %s ran out of time" % (note, tool)
+    with open(log, "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent", note
+    return "error", "%s, %s did not prove it (log in %s)" % (note, tool, log)
 
 
 def read_known():
@@ -282,7 +303,7 @@ def run(arguments):
         if outcome == "killed":
             print("PASS mutant-%s: killed by %s" % (row["id"], row["test"]))
         elif outcome == "equivalent":
-            print("PASS mutant-%s: proved equivalent with eqy" % row["id"])
+            print("PASS mutant-%s: proved equivalent" % row["id"])
         elif outcome == "waived":
             print("PASS mutant-%s: survived %s, waived: %s" % (row["id"], row["test"], waived[row["id"]]))
         elif outcome == "known":
