@@ -766,7 +766,8 @@ target has room for its whole response packet, and a write only once its B
 has a place in the response queue of its lane. The target therefore never
 holds RREADY or BREADY low. Each response lane has its own queue, and the
 target injects from whichever lane holds a credit, so a stall on one lane
-never holds the responses of the other. Within a lane, write responses leave
+never holds the responses of the other. When both lanes have a flit and a
+credit, the target sends from the two lanes in turn, one flit each. Within a lane, write responses leave
 in the order the memory returned them.
 
 Ordering rules

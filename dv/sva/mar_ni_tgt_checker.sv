@@ -249,6 +249,30 @@ module mar_ni_tgt_checker (
   assert property (@(posedge clk) disable iff (!checking) (lane_out_valid & m_flit_credit) != 2'b00 |-> m_flit_valid)
   else $error("a response lane with a credit is held by the other lane");
 
+  // Track the lane taken the last time both lanes could send
+  logic [1:0] lane_ready_to_send;
+  logic contended;
+  logic turn_seen;
+  logic last_turn;
+
+  assign lane_ready_to_send = lane_out_valid & m_flit_credit;
+  assign contended = (lane_ready_to_send == 2'b11) && m_flit_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_seen <= 1'b0;
+      last_turn <= 1'b0;
+    end else if (contended) begin
+      turn_seen <= 1'b1;
+      last_turn <= m_flit_lane;
+      if (turn_seen) mar_tb_pkg::mar_probe::lane_turns++;
+    end
+  end
+
+  a_lane_turns :
+  assert property (@(posedge clk) disable iff (!checking) contended && turn_seen |-> m_flit_lane != last_turn)
+  else $error("response lane %0d sent twice in a row while both lanes could send", m_flit_lane);
+
   a_no_send_without_credit :
   assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> m_flit_credit[m_flit_lane])
   else $error("response flit offered on a lane without a credit");

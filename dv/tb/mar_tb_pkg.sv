@@ -115,6 +115,9 @@ package mar_tb_pkg;
     static longint other_lane_heads[64][2];
     static longint response_heads[64][2];
 
+    // Count target flits sent while both response lanes could send
+    static longint lane_turns = 0;
+
     // Count protocol checks on the AXI ports
     static longint axi_handshakes = 0;
 

@@ -108,6 +108,7 @@ class mar_tests;
     env.progress($sformatf("%0d heads checked by the route checkers", mar_probe::heads_checked));
     env.progress($sformatf("%0d AXI handshakes checked by the protocol checkers", mar_probe::axi_handshakes));
     mar_cover::report();
+    env.progress($sformatf("%0d target flits sent while both response lanes could send", mar_probe::lane_turns));
     if (mar_log::errors == 0) $display("PASS %s", name);
     else $display("FAIL %s: %0d errors, first: %s", name, mar_log::errors, mar_log::first_error);
   endtask
@@ -162,6 +163,7 @@ class mar_tests;
       "error_log": error_log();
       "counters": counters();
       "regulator": regulator();
+      "target_lane_turns": target_lane_turns();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -1646,4 +1648,28 @@ class mar_tests;
       env.mesh_cycles(8);
     end
   endtask
+
+  // Load one target from four tiles on both response lanes and count its turns
+  task target_lane_turns();
+    int target = env.node(1, 1);
+    int sources[4];
+    longint turns;
+    sources = '{env.node(0, 1), env.node(2, 1), env.node(1, 0), env.node(1, 2)};
+    env.progress($sformatf("four tiles read and write tile %0d over four groups each", target));
+    turns = mar_probe::lane_turns;
+    feeding = 1;
+    foreach (sources[index]) begin
+      start_feed(sources[index], 0, mar_ref_model::tile_address(target, 40'h4_0000 + 40'(index * 40'h2000)), 1, 4, 15, 8);
+      start_feed(sources[index], 1, mar_ref_model::tile_address(target, 40'h4_8000 + 40'(index * 40'h2000)), 5, 4, 0, 8);
+    end
+    env.mesh_cycles(3000);
+    feeding = 0;
+    turns = mar_probe::lane_turns - turns;
+
+    // Every target checker asserts the alternation, so the test only has to show contention
+    env.progress($sformatf("%0d response flits sent while both lanes of a target could send", turns));
+    if (turns < 20)
+      mar_log::error($sformatf("only %0d response flits met a ready flit on the other lane, so the case was not reached", turns));
+  endtask
+
 endclass

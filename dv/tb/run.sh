@@ -54,6 +54,7 @@ quick_tests=(
   "error_log 3 error_log"
   "counters 3 counters"
   "regulator 3 regulator"
+  "target_lane_turns 3 target_lane_turns"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
