@@ -35,7 +35,7 @@ ci:
 	for stage in $(CI_STAGES); do \
 	  start=$$(date +%s); \
 	  echo "ci: stage $$stage"; \
-	  if $(MAKE) --no-print-directory $$stage CI_RUN=1; then verdict=passed; else verdict=FAILED; failed="$$failed $$stage"; fi; \
+	  if $(MAKE) --no-print-directory -j$(JOBS) $$stage CI_RUN=1; then verdict=passed; else verdict=FAILED; failed="$$failed $$stage"; fi; \
 	  echo "ci: stage $$stage $$verdict in $$(( $$(date +%s) - start )) s"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci: failed stages:$$failed"; exit 1; fi; \
@@ -64,11 +64,13 @@ else
 TEST_ENV := TB_VFLAGS="$(TB_GROUPS)"
 endif
 
-# Run both suites even when the first fails, so that every result is reported
+# Run both suites side by side, since the unit tests run one at a time, and report
+# every result even when one suite fails
 test:
-	@status=0; \
-	$(MAKE) --no-print-directory test-unit || status=1; \
+	@($(MAKE) --no-print-directory test-unit 2>&1 | sed -u 's/^/unit: /'; exit $${PIPESTATUS[0]}) & unit=$$!; \
+	status=0; \
 	$(MAKE) --no-print-directory test-top || status=1; \
+	wait $$unit || status=1; \
 	exit $$status
 
 test-unit:
@@ -102,11 +104,13 @@ model:
 	@$(MAKE) -s -C model model
 
 # Planted test bugs: run the enabled rows of the mutant table. The copies build with the
-# test stage's flags so that ccache serves every file the fault does not touch.
+# test stage's flags so that ccache serves every file the fault does not touch, and the
+# stage reports its own hit rate from a log, since the cache may be shared.
+mutants: export CCACHE_STATSLOG := $(abspath $(BUILD))/mutants-ccache.log
 mutants:
-	@$(if $(OBJCACHE),ccache --zero-stats > /dev/null)
+	@rm -f $(CCACHE_STATSLOG)
 	@JOBS=$(JOBS) TB_VFLAGS="$(COVERAGE_FLAGS) $(TB_GROUPS)" python3 scripts/mutants.py run; status=$$?; \
-	$(if $(OBJCACHE),echo "mutants: compiler cache during this stage"; ccache --show-stats | head -8;) exit $$status
+	$(if $(OBJCACHE),echo "mutants: compiler cache during this stage"; ccache --show-log-stats | head -6;) exit $$status
 
 mutants-draw:
 	@python3 scripts/mutants.py draw

@@ -8,8 +8,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -175,31 +177,45 @@ def run_one(row, work):
 
     suite, _, tests = row["test"].partition(" ")
     command = ["bash", "dv/%s/run.sh" % suite] + tests.split()
-    # Mutants already run side by side, so each one builds on a single job
+    listed = known_tests(SUITES.get(suite, suite))
+
+    # Run the test, each mutant on a single job since the mutants already run side by side, and
+    # stop at the first check that fires in a test not listed as failing, since that decides the row
     env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
-    try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env, timeout=1800)
-    except subprocess.TimeoutExpired:
+    process = subprocess.Popen(command, cwd=copy, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace", start_new_session=True)
+    timer = threading.Timer(1800, os.killpg, (process.pid, signal.SIGKILL))
+    timer.start()
+    lines = []
+    sections = []
+    current = []
+    for line in process.stdout:
+        lines.append(line.rstrip("\n"))
+        current.append(lines[-1])
+        verdict = re.match(r"^(PASS|FAIL) ([^\s:]+)", lines[-1])
+        if verdict:
+            text = "\n".join(current)
+            sections.append((verdict.group(1), verdict.group(2), text))
+            current = []
+            if (verdict.group(1) == "FAIL" and verdict.group(2) not in listed and CHECK_FIRED.search(text) and
+                    not BUILD_FAILED.search(text)):
+                os.killpg(process.pid, signal.SIGTERM)
+                break
+    process.wait()
+    if not timer.is_alive():
         return "error", "%s, the test ran out of time" % note
-    output = result.stdout + result.stderr
+    timer.cancel()
+    sections.append(("", "", "\n".join(current)))
+    output = "\n".join(lines)
     for logged in re.findall(r"\(log in (\S+)\)", output):
         if os.path.exists(logged):
             with open(logged, errors="replace") as handle:
-                output += handle.read()
+                sections.append(("", "", handle.read()))
+            output += "\n" + sections[-1][2]
     with open(log, "w") as handle:
         handle.write(output)
 
     # Judge each test on its own output, leaving out the tests listed as failing without any fault
-    listed = known_tests(SUITES.get(suite, suite))
-    sections = []
-    current = []
-    for line in output.splitlines():
-        current.append(line)
-        verdict = re.match(r"^(PASS|FAIL) ([^\s:]+)", line)
-        if verdict:
-            sections.append((verdict.group(1), verdict.group(2), "\n".join(current)))
-            current = []
-    sections.append(("", "", "\n".join(current)))
     judged = "\n".join(text for state, name, text in sections if name not in listed)
     failed = [text for state, name, text in sections if state == "FAIL" and name not in listed]
 
@@ -210,8 +226,8 @@ def run_one(row, work):
         return "killed", note
     if failed:
         return "error", "%s, the test failed with no check firing (log in %s)" % (note, log)
-    if result.returncode != 0 and not re.search(r"^FAIL ", output, re.M):
-        return "error", "%s, the test exited with status %d and no verdict (log in %s)" % (note, result.returncode, log)
+    if process.returncode != 0 and not re.search(r"^FAIL ", output, re.M):
+        return "error", "%s, the test exited with status %d and no verdict (log in %s)" % (note, process.returncode, log)
     return "survived", note
 
 
