@@ -194,7 +194,7 @@ def run_one(row, work):
         current.append(lines[-1])
         verdict = re.match(r"^(PASS|FAIL) ([^\s:]+)", lines[-1])
         if verdict:
-            text = "\n".join(current)
+            text = "\n".join(current + [read_logs(line) for line in current])
             sections.append((verdict.group(1), verdict.group(2), text))
             current = []
             if (verdict.group(1) == "FAIL" and verdict.group(2) not in listed and CHECK_FIRED.search(text) and
@@ -205,15 +205,9 @@ def run_one(row, work):
     if not timer.is_alive():
         return "error", "%s, the test ran out of time" % note
     timer.cancel()
-    sections.append(("", "", "\n".join(current)))
-    output = "\n".join(lines)
-    for logged in re.findall(r"\(log in (\S+)\)", output):
-        if os.path.exists(logged):
-            with open(logged, errors="replace") as handle:
-                sections.append(("", "", handle.read()))
-            output += "\n" + sections[-1][2]
+    sections.append(("", "", "\n".join(current + [read_logs(line) for line in current])))
     with open(log, "w") as handle:
-        handle.write(output)
+        handle.write("\n".join(text for state, name, text in sections))
 
     # Judge each test on its own output, leaving out the tests listed as failing without any fault
     judged = "\n".join(text for state, name, text in sections if name not in listed)
@@ -226,9 +220,19 @@ def run_one(row, work):
         return "killed", note
     if failed:
         return "error", "%s, the test failed with no check firing (log in %s)" % (note, log)
-    if process.returncode != 0 and not re.search(r"^FAIL ", output, re.M):
+    if process.returncode != 0 and not any(state == "FAIL" for state, name, text in sections):
         return "error", "%s, the test exited with status %d and no verdict (log in %s)" % (note, process.returncode, log)
     return "survived", note
+
+
+def read_logs(line):
+    """The text of the logs a line points to, so that they count with the test that wrote it."""
+    text = ""
+    for logged in re.findall(r"\(log in (\S+)\)", line):
+        if os.path.isfile(logged):
+            with open(logged, errors="replace") as handle:
+                text += handle.read()
+    return text
 
 
 def prove(row, work, copy, path, note, log, tool, check):

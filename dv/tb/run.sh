@@ -158,7 +158,8 @@ run_one() {
   started=$(date +%s)
   {
     echo "tbv: running $name (${size}x${size}, seed $seed)"
-    (cd "$build" && timeout "${TEST_TIMEOUT:-900}" "$(build_dir "$size")/mar_tb" +TEST="$task" +LABEL="$name" \
+    # Flush every line, so that a run cut off by the time limit still shows the checks that fired
+    (cd "$build" && timeout "${TEST_TIMEOUT:-900}" stdbuf -oL "$(build_dir "$size")/mar_tb" +TEST="$task" +LABEL="$name" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+coverage+file+"$build/coverage/$name.dat" \
       "$@" ${TB_PLUSARGS:-}) > "$log" 2>&1
     echo "  run time $(( $(date +%s) - started )) s"
