@@ -71,7 +71,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Line and branch coverage of the RTL | 90% each | 99.9% of lines (1,728 of 1,730), 96.9% of branches (4,893 of 5,047), no exclusion; every cover property and every cover point of the tests hit | `make coverage` |
 | SymbiYosys proofs | | 10 passed in 664 s on 8 cores: allocator exclusivity unbounded (pdr), reorder-buffer release order by k-induction, whole-router credit conservation, exclusivity and order bounded at depth 9 to 10, release progress bounded at depth 11 (`formal/README.rst` gives why those depths cover the credit loop and the buffers) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
-| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 3 proved equivalent (rows 12 and 28 with eqy, row 18 with a SymbiYosys miter), 2 waived (rows 7 and 9), 1 error (row 30, see known issues); rows 16 and 21 were killed in a second run of those rows, with their whole unit suites; rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants`, `python3 scripts/mutants.py run 16 21 30` |
+| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 25 killed, 3 proved equivalent (rows 12 and 28 with eqy, row 18 with a SymbiYosys miter), 2 waived (rows 7 and 9); rows 16, 21 and 30 were settled in a second run of those rows (16 and 21 on their whole unit suites, 30 once its log was line-buffered); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants`, `python3 scripts/mutants.py run 16 21 30` |
 | CI parts on two cores (`taskset -c 6,7`, each stage run on its own, empty HOME and ccache for everything but the mutants, which used a cache warm from the 3x3 builds; the machine was shared and a second two-core job ran on the same cores, so wall times are upper bounds) | under two hours on 2 cores, aiming at half an hour | CPU time (user and sys): lint 186 s, elab 41 s, router testbench build and 59 tests 233 s, reorder buffer testbenches 269 s, clock crossing 138 s, 3x3 coverage build and `smoke_rw` 1,160 s, the other 42 tests of the 3x3 set 489 s, formal 956 s (1,562 s wall, with `router_exclusive` cut off by its 1,200 s limit), mutant stage 3,549 s (2,606 s wall on 2 jobs, 90.7% cache hits, 1,077 s of it in row 30). Not measured on two cores: the 6x6 coverage build and its four tests (the machine-wide 6x6 build lock stayed taken by other builds) and coverage. Not yet shown to fit | `make lint`, `make elab`, each suite's `run.sh`, `make formal`, `make mutants` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
@@ -112,7 +112,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | CI is not yet shown to fit two cores | The parts measured on two cores add up to about 2,300 s of CPU time for the test stage without its 6x6 build and tests, and 3,549 s for the mutant stage, so the whole run exceeds the half-hour aim on two cores before the 6x6 build and the proofs are counted. The 6x6 build, coverage and formal were not measured on two cores. |
-| Mutant row 30 is not settled | With the regulator's reset inverted, the `regulator` test stops making progress after enabling the write regulator and runs into its 900 s wall-clock limit with no check fired, which is no kill. The test needs a cycle limit of its own on each regulator phase. |
+| Mutant row 30 costs 15 minutes | With the regulator's reset inverted, the `regulator` test's idle watchdog and rate check fire, but the test goes on until its 900 s wall-clock limit. The test needs to stop at its first error. |
 | `router_exclusive` can exceed its time limit on two shared cores | On two cores shared with another two-core job, the proof was cut off at the 1,200 s limit of `formal/run.sh` and failed, while the other nine proofs passed. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
