@@ -38,7 +38,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped file list (`rtl/mesh.f`, `rtl/router.f`, `rtl/ni.f`); waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole mesh (2x2) and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | the unit testbenches (router, reorder buffer and request side, clock crossing), the 3x3 top-level set, one 6x6 random run and the three targets on a short window at 6x6 |
+| `make test` | the unit testbenches (router, reorder buffer and request side, clock crossing), the 3x3 top-level set, one 6x6 random run and the three targets on a short window at 6x6; the unit suites run beside the top-level ones, their lines marked `unit:` |
 | `make perf` | the performance measurements at 6x6 (`dv/tb/README.rst`, section Measurements) |
 | `make coverage` | the tests on coverage builds, then line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points (`dv/coverage/README.rst`) |
 | `make formal` | the SymbiYosys proofs (`formal/README.rst`) |
@@ -77,8 +77,9 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Line and branch coverage of the RTL | 90% each | 99.9% of lines (1,728 of 1,730), 96.9% of branches (4,893 of 5,047), no exclusion; every cover property and every cover point of the tests hit | `make coverage` |
 | SymbiYosys proofs | | 10 passed in 664 s on 8 cores: allocator exclusivity unbounded (pdr), reorder-buffer release order by k-induction, whole-router credit conservation, exclusivity and order bounded at depth 9 to 10, release progress bounded at depth 11 (`formal/README.rst` gives why those depths cover the credit loop and the buffers) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
-| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
+| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 25 killed, 3 proved equivalent (rows 12 and 28 with eqy, row 18 with a SymbiYosys miter), 2 waived (rows 7 and 9); rows 16, 21 and 30 were settled in a second run of those rows (16 and 21 on their whole unit suites, 30 once its log was line-buffered); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants`, `python3 scripts/mutants.py run 16 21 30` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
+| CI parts on two cores (`taskset -c 6,7`, each stage run on its own, empty HOME and ccache for everything but the mutants, which used a cache warm from the 3x3 builds; the machine was shared and a second two-core job ran on the same cores, so wall times are upper bounds) | under two hours on 2 cores, aiming at half an hour | CPU time (user and sys): lint 186 s, elab 41 s, router testbench build and 59 tests 233 s, reorder buffer testbenches 269 s, clock crossing 138 s, 3x3 coverage build and `smoke_rw` 1,160 s, the other 42 tests of the 3x3 set 489 s, formal 956 s (1,562 s wall, with `router_exclusive` cut off by its 1,200 s limit), mutant stage 3,549 s (2,606 s wall on 2 jobs, 90.7% cache hits, 1,077 s of it in row 30). Not measured on two cores: the 6x6 coverage build and its four tests (the machine-wide 6x6 build lock stayed taken by other builds) and coverage. Not yet shown to fit | `make lint`, `make elab`, each suite's `run.sh`, `make formal`, `make mutants` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router and 2x2 interface netlists from commit 5084ddc | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 268 s to build and run | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run: Verilator needs more than 9.5 GB for the two netlists (about 23 KB per cell instance, from lint runs) and 6 GB were free | `make gates` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +297 ps flop to flop, 219,384 cells, 37,779 flop bits | `make synth` (router run, `syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc`) |
@@ -117,7 +118,9 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because Verilator needs more than 9.5 GB for the router and interface netlists (about 23 KB per cell instance) and this machine had 6 GB free. A lint run of the whole gate-level mesh was killed at 9.5 GB. It needs a machine with more memory. |
 | Router exclusivity proof not timed on an idle machine since the congestion report was added | With the report as a free input of the proof harness, `router_exclusive` passed in 2,630 s under a machine load of about 30, after a first run timed out at the 1,200 s limit of `make formal` (`FORMAL_TIMEOUT=3600 bash formal/run.sh router_exclusive`). The other router proofs passed within the limit. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
-| Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
+| CI is not yet shown to fit two cores | The parts measured on two cores add up to about 2,300 s of CPU time for the test stage without its 6x6 build and tests, and 3,549 s for the mutant stage, so the whole run exceeds the half-hour aim on two cores before the 6x6 build and the proofs are counted. The 6x6 build, coverage and formal were not measured on two cores. |
+| Mutant row 30 costs 15 minutes | With the regulator's reset inverted, the `regulator` test's idle watchdog and rate check fire, but the test goes on until its 900 s wall-clock limit. The test needs to stop at its first error. |
+| `router_exclusive` can exceed its time limit on two shared cores | On two cores shared with another two-core job, the proof was cut off at the 1,200 s limit of `formal/run.sh` and failed, while the other nine proofs passed. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A four-cycle tile reset at a slow tile clock upsets the target | A trial of `r4_5_isolation_edge` with the target's reset held four mesh cycles at a tile clock ratio of 1.7 (about 2.4 tile cycles) reported `m_axi` AW withdrawn before AWREADY and, a few hundred cycles later, a B at the target with no outstanding write of its ID (`mar_ni_tgt_checker`). At a ratio of 2.3 the same pulse, below the two-edge minimum, gave the second error. It was seen on the build with the review row R4-5 fix and was not tried without it. The committed test holds the reset 20 cycles. Not yet diagnosed. |
