@@ -182,6 +182,8 @@ def run_one(row, work):
     # Run the test, each mutant on a single job since the mutants already run side by side, and
     # stop at the first check that fires in a test not listed as failing, since that decides the row
     env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
+    if suite == "tb":
+        env["TB_PLUSARGS"] = (env.get("TB_PLUSARGS", "") + " +STOP_ON_ERROR").strip()
     process = subprocess.Popen(command, cwd=copy, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, errors="replace", start_new_session=True)
     timer = threading.Timer(1800, os.killpg, (process.pid, signal.SIGKILL))

@@ -18,6 +18,14 @@ package mar_tb_pkg;
         $display("[%0t] ERROR %s", $time, message);
         printed++;
       end
+
+      // End the test at its first error when asked, as a mutant run needs only the verdict
+      if ($test$plusargs("STOP_ON_ERROR")) begin
+        string label = "test";
+        void'($value$plusargs("LABEL=%s", label));
+        $display("FAIL %s: stopped at the first error: %s", label, message);
+        $finish;
+      end
     endfunction
 
     static function void info(string message);
