@@ -10,7 +10,7 @@ def is_flop(cell_type):
 
 
 def is_macro(cell_type):
-    return cell_type.startswith("fakeram")
+    return cell_type.startswith(("fakeram", "fakeregfile"))
 
 
 def main():
