@@ -1,4 +1,6 @@
 +incdir+rtl/include
+rtl/common/mar_ram_tp_model.v
+rtl/common/mar_ram_tp.v
 rtl/common/mar_route_set.v
 rtl/router/mar_rt_rr.v
 rtl/router/mar_rt_arb.v

@@ -21,16 +21,18 @@ order: abc bmc3
 cover: smtbmc yices
 
 [script]
-exclusive: read_slang -D FORMAL -D EXCLUSIVE -I . mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
-credit: read_slang -D FORMAL -D CREDIT -I . mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
-order: read_slang -D FORMAL -D ORDER -I . mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
-cover: read_slang -D FORMAL -D COVER -I . mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
+exclusive: read_slang -D FORMAL -D EXCLUSIVE -I . mar_ram_tp_model.v mar_ram_tp.v mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
+credit: read_slang -D FORMAL -D CREDIT -I . mar_ram_tp_model.v mar_ram_tp.v mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
+order: read_slang -D FORMAL -D ORDER -I . mar_ram_tp_model.v mar_ram_tp.v mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
+cover: read_slang -D FORMAL -D COVER -I . mar_ram_tp_model.v mar_ram_tp.v mar_route_set.v mar_rt_rr.v mar_rt_arb.v mar_rt_age_key.v mar_rt_in.v mar_rt_route.v mar_rt_vca.v mar_rt_swa.v mar_router.v mar_router_formal.sv --top mar_router_formal
 prep -top mar_router_formal
 memory_map
 opt
 
 [files]
 ../../rtl/include/mar_defs.vh
+../../rtl/common/mar_ram_tp_model.v
+../../rtl/common/mar_ram_tp.v
 ../../rtl/common/mar_route_set.v
 ../../rtl/router/mar_rt_rr.v
 ../../rtl/router/mar_rt_arb.v

@@ -50,17 +50,36 @@ module mar_rt_in #(
 
   localparam [`MAR_CREDIT_W-1:0] LAST_SLOT = `MAR_VC_DEPTH - 1;
 
+  // Buffer rows are {vc, slot}, so two rows of every VC stay unused
+  localparam ROW_W = `MAR_VC_W + `MAR_CREDIT_W;
+  localparam ROWS = 1 << ROW_W;
+
+  // Head fields kept beside the buffer for the front copies
+  localparam F_MODE = `MAR_SET_W;
+  localparam F_STRICT = F_MODE + `MAR_MODE_W;
+  localparam F_PATH = F_STRICT + 1;
+  localparam F_PRIO = F_PATH + 1;
+  localparam F_TIME = F_PRIO + 1;
+  localparam FIELD_W = F_TIME + `MAR_TIME_W;
+
   localparam [1:0] VC_IDLE = 2'd0;
   localparam [1:0] VC_ROUTING = 2'd1;
   localparam [1:0] VC_ACTIVE = 2'd2;
 
   reg                      credit_valid_reg;
   reg  [    `MAR_VC_W-1:0] credit_vc_reg;
-  reg  [    `MAR_VC_W-1:0] read_vc_reg;
-  reg  [`MAR_CREDIT_W-1:0] read_slot_reg;
-
-  wire [  `MAR_FLIT_W-1:0] slot_data        [0:`MAR_NUM_VC-1];
+  wire [      FIELD_W-1:0] link_fields;
+  wire [`MAR_CREDIT_W-1:0] write_pointer    [0:`MAR_NUM_VC-1];
   wire [`MAR_CREDIT_W-1:0] read_pointer     [0:`MAR_NUM_VC-1];
+
+  assign link_fields = {
+    s_flit_data[`MAR_H_TIME],
+    s_flit_data[`MAR_H_PRIO],
+    s_flit_data[`MAR_H_PATH],
+    s_flit_data[`MAR_H_STRICT],
+    s_flit_data[`MAR_H_MODE],
+    s_flit_data[`MAR_H_SET]
+  };
 
   genvar v;
   genvar o;
@@ -68,7 +87,9 @@ module mar_rt_in #(
     for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
       localparam [`MAR_VC_W-1:0] VC_ID = v;
 
-      reg  [  `MAR_FLIT_W-1:0] store_reg         [0:`MAR_VC_DEPTH-1];
+      reg  [      FIELD_W-1:0] fields_reg        [0:`MAR_VC_DEPTH-1];
+      wire [      FIELD_W-1:0] next_fields;
+      wire [      FIELD_W-1:0] arriving_fields;
       reg  [`MAR_VC_DEPTH-1:0] head_bits_reg;
       reg  [`MAR_VC_DEPTH-1:0] tail_bits_reg;
       reg  [`MAR_CREDIT_W-1:0] write_pointer_reg;
@@ -109,10 +130,10 @@ module mar_rt_in #(
       assign read = sa_grant[v];
       assign leaving_tail = read && front_tail_reg;
 
-      // Store incoming flit
+      // Keep the head fields of every stored flit
       always @(posedge clk) begin
         if (write) begin
-          store_reg[write_pointer_reg] <= s_flit_data;
+          fields_reg[write_pointer_reg] <= link_fields;
         end
       end
 
@@ -152,10 +173,12 @@ module mar_rt_in #(
         end
       end
 
-      // Keep the front flit fields in flops to take the buffer read out of stage 1
+      // Keep the front flit fields in flops, refilled from the field copies or the link
       assign next_pointer = (read_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : read_pointer_reg + 1'b1;
       assign take_next = read && (count_reg > 3'd1);
       assign take_incoming = read ? (count_reg <= 3'd1) : (count_reg == {`MAR_CREDIT_W{1'b0}});
+      assign next_fields = fields_reg[next_pointer];
+      assign arriving_fields = (count_reg > 3'd1) ? next_fields : link_fields;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -166,17 +189,17 @@ module mar_rt_in #(
           front_head_reg <= 1'b0;
           front_tail_reg <= 1'b0;
         end else if (take_next) begin
-          front_set_reg <= store_reg[next_pointer][`MAR_H_SET];
-          front_mode_reg <= store_reg[next_pointer][`MAR_H_MODE];
-          front_strict_reg <= store_reg[next_pointer][`MAR_H_STRICT];
-          front_path_reg <= store_reg[next_pointer][`MAR_H_PATH];
+          front_set_reg <= next_fields[F_MODE-1:0];
+          front_mode_reg <= next_fields[F_STRICT-1:F_MODE];
+          front_strict_reg <= next_fields[F_STRICT];
+          front_path_reg <= next_fields[F_PATH];
           front_head_reg <= head_bits_reg[next_pointer];
           front_tail_reg <= tail_bits_reg[next_pointer];
         end else if (take_incoming) begin
-          front_set_reg <= s_flit_data[`MAR_H_SET];
-          front_mode_reg <= s_flit_data[`MAR_H_MODE];
-          front_strict_reg <= s_flit_data[`MAR_H_STRICT];
-          front_path_reg <= s_flit_data[`MAR_H_PATH];
+          front_set_reg <= link_fields[F_MODE-1:0];
+          front_mode_reg <= link_fields[F_STRICT-1:F_MODE];
+          front_strict_reg <= link_fields[F_STRICT];
+          front_path_reg <= link_fields[F_PATH];
           front_head_reg <= s_flit_head;
           front_tail_reg <= s_flit_tail;
         end
@@ -224,8 +247,8 @@ module mar_rt_in #(
       end
 
       // Find the head that would come to the front, from registers and the link only
-      assign arriving_time = (count_reg > 3'd1) ? store_reg[next_pointer][`MAR_H_TIME] : s_flit_data[`MAR_H_TIME];
-      assign arriving_prio = (count_reg > 3'd1) ? store_reg[next_pointer][`MAR_H_PRIO] : s_flit_data[`MAR_H_PRIO];
+      assign arriving_time = arriving_fields[FIELD_W-1:F_TIME];
+      assign arriving_prio = arriving_fields[F_PRIO];
       assign arriving_head = (count_reg > 3'd1) ? head_bits_reg[next_pointer] : (write && s_flit_head);
       assign new_head = (take_next || take_incoming) && arriving_head;
 
@@ -291,12 +314,12 @@ module mar_rt_in #(
       assign front_head[v] = front_head_reg;
       assign front_tail[v] = front_tail_reg;
 
-      assign slot_data[v] = store_reg[read_slot_reg];
+      assign write_pointer[v] = write_pointer_reg;
       assign read_pointer[v] = read_pointer_reg;
     end
   endgenerate
 
-  // Return credit and latch read slot
+  // Return credit
   reg                         grant_any;
   reg     [    `MAR_VC_W-1:0] grant_vc;
   reg     [`MAR_CREDIT_W-1:0] grant_slot;
@@ -319,23 +342,35 @@ module mar_rt_in #(
     if (!rst_n) begin
       credit_valid_reg <= 1'b0;
       credit_vc_reg <= {`MAR_VC_W{1'b0}};
-      read_vc_reg <= {`MAR_VC_W{1'b0}};
-      read_slot_reg <= {`MAR_CREDIT_W{1'b0}};
     end else begin
       credit_valid_reg <= grant_any;
       credit_vc_reg <= grant_vc;
-      if (grant_any) begin
-        read_vc_reg   <= grant_vc;
-        read_slot_reg <= grant_slot;
-      end
     end
   end
 
   assign s_credit_valid = credit_valid_reg;
   assign s_credit_vc = credit_vc_reg;
 
-  // Read the granted flit in stage 2. Its credit is already on the way back, but the
-  // upstream router cannot refill the slot before the credit loop closes.
-  assign read_data = slot_data[read_vc_reg];
+  // Buffer the flits of all four VCs in one register file
+  wire [ROW_W-1:0] write_row;
+  wire [ROW_W-1:0] read_row;
+
+  assign write_row = {s_flit_vc, write_pointer[s_flit_vc]};
+  assign read_row  = {grant_vc, grant_slot};
+
+  // Address the granted slot in stage 1, so that its flit is on read_data in stage 2
+  mar_ram_tp #(
+      .DEPTH (ROWS),
+      .WIDTH (`MAR_FLIT_W),
+      .ADDR_W(ROW_W)
+  ) u_buffer (
+      .clk       (clk),
+      .write     (s_flit_valid),
+      .write_addr(write_row),
+      .write_data(s_flit_data),
+      .read      (grant_any),
+      .read_addr (read_row),
+      .read_data (read_data)
+  );
 
 endmodule
