@@ -113,7 +113,7 @@ mutants-draw:
 
 # Synthesis and timing of the router, the interface and the whole mesh
 synth:
-	@SYN_OUT=$(BUILD)/syn/mar_router bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
+	@SYN_OUT=$(BUILD)/syn/mar_router SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeregfile_32x46" bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
 	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeram7_64x256 fakeram7_256x32" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
 	@SYN_OUT=$(BUILD)/syn/mar_mesh bash syn/mesh.sh rtl/mesh.f $(BUILD)/syn/mar_router $(BUILD)/syn/mar_ni
 
