@@ -21,7 +21,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop, flit buffers on two-port register-file macros | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
@@ -73,7 +73,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 24 killed, 2 proved equivalent with eqy (rows 12 and 28), 2 waived (rows 7 and 9), 2 surviving and listed (rows 18 and 33); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +228 ps flop to flop, 223,211 cells, 37,747 flop bits | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +288 ps flop to flop, 45,144 cells, 6,267 flop bits, 35 macros | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
@@ -83,10 +83,10 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
 | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 5 | 205,820 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
-| `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
-| `mar_rt_vca` | 1 | 5,941 | 220 | 0 | VC allocation ranked by age key |
-| `mar_rt_route` | 1 | 3,228 | 24 | 0 | selection, congestion measure and next-hop set |
+| `mar_rt_in` | 5 | 27,797 | 4,395 | 35 | four VCs of six 288-bit flits per port in seven 32x46 register-file macros, and the head fields of every slot in flops for the front copies |
+| `mar_rt_swa` | 1 | 7,695 | 1,552 | 0 | 5x5 crossbar and output registers |
+| `mar_rt_vca` | 1 | 5,942 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 3,173 | 24 | 0 | selection, congestion measure and next-hop set |
 | `mar_ni_rob` | 1 | 87,969 | 13,100 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
 | `mar_ni_tgt` | 1 | 65,296 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 51,777 | 9,731 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
@@ -107,7 +107,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `reset_short_pulses` fails after a two-cycle tile reset | The s_axi protocol checker reports R withdrawn before RREADY inside the tile's own synchronized reset, which AXI allows, so the checker's reset window is the likely fault; not yet confirmed. |
 | Review rows R4-1 and R4-5 are not fixed | The QoS bonus is added before the age is bucketed, so above an age of 128 it rarely changes the key. A B or last R beat taken by the target in the cycle before isolation is answered SLVERR. |
 | Interface misses 2.353 ns by 1,749 ps before placement | The worst paths run from the request side's read split through the reorder buffer's slot allocation (start bank, free counts and slot run), back into the request side's issue decision and into the allocation's list update. The per-slot allocation added to fix review row R4-2 made this one combinational path; its units were checked alone, but not together in `mar_ni`. The regulator (-766 ps) sits on the same issue signal. The fix is to register the slot run and start bank a cycle ahead. |
-| Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
+| Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables and the request side's outstanding tables are the largest parts. The router is within its plan, at 45,144 cells, since its flit buffers moved onto register-file macros. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
