@@ -76,7 +76,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +288 ps flop to flop, 45,144 cells, 6,267 flop bits, 35 macros | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +759 ps, +1,207 ps, +619 ps | `make synth` |
 | 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
 
 Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's cells include its submodules):
@@ -110,6 +110,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables and the request side's outstanding tables are the largest parts. The router is within its plan, at 45,144 cells, since its flit buffers moved onto register-file macros. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
+| `router_exclusive` not yet proved with the register-file buffers | On a machine loaded by other work the proof reached depth 7 of 9 in 3,000 s and timed out. Its proof model has the same size as before the buffers moved (3,494 registers, 73,186 AND gates), because flit data lies outside its cone, and the previous RTL ran at the same pace beside it. `router_order`, `router_credit` and `router_cover` passed at their depths. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
