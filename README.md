@@ -111,7 +111,6 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level simulation | The synthesized netlist has not been run through a top-level test or started from X in Icarus. |
 | `router_exclusive` not yet proved with the register-file buffers | On a machine loaded by other work the proof reached depth 7 of 9 in 3,000 s and timed out. Its proof model has the same size as before the buffers moved (3,494 registers, 73,186 AND gates), because flit data lies outside its cone, and the previous RTL ran at the same pace beside it. `router_order`, `router_credit` and `router_cover` passed at their depths. |
-| `target_latency_6x6` not yet run with the register-file buffers | The 6x6 testbench build did not finish on the loaded machine. The router testbench's latency tests (3 cycles per flit and 2 per credit, every input to every output) pass, and the 3x3 top-level set passes apart from its three listed failures. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | Mutant rows 18 and 33 survive | Row 18: a release list's head pointer is written at its group's first push before it is read, so its reset value is never observed; an eqy proof did not converge within 35 minutes. Row 33: no test yet checks how the target alternates between two ready response lanes. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
