@@ -21,7 +21,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure that takes the smaller of the local room and the room the next router reports for the link beyond, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure that takes the smaller of the local room and the room the next router reports for the link beyond, flit buffers on two-port register-file macros, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
@@ -82,20 +82,20 @@ Every figure below names the make target that measured it. Simulation figures ar
 | CI parts on two cores (`taskset -c 6,7`, each stage run on its own, empty HOME and ccache for everything but the mutants, which used a cache warm from the 3x3 builds; the machine was shared and a second two-core job ran on the same cores, so wall times are upper bounds) | under two hours on 2 cores, aiming at half an hour | CPU time (user and sys): lint 186 s, elab 41 s, router testbench build and 59 tests 233 s, reorder buffer testbenches 269 s, clock crossing 138 s, 3x3 coverage build and `smoke_rw` 1,160 s, the other 42 tests of the 3x3 set 489 s, formal 956 s (1,562 s wall, with `router_exclusive` cut off by its 1,200 s limit), mutant stage 3,549 s (2,606 s wall on 2 jobs, 90.7% cache hits, 1,077 s of it in row 30). Not measured on two cores: the 6x6 coverage build and its four tests (the machine-wide 6x6 build lock stayed taken by other builds) and coverage. Not yet shown to fit | `make lint`, `make elab`, each suite's `run.sh`, `make formal`, `make mutants` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router and 2x2 interface netlists from commit 5084ddc | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 268 s to build and run | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run: Verilator needs more than 9.5 GB for the two netlists (about 23 KB per cell instance, from lint runs) and 6 GB were free | `make gates` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +297 ps flop to flop, 219,384 cells, 37,779 flop bits | `make synth` (router run, `syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc`) |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +288 ps flop to flop, 45,144 cells, 6,267 flop bits, 35 macros | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -12 ps, 1 failing endpoint, missed; 251,259 cells, 44,131 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +312 ps | `make synth` |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +759 ps, +1,207 ps, +619 ps | `make synth` |
 | 6x6 mesh: mesh clock ports, tile clocks, hold | | +141 ps, +269 ps, +3 ps | `make synth` |
 
 Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's cells include its submodules):
 
 | unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
 | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 5 | 201,803 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
-| `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
-| `mar_rt_vca` | 1 | 5,879 | 220 | 0 | VC allocation ranked by age key |
-| `mar_rt_route` | 1 | 3,484 | 56 | 0 | selection, congestion measure and report, next-hop set |
+| `mar_rt_in` | 5 | 27,797 | 4,395 | 35 | four VCs of six 288-bit flits per port in seven 32x46 register-file macros, and the head fields of every slot in flops for the front copies |
+| `mar_rt_swa` | 1 | 7,695 | 1,552 | 0 | 5x5 crossbar and output registers |
+| `mar_rt_vca` | 1 | 5,942 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 3,173 | 24 | 0 | selection, congestion measure and next-hop set |
 | `mar_ni_rob` | 1 | 88,901 | 13,117 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
 | `mar_ni_tgt` | 1 | 65,065 | 11,657 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 52,311 | 9,788 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
@@ -113,10 +113,11 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | `reset_short_pulses` not yet passing with the corrected checker | The design drops RVALID only in its own synchronized reset, and the protocol checker now holds each side of a port to its own reset. A first version of that change reported withdrawals at power-on from the random state ahead of the first reset, and the version that waits for the synchronizer to fill has not been run at the top level. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | The limit is the fast tile's read table, not the reorder buffer. One AXI ID toward one tile is one ordering group, which keeps its LANE while in flight, and the target holds at most 3 read packets per lane. In the test every fast packet went on lane 1 and held its target entry for 81 mesh cycles (AR crossing, 40-cycle memory, 16 beats, R crossing, 9-flit injection), so 3 x 16 / 81 = 0.59 beats per cycle. Even with no crossing or injection time the specification's limits allow one group 3 x 16 / (40 + 16) = 0.857, so the test's 0.9 cannot be met by one ID. The earlier 0.863 is above that bound, which suggests the group then emptied between reads and restarted on the other lane. |
 | Interface misses 2.353 ns by 12 ps before placement | A read issue no longer runs through the burst split or the slot arithmetic. Each piece is cut a cycle ahead, the longest fit per bank is registered, both handle picks are formed from flops, and the regulator selects its allow on the charge last. This took the mesh clock from -1,749 ps (12,089 failing endpoints) to -303 ps (15), with no added issue latency. The split then selected a precomputed window increment for the next address (a Yosys SAT miter proves it equivalent), which gave -12 ps with one failing endpoint, the top bit of the next address after the first piece (`rd_after_addr_reg`). Synthesis merged the increment back into a carry chain behind the piece size, so that path still runs from the AR stage through the whole split. Cutting the first piece from the AR stage a cycle earlier, or registering the window increment there, is the next step. The link outputs (+144 to +147 ps) and APB PSLVERR (+120 ps) stay under a 150 ps margin, because they leave straight from flops into the link budget or through the zero-wait-state APB decode. |
-| Router and interface are about twice the planned cell count | The router's flit buffers (6,912 bits per input port) sit in flops with a hold multiplexer per bit, over the 4,096-bit macro rule; a 1R1W register-file macro would remove most of them. The reorder buffer's per-slot tables and the request side's outstanding tables are the next largest. |
+| Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables and the request side's outstanding tables are the largest parts. The router is within its plan, at 45,144 cells, since its flit buffers moved onto register-file macros. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
 | No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because Verilator needs more than 9.5 GB for the router and interface netlists (about 23 KB per cell instance) and this machine had 6 GB free. A lint run of the whole gate-level mesh was killed at 9.5 GB. It needs a machine with more memory. |
 | Router exclusivity proof not timed on an idle machine since the congestion report was added | With the report as a free input of the proof harness, `router_exclusive` passed in 2,630 s under a machine load of about 30, after a first run timed out at the 1,200 s limit of `make formal` (`FORMAL_TIMEOUT=3600 bash formal/run.sh router_exclusive`). The other router proofs passed within the limit. |
+| `router_exclusive` not yet proved with the register-file buffers | On a machine loaded by other work the proof reached depth 7 of 9 in 3,000 s and timed out. Its proof model has the same size as before the buffers moved (3,494 registers, 73,186 AND gates), because flit data lies outside its cone, and the previous RTL ran at the same pace beside it. `router_order`, `router_credit` and `router_cover` passed at their depths. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
 | CI is not yet shown to fit two cores | The parts measured on two cores add up to about 2,300 s of CPU time for the test stage without its 6x6 build and tests, and 3,549 s for the mutant stage, so the whole run exceeds the half-hour aim on two cores before the 6x6 build and the proofs are counted. The 6x6 build, coverage and formal were not measured on two cores. |
 | Mutant row 30 costs 15 minutes | With the regulator's reset inverted, the `regulator` test's idle watchdog and rate check fire, but the test goes on until its 900 s wall-clock limit. The test needs to stop at its first error. |
