@@ -176,7 +176,7 @@ module mar_node_x_tb;
       .m_flit_data(),
       .m_credit_valid({`MAR_DIRS{1'b0}}),
       .m_credit_vc({(`MAR_DIRS * `MAR_VC_W) {1'b0}}),
-      .m_congestion({(`MAR_DIRS * 2) {`MAR_MEASURE_FULL}})
+      .m_congestion({`MAR_DIRS{`MAR_MEASURE_FULL}})
   );
 
   // Include the local link between router and interface, which has no port of its own

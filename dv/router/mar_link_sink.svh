@@ -8,7 +8,7 @@ class mar_link_sink;
   int max_extra;
   int stall_percent;
   bit hold[`MAR_NUM_VC];
-  int report[2];
+  int report;
   int occupancy[`MAR_NUM_VC];
   int owed_vc[$];
   longint owed_ready[$];
@@ -27,8 +27,7 @@ class mar_link_sink;
     end
     owed_vc.delete();
     owed_ready.delete();
-    report[0] = `MAR_MEASURE_FULL;
-    report[1] = `MAR_MEASURE_FULL;
+    report = `MAR_MEASURE_FULL;
     min_delay = 2;
     max_extra = 0;
     stall_percent = 0;
@@ -79,7 +78,7 @@ class mar_link_sink;
     vif.m_credit_valid[port] = credit_valid;
     vif.m_credit_vc[port] = credit_vc;
 
-    // Report the room of the neighbor's output beyond this link
-    vif.m_congestion[port] = {report[1][`MAR_CLASS_CREDIT_W-1:0], report[0][`MAR_CLASS_CREDIT_W-1:0]};
+    // Report the class-1 room of the neighbor's output beyond this link
+    vif.m_congestion[port] = report[`MAR_CONG_W-1:0];
   endfunction
 endclass

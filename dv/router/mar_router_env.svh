@@ -109,7 +109,7 @@ class mar_router_env;
       sinks[p].clear();
       vif.m_credit_valid[p] = 1'b0;
       vif.m_credit_vc[p] = '0;
-      vif.m_congestion[p] = {2{`MAR_MEASURE_FULL}};
+      vif.m_congestion[p] = `MAR_MEASURE_FULL;
     end
     scoreboard.clear();
   endfunction

@@ -492,22 +492,33 @@ class mar_router_tests;
   function void release_all();
     for (int p = 0; p < `MAR_PORTS; p++) begin
       for (int v = 0; v < `MAR_NUM_VC; v++) env.sinks[p].hold[v] = 1'b0;
-      env.sinks[p].report[0] = `MAR_MEASURE_FULL;
-      env.sinks[p].report[1] = `MAR_MEASURE_FULL;
+      env.sinks[p].report = `MAR_MEASURE_FULL;
     end
   endfunction
 
   // Find a loose descriptor from the local input with two admissible outputs
   function int two_way(int kind);
+    return two_way_hops(kind, 0, 0);
+  endfunction
+
+  // Same, with exactly one (1) or at least two (2) hops left on each axis, or any (0)
+  function int two_way_hops(int kind, int x_hops, int y_hops);
     bit [`MAR_SET_W-1:0] set;
     int descriptor;
     int dst;
+    int dx;
+    int dy;
     foreach (env.candidates[`MAR_PORT_LOCAL][kind][i]) begin
       descriptor = env.candidates[`MAR_PORT_LOCAL][kind][i];
       dst = destination_of(descriptor);
       set = mar_route_model::admissible(kind_mode(kind), env.node_x, env.node_y, env.node_x,
                                         dst % MESH_X, dst / MESH_X);
-      if (mar_route_model::count_of(set) == 2) return descriptor;
+      dx = (dst % MESH_X > env.node_x) ? dst % MESH_X - env.node_x : env.node_x - dst % MESH_X;
+      dy = (dst / MESH_X > env.node_y) ? dst / MESH_X - env.node_y : env.node_y - dst / MESH_X;
+      if (mar_route_model::count_of(set) != 2) continue;
+      if ((x_hops == 1 && dx != 1) || (x_hops == 2 && dx < 2)) continue;
+      if ((y_hops == 1 && dy != 1) || (y_hops == 2 && dy < 2)) continue;
+      return descriptor;
     end
     return -1;
   endfunction
@@ -565,10 +576,8 @@ class mar_router_tests;
 
     // Report a saturated link beyond a neighbor while its own buffer stays empty
     env.set_threshold(threshold);
-    env.sinks[y_port].report[`MAR_CLASS_RSP] = remote_y;
-    env.sinks[x_port].report[`MAR_CLASS_RSP] = remote_x;
-    env.sinks[y_port].report[`MAR_CLASS_REQ] = 0;
-    env.sinks[x_port].report[`MAR_CLASS_REQ] = 0;
+    env.sinks[y_port].report = remote_y;
+    env.sinks[x_port].report = remote_x;
     env.run(4);
 
     packet.expect_port = expect_y ? y_port : x_port;
@@ -588,10 +597,10 @@ class mar_router_tests;
     int strict0;
     int strict1;
     int odd_even;
-    loose = two_way(KIND_DP_LOOSE);
-    strict0 = two_way(KIND_DP_STRICT0);
-    strict1 = two_way(KIND_DP_STRICT1);
-    odd_even = two_way(KIND_OE_LOOSE);
+    loose = two_way_hops(KIND_DP_LOOSE, 2, 2);
+    strict0 = two_way_hops(KIND_DP_STRICT0, 2, 2);
+    strict1 = two_way_hops(KIND_DP_STRICT1, 2, 2);
+    odd_even = two_way_hops(KIND_OE_LOOSE, 2, 2);
     if (loose < 0 || strict0 < 0 || strict1 < 0 || odd_even < 0) begin
       mar_log::error("fallback_remote: no two-way route from this node");
       return;
@@ -630,7 +639,7 @@ class mar_router_tests;
     bit [`MAR_SET_W-1:0] set;
     int y_port;
     int x_port;
-    loose = two_way(KIND_DP_LOOSE);
+    loose = two_way_hops(KIND_DP_LOOSE, 2, 2);
     if (loose < 0) begin
       mar_log::error("fallback_remote_local: no two-way route from this node");
       return;
@@ -648,18 +657,83 @@ class mar_router_tests;
       packet.build(env.node_x, env.node_y);
       env.set_threshold(8);
       hold_credits(y_port, 6);
-      env.sinks[x_port].report[`MAR_CLASS_RSP] = (k == 0) ? 7 : 5;
+      env.sinks[x_port].report = (k == 0) ? 7 : 5;
       env.run(10);
       packet.expect_port = (k == 0) ? x_port : y_port;
       env.send(packet);
       env.wait_flits(packet, 1, "remote and local");
       mar_log::info($sformatf("remote: room 6 on Y, report %0d on X, took %0s",
-                              env.sinks[x_port].report[`MAR_CLASS_RSP],
+                              env.sinks[x_port].report,
                               (packet.out_port == y_port) ? "Y" : "X"));
       release_all();
       env.drain("remote and local");
       env.run(10);
     end
+  endtask
+
+  // One case against local room and reports, logging the hops left on each axis
+  task straight_case(int descriptor, bit path, int held_y, int report_y, int report_x,
+                     bit expect_y);
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int x_port;
+
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP,
+                           $urandom_range(1), $urandom_range(`MAR_PKT_FLITS), $urandom_range(1));
+    packet.path = path;
+    packet.build(env.node_x, env.node_y);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+
+    // Settle the room and the reports before the head arrives
+    env.set_threshold(6);
+    if (held_y > 0) hold_credits(y_port, held_y);
+    env.sinks[y_port].report = report_y;
+    env.sinks[x_port].report = report_x;
+    env.run(10);
+
+    packet.expect_port = expect_y ? y_port : x_port;
+    env.send(packet);
+    env.wait_flits(packet, 1, "straight selection");
+    mar_log::info($sformatf("straight: to (%0d,%0d) path %0d, room %0d and report %0d on Y, report %0d on X, took %0s",
+                            packet.dst_x, packet.dst_y, path, 2 * `MAR_VC_DEPTH - held_y, report_y,
+                            report_x, (packet.out_port == y_port) ? "Y" : "X"));
+    release_all();
+    env.drain("straight selection");
+    env.run(10);
+  endtask
+
+  // A report counts only for a head with two or more hops left on that output's axis
+  task fallback_straight();
+    int y_turn;
+    int x_turn;
+    int both_straight;
+    y_turn = two_way_hops(KIND_DP_LOOSE, 2, 1);
+    x_turn = two_way_hops(KIND_DP_LOOSE, 1, 2);
+    both_straight = two_way_hops(KIND_DP_LOOSE, 2, 2);
+    if (y_turn < 0 || x_turn < 0 || both_straight < 0) begin
+      mar_log::error("fallback_straight: this node lacks a two-way route with one hop left on an axis");
+      return;
+    end
+
+    // Preferred Y: a report of 0 moves the head only when it goes on north or south
+    straight_case(y_turn, 0, 0, 0, 12, 1);
+    straight_case(both_straight, 0, 0, 0, 12, 0);
+
+    // Preferred X: the same on east or west
+    straight_case(x_turn, 1, 0, 12, 0, 0);
+    straight_case(both_straight, 1, 0, 12, 0, 1);
+
+    // Other axis: room 3 on Y against a report of 2 on X
+    straight_case(x_turn, 0, 9, 12, 2, 0);
+    straight_case(both_straight, 0, 9, 12, 2, 1);
+
+    // Other axis: a report of 3 on X against a report of 2 on Y
+    straight_case(y_turn, 1, 0, 2, 3, 1);
+    straight_case(both_straight, 1, 0, 2, 3, 0);
   endtask
 
   // The report on each input is the room of the output straight ahead, a cycle later
@@ -678,17 +752,15 @@ class mar_router_tests;
         count = counts[k];
         hold_credits(ahead, count);
         env.run(4);
-        for (int cls = 0; cls < 2; cls++) begin
-          expected = (cls == `MAR_CLASS_RSP) ? 2 * `MAR_VC_DEPTH - count : 2 * `MAR_VC_DEPTH;
-          seen = int'(env.vif.s_congestion[in_port][cls*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W]);
-          if (seen != expected)
-            mar_log::error($sformatf("report on input %0d class %0d: %0d with %0d credits held at output %0d, expected %0d",
-                                     in_port, cls, seen, count, ahead, expected));
-        end
+        expected = 2 * `MAR_VC_DEPTH - count;
+        seen = int'(env.vif.s_congestion[in_port]);
+        if (seen != expected)
+          mar_log::error($sformatf("report on input %0d: %0d with %0d credits held at output %0d, expected %0d",
+                                   in_port, seen, count, ahead, expected));
         release_all();
         env.drain("report");
         env.run(4);
-        seen = int'(env.vif.s_congestion[in_port][`MAR_CLASS_RSP*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W]);
+        seen = int'(env.vif.s_congestion[in_port]);
         if (seen != 2 * `MAR_VC_DEPTH)
           mar_log::error($sformatf("report on input %0d: %0d after the credits returned", in_port, seen));
         checked++;
@@ -1114,7 +1186,7 @@ class mar_router_tests;
 
       // Change a neighbor's report now and then
       if ($urandom_range(99) == 0)
-        env.sinks[$urandom_range(`MAR_PORTS - 1)].report[$urandom_range(1)] = $urandom_range(12);
+        env.sinks[$urandom_range(`MAR_PORTS - 1)].report = $urandom_range(12);
 
       if (env.scoreboard.flits_out != last_out) begin
         last_out = env.scoreboard.flits_out;
@@ -1206,6 +1278,7 @@ class mar_router_tests;
       "fallback_oe": fallback_oe();
       "fallback_remote": fallback_remote();
       "fallback_remote_local": fallback_remote_local();
+      "fallback_straight": fallback_straight();
       "congestion_report": congestion_report();
       "aging_prio_old": aging_prio_old();
       "fallback_parked": fallback_parked();

@@ -72,6 +72,8 @@ run fallback_remote_even +TEST=fallback_remote +X=2 +Y=1 +SEED=33 +verilator+see
 run fallback_remote_odd +TEST=fallback_remote +X=3 +Y=4 +SEED=34 +verilator+seed+34
 run fallback_remote_local_even +TEST=fallback_remote_local +X=4 +Y=2 +SEED=35 +verilator+seed+35
 run fallback_remote_local_odd +TEST=fallback_remote_local +X=1 +Y=3 +SEED=36 +verilator+seed+36
+run fallback_straight_even +TEST=fallback_straight +X=2 +Y=1 +SEED=39 +verilator+seed+39
+run fallback_straight_edge +TEST=fallback_straight +X=4 +Y=3 +SEED=40 +verilator+seed+40
 run congestion_report_centre +TEST=congestion_report +X=2 +Y=3 +SEED=37 +verilator+seed+37
 run congestion_report_corner +TEST=congestion_report +X=5 +Y=0 +SEED=38 +verilator+seed+38
 run same_column_centre +TEST=same_column +X=2 +Y=2 +SEED=10 +verilator+seed+10

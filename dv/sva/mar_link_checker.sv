@@ -37,9 +37,9 @@ module mar_link_checker (
   int held[2];
   int node;
 
-  // Bounds on each output's room in the previous cycle, per class
-  int room_most[`MAR_PORTS][2];
-  int room_least[`MAR_PORTS][2];
+  // Bounds on each output's class-1 room in the previous cycle
+  int room_most[`MAR_PORTS];
+  int room_least[`MAR_PORTS];
 
   // Start checking at the first reset, because the links carry random state before it
   bit armed = 0;
@@ -107,37 +107,32 @@ module mar_link_checker (
       end
       held[0] = 0;
       held[1] = 0;
-      foreach (room_most[port, cls]) begin
-        room_most[port][cls] = 2 * `MAR_VC_DEPTH;
-        room_least[port][cls] = 2 * `MAR_VC_DEPTH;
+      foreach (room_most[port]) begin
+        room_most[port] = 2 * `MAR_VC_DEPTH;
+        room_least[port] = 2 * `MAR_VC_DEPTH;
       end
       mar_probe::router_flits[node] = 0;
       mar_probe::router_credits[node] = 0;
       armed = 1;
     end else if (armed && mar_probe::checkers_on) begin
 
-      // Check each report against the free credits and held flits of the cycle before
+      // Check each class-1 report against the free credits and held flits of the cycle before
       for (int port = 1; port < `MAR_PORTS; port++) begin
         int ahead;
         int report;
         ahead = (port + 1) % `MAR_DIRS + 1;
-        for (int cls = 0; cls < 2; cls++) begin
-          report = int'(s_congestion[((port-1)*2+cls)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W]);
-          if (report > room_most[ahead][cls] || report < room_least[ahead][cls])
-            mar_log::error($sformatf("router (%0d,%0d) input %0d class %0d: report %0d outside %0d to %0d",
-                                     node_x, node_y, port, cls, report, room_least[ahead][cls],
-                                     room_most[ahead][cls]));
-          if (!edge_port(port) && int'(m_congestion[((port-1)*2+cls)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W])
-              > 2 * `MAR_VC_DEPTH)
-            mar_log::error($sformatf("router (%0d,%0d) output %0d class %0d: report above %0d", node_x,
-                                     node_y, port, cls, 2 * `MAR_VC_DEPTH));
-        end
+        report = int'(s_congestion[(port-1)*`MAR_CONG_W+:`MAR_CONG_W]);
+        if (report > room_most[ahead] || report < room_least[ahead])
+          mar_log::error($sformatf("router (%0d,%0d) input %0d: report %0d outside %0d to %0d", node_x,
+                                   node_y, port, report, room_least[ahead], room_most[ahead]));
+        if (!edge_port(port) && int'(m_congestion[(port-1)*`MAR_CONG_W+:`MAR_CONG_W]) > 2 * `MAR_VC_DEPTH)
+          mar_log::error($sformatf("router (%0d,%0d) output %0d: report above %0d", node_x, node_y, port,
+                                   2 * `MAR_VC_DEPTH));
       end
-      for (int port = 1; port < `MAR_PORTS; port++)
-        for (int cls = 0; cls < 2; cls++) begin
-          room_most[port][cls] = 2 * `MAR_VC_DEPTH - sent_out[port][cls*2] - sent_out[port][cls*2+1];
-          room_least[port][cls] = room_most[port][cls] > held[cls] ? room_most[port][cls] - held[cls] : 0;
-        end
+      for (int port = 1; port < `MAR_PORTS; port++) begin
+        room_most[port] = 2 * `MAR_VC_DEPTH - sent_out[port][`MAR_CLASS_RSP*2] - sent_out[port][`MAR_CLASS_RSP*2+1];
+        room_least[port] = room_most[port] > held[`MAR_CLASS_RSP] ? room_most[port] - held[`MAR_CLASS_RSP] : 0;
+      end
 
       for (int port = 0; port < `MAR_PORTS; port++) begin
 

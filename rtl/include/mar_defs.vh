@@ -43,8 +43,8 @@
 `define MAR_CREDIT_W 3
 `define MAR_CLASS_CREDIT_W 4
 
-// Congestion report on the reverse wires, one measure per class, class 1 high
-`define MAR_CONG_W 8
+// Congestion report on the reverse wires, class 1 only
+`define MAR_CONG_W 4
 `define MAR_MEASURE_FULL 4'd12
 
 // Flit

@@ -42,6 +42,7 @@ module mar_router (
   wire [                    VCS*`MAR_MODE_W-1:0] front_mode;
   wire [                                VCS-1:0] front_strict;
   wire [                                VCS-1:0] front_path;
+  wire [                              VCS*2-1:0] front_straight;
   wire [                                VCS-1:0] front_head;
   wire [                                VCS-1:0] front_tail;
 
@@ -102,6 +103,8 @@ module mar_router (
           .clk(clk),
           .rst_n(rst_n),
           .mesh_time(time_reg),
+          .node_x(node_x),
+          .node_y(node_y),
           .s_flit_valid(s_flit_valid[p]),
           .s_flit_vc(s_flit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
           .s_flit_head(s_flit_head[p]),
@@ -123,6 +126,7 @@ module mar_router (
           .front_mode(front_mode[p*`MAR_NUM_VC*`MAR_MODE_W+:`MAR_NUM_VC*`MAR_MODE_W]),
           .front_strict(front_strict[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
           .front_path(front_path[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
+          .front_straight(front_straight[p*`MAR_NUM_VC*2+:`MAR_NUM_VC*2]),
           .front_head(front_head[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
           .front_tail(front_tail[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
           .sa_request(sa_request[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
@@ -181,6 +185,7 @@ module mar_router (
       .front_mode(front_mode),
       .front_strict(front_strict),
       .front_path(front_path),
+      .front_straight(front_straight),
       .route_port(route_port),
       .out_head(out_head),
       .next_set(next_set)

@@ -8,6 +8,8 @@ module mar_rt_in #(
     input wire                   clk,
     input wire                   rst_n,
     input wire [`MAR_TIME_W-1:0] mesh_time,
+    input wire [`MAR_COORD_W-1:0] node_x,
+    input wire [`MAR_COORD_W-1:0] node_y,
 
     input  wire                   s_flit_valid,
     input  wire [  `MAR_VC_W-1:0] s_flit_vc,
@@ -32,6 +34,7 @@ module mar_rt_in #(
     output wire [  `MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
     output wire [              `MAR_NUM_VC-1:0] front_strict,
     output wire [              `MAR_NUM_VC-1:0] front_path,
+    output wire [            `MAR_NUM_VC*2-1:0] front_straight,
     output wire [              `MAR_NUM_VC-1:0] front_head,
     output wire [              `MAR_NUM_VC-1:0] front_tail,
 
@@ -61,6 +64,15 @@ module mar_rt_in #(
 
   wire [  `MAR_FLIT_W-1:0] slot_data        [0:`MAR_NUM_VC-1];
   wire [`MAR_CREDIT_W-1:0] read_pointer     [0:`MAR_NUM_VC-1];
+  wire [   `MAR_COORD_W:0] node_x_next;
+  wire [   `MAR_COORD_W:0] node_y_next;
+  wire [              1:0] incoming_straight;
+
+  // Flag the axes with two or more hops left, X in bit 0
+  assign node_x_next = {1'b0, node_x} + 1'b1;
+  assign node_y_next = {1'b0, node_y} + 1'b1;
+  assign incoming_straight[0] = ({1'b0, s_flit_data[`MAR_H_DST_X]} > node_x_next) || ({1'b0, node_x} > {1'b0, s_flit_data[`MAR_H_DST_X]} + 1'b1);
+  assign incoming_straight[1] = ({1'b0, s_flit_data[`MAR_H_DST_Y]} > node_y_next) || ({1'b0, node_y} > {1'b0, s_flit_data[`MAR_H_DST_Y]} + 1'b1);
 
   genvar v;
   genvar o;
@@ -93,6 +105,10 @@ module mar_rt_in #(
       reg  [  `MAR_MODE_W-1:0] front_mode_reg;
       reg                      front_strict_reg;
       reg                      front_path_reg;
+      reg  [              1:0] front_straight_reg;
+      wire [              1:0] stored_straight;
+      wire [ `MAR_COORD_W-1:0] stored_x;
+      wire [ `MAR_COORD_W-1:0] stored_y;
       reg                      front_head_reg;
       reg                      front_tail_reg;
       wire [`MAR_CREDIT_W-1:0] next_pointer;
@@ -157,12 +173,18 @@ module mar_rt_in #(
       assign take_next = read && (count_reg > 3'd1);
       assign take_incoming = read ? (count_reg <= 3'd1) : (count_reg == {`MAR_CREDIT_W{1'b0}});
 
+      assign stored_x = store_reg[next_pointer][`MAR_H_DST_X];
+      assign stored_y = store_reg[next_pointer][`MAR_H_DST_Y];
+      assign stored_straight[0] = ({1'b0, stored_x} > node_x_next) || ({1'b0, node_x} > {1'b0, stored_x} + 1'b1);
+      assign stored_straight[1] = ({1'b0, stored_y} > node_y_next) || ({1'b0, node_y} > {1'b0, stored_y} + 1'b1);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           front_set_reg <= {`MAR_SET_W{1'b0}};
           front_mode_reg <= {`MAR_MODE_W{1'b0}};
           front_strict_reg <= 1'b0;
           front_path_reg <= 1'b0;
+          front_straight_reg <= 2'b00;
           front_head_reg <= 1'b0;
           front_tail_reg <= 1'b0;
         end else if (take_next) begin
@@ -170,6 +192,7 @@ module mar_rt_in #(
           front_mode_reg <= store_reg[next_pointer][`MAR_H_MODE];
           front_strict_reg <= store_reg[next_pointer][`MAR_H_STRICT];
           front_path_reg <= store_reg[next_pointer][`MAR_H_PATH];
+          front_straight_reg <= stored_straight;
           front_head_reg <= head_bits_reg[next_pointer];
           front_tail_reg <= tail_bits_reg[next_pointer];
         end else if (take_incoming) begin
@@ -177,6 +200,7 @@ module mar_rt_in #(
           front_mode_reg <= s_flit_data[`MAR_H_MODE];
           front_strict_reg <= s_flit_data[`MAR_H_STRICT];
           front_path_reg <= s_flit_data[`MAR_H_PATH];
+          front_straight_reg <= incoming_straight;
           front_head_reg <= s_flit_head;
           front_tail_reg <= s_flit_tail;
         end
@@ -288,6 +312,7 @@ module mar_rt_in #(
       assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_reg;
       assign front_strict[v] = front_strict_reg;
       assign front_path[v] = front_path_reg;
+      assign front_straight[v*2+:2] = front_straight_reg;
       assign front_head[v] = front_head_reg;
       assign front_tail[v] = front_tail_reg;
 

@@ -20,6 +20,10 @@ module mar_rt_route (
     input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
     input  wire [            `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
     input  wire [            `MAR_PORTS*`MAR_NUM_VC-1:0] front_path,
+    // Class-0 heads take no report, so their straight bits go unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          `MAR_PORTS*`MAR_NUM_VC*2-1:0] front_straight,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
 
     input  wire [`MAR_PORTS*`MAR_H_USED_W-1:0] out_head,
@@ -29,16 +33,19 @@ module mar_rt_route (
   localparam INPUT_VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam HELD_W = 6;
   localparam PAIRS = 4;
+  localparam VARIANTS = 4;
   localparam [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
   localparam [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
 
-  wire [  `MAR_CLASS_CREDIT_W-1:0] room           [2:`MAR_PORTS*2-1];
-  wire [  `MAR_CLASS_CREDIT_W-1:0] measure        [2:`MAR_PORTS*2-1];
-  wire [         `MAR_PORTS*2-1:2] congested;
+  wire [     `MAR_CLASS_CREDIT_W-1:0] room            [2:`MAR_PORTS*2-1];
+  wire [     `MAR_CLASS_CREDIT_W-1:0] far             [1:`MAR_PORTS-1];
 
-  reg  [              PAIRS*2-1:0] oe_x_reg;
-  reg  [              PAIRS*2-1:0] dp_x_path0_reg;
-  reg  [              PAIRS*2-1:0] dp_x_path1_reg;
+  reg  [                   PAIRS-1:0] oe_x_req_reg;
+  reg  [                   PAIRS-1:0] dp_x_path0_req_reg;
+  reg  [                   PAIRS-1:0] dp_x_path1_req_reg;
+  reg  [          PAIRS*VARIANTS-1:0] oe_x_rsp_reg;
+  reg  [          PAIRS*VARIANTS-1:0] dp_x_path0_rsp_reg;
+  reg  [          PAIRS*VARIANTS-1:0] dp_x_path1_rsp_reg;
   reg  [`MAR_DIRS*`MAR_CONG_W-1:0] report_reg;
 
   assign report = report_reg;
@@ -46,6 +53,7 @@ module mar_rt_route (
   genvar o;
   genvar c;
   genvar k;
+  genvar v;
   genvar i;
   generate
 
@@ -53,8 +61,9 @@ module mar_rt_route (
     for (o = 1; o < `MAR_PORTS; o = o + 1) begin : g_out
       localparam integer OPPOSITE = ((o + 1) % `MAR_DIRS) + 1;
 
+      wire [`MAR_CONG_W-1:0] remote;
+
       for (c = 0; c < 2; c = c + 1) begin : g_class
-        wire [`MAR_CLASS_CREDIT_W-1:0] remote;
         wire [`MAR_CREDIT_W-1:0] credit_lane0;
         wire [`MAR_CREDIT_W-1:0] credit_lane1;
         wire [`MAR_CLASS_CREDIT_W-1:0] free_credits;
@@ -80,19 +89,18 @@ module mar_rt_route (
         end
 
         assign room[o*2+c] = ({2'b00, free_credits} > held) ? free_credits - held[`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
+      end
 
-        // Take the neighbor's room beyond this output when it is smaller
-        assign remote = remote_measure[((o-1)*2+c)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W];
-        assign measure[o*2+c] = (remote < room[o*2+c]) ? remote : room[o*2+c];
-        assign congested[o*2+c] = measure[o*2+c] < cfg_threshold;
+      // Take the neighbor's class-1 room beyond this output when it is smaller
+      assign remote = remote_measure[(o-1)*`MAR_CONG_W+:`MAR_CONG_W];
+      assign far[o] = (remote < room[o*2+1]) ? remote : room[o*2+1];
 
-        // Report the room of this output to the neighbor behind the opposite input
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            report_reg[((OPPOSITE-1)*2+c)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W] <= `MAR_MEASURE_FULL;
-          end else begin
-            report_reg[((OPPOSITE-1)*2+c)*`MAR_CLASS_CREDIT_W+:`MAR_CLASS_CREDIT_W] <= room[o*2+c];
-          end
+      // Report the class-1 room of this output to the neighbor behind the opposite input
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= `MAR_MEASURE_FULL;
+        end else begin
+          report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= room[o*2+1];
         end
       end
     end
@@ -102,22 +110,45 @@ module mar_rt_route (
       localparam Y_PORT = (k >= 2) ? `MAR_PORT_SOUTH : `MAR_PORT_NORTH;
       localparam X_PORT = (k % 2 == 1) ? `MAR_PORT_WEST : `MAR_PORT_EAST;
 
-      for (c = 0; c < 2; c = c + 1) begin : g_class
+      wire req_x_more;
+      wire req_y_more;
+
+      assign req_x_more = room[X_PORT*2] > room[Y_PORT*2];
+      assign req_y_more = room[Y_PORT*2] > room[X_PORT*2];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          oe_x_req_reg[k] <= 1'b0;
+          dp_x_path0_req_reg[k] <= 1'b0;
+          dp_x_path1_req_reg[k] <= 1'b1;
+        end else begin
+          oe_x_req_reg[k] <= req_x_more;
+          dp_x_path0_req_reg[k] <= (room[Y_PORT*2] < cfg_threshold) && req_x_more;
+          dp_x_path1_req_reg[k] <= !((room[X_PORT*2] < cfg_threshold) && req_y_more);
+        end
+      end
+
+      // Class 1 in four variants, with the report on X (bit 0) and on Y (bit 1) or without
+      for (v = 0; v < VARIANTS; v = v + 1) begin : g_variant
+        wire [`MAR_CLASS_CREDIT_W-1:0] measure_x;
+        wire [`MAR_CLASS_CREDIT_W-1:0] measure_y;
         wire x_more;
         wire y_more;
 
-        assign x_more = measure[X_PORT*2+c] > measure[Y_PORT*2+c];
-        assign y_more = measure[Y_PORT*2+c] > measure[X_PORT*2+c];
+        assign measure_x = (v % 2 == 1) ? far[X_PORT] : room[X_PORT*2+1];
+        assign measure_y = (v >= 2) ? far[Y_PORT] : room[Y_PORT*2+1];
+        assign x_more = measure_x > measure_y;
+        assign y_more = measure_y > measure_x;
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            oe_x_reg[k*2+c] <= 1'b0;
-            dp_x_path0_reg[k*2+c] <= 1'b0;
-            dp_x_path1_reg[k*2+c] <= 1'b1;
+            oe_x_rsp_reg[k*VARIANTS+v] <= 1'b0;
+            dp_x_path0_rsp_reg[k*VARIANTS+v] <= 1'b0;
+            dp_x_path1_rsp_reg[k*VARIANTS+v] <= 1'b1;
           end else begin
-            oe_x_reg[k*2+c] <= x_more;
-            dp_x_path0_reg[k*2+c] <= congested[Y_PORT*2+c] && x_more;
-            dp_x_path1_reg[k*2+c] <= !(congested[X_PORT*2+c] && y_more);
+            oe_x_rsp_reg[k*VARIANTS+v] <= x_more;
+            dp_x_path0_rsp_reg[k*VARIANTS+v] <= (measure_y < cfg_threshold) && x_more;
+            dp_x_path1_rsp_reg[k*VARIANTS+v] <= !((measure_x < cfg_threshold) && y_more);
           end
         end
       end
@@ -131,6 +162,9 @@ module mar_rt_route (
       wire [`MAR_MODE_W-1:0] mode;
       wire two_way;
       wire [1:0] pair;
+      wire oe_x;
+      wire dp_x_path0;
+      wire dp_x_path1;
       reg pick_x;
 
       assign route_set = front_set[i*`MAR_SET_W+:`MAR_SET_W];
@@ -138,15 +172,28 @@ module mar_rt_route (
       assign two_way = (|(route_set & Y_MASK)) && (|(route_set & X_MASK));
       assign pair = {route_set[`MAR_PORT_SOUTH], route_set[`MAR_PORT_WEST]};
 
+      if (CLASS == 1) begin : g_rsp
+        wire [3:0] variant;
+
+        assign variant = {pair, front_straight[i*2+1], front_straight[i*2]};
+        assign oe_x = oe_x_rsp_reg[variant];
+        assign dp_x_path0 = dp_x_path0_rsp_reg[variant];
+        assign dp_x_path1 = dp_x_path1_rsp_reg[variant];
+      end else begin : g_req
+        assign oe_x = oe_x_req_reg[pair];
+        assign dp_x_path0 = dp_x_path0_req_reg[pair];
+        assign dp_x_path1 = dp_x_path1_req_reg[pair];
+      end
+
       always @(*) begin
         if (front_strict[i] || (mode == `MAR_MODE_XY)) begin
           pick_x = front_path[i];
         end else if (mode == `MAR_MODE_OE) begin
-          pick_x = oe_x_reg[pair*2+CLASS];
+          pick_x = oe_x;
         end else if (front_path[i]) begin
-          pick_x = dp_x_path1_reg[pair*2+CLASS];
+          pick_x = dp_x_path1;
         end else begin
-          pick_x = dp_x_path0_reg[pair*2+CLASS];
+          pick_x = dp_x_path0;
         end
       end
 

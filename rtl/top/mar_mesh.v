@@ -167,7 +167,7 @@ module mar_mesh #(
             assign in_data[HERE*`MAR_FLIT_W+:`MAR_FLIT_W] = {`MAR_FLIT_W{1'b0}};
             assign in_credit_valid[HERE] = 1'b0;
             assign in_credit_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = {`MAR_VC_W{1'b0}};
-            assign in_congestion[HERE*`MAR_CONG_W+:`MAR_CONG_W] = {2{`MAR_MEASURE_FULL}};
+            assign in_congestion[HERE*`MAR_CONG_W+:`MAR_CONG_W] = `MAR_MEASURE_FULL;
           end
         end
 
