@@ -5,7 +5,7 @@ set clock_period 2353
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Link budget
-# Every link and credit wire leaves the sender from a flop within send_max of the clock edge
+# Every link, credit and congestion wire leaves the sender from a flop within send_max of the clock edge
 # and crosses to the neighbour (or between router and interface) within wire_max, so an
 # input sees send_max + wire_max and an output must be out within send_max.
 set send_max 250
@@ -26,8 +26,8 @@ set_output_delay -max $unit_outside -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
 # Links to the neighbours and to the interface
-set link_inputs [get_ports -quiet {s_flit_* m_credit_*}]
-set link_outputs [get_ports -quiet {m_flit_* s_credit_*}]
+set link_inputs [get_ports -quiet {s_flit_* m_credit_* m_congestion*}]
+set link_outputs [get_ports -quiet {m_flit_* s_credit_* s_congestion*}]
 if {[llength $link_inputs]} {
   set_input_delay -max [expr {$send_max + $wire_max}] -clock clk $link_inputs
 }
