@@ -10,7 +10,8 @@ from the review of the revised plan, and rows R3-1 onward from the review of
 the changes after the first build. Rows R4-1 onward come from a review of
 the changes that followed: age arbitration, the loose selection rule, the
 target's write store and lane queues, the request side and reorder buffer,
-and the clock-crossing reset corrections. A test name refers to the top-level
+and the clock-crossing reset corrections. Rows R5-1 onward come from a
+review of the congestion report on the mesh links. A test name refers to the top-level
 testbench unless the router, reorder buffer or clock-crossing testbench is
 named.
 
@@ -324,3 +325,60 @@ named.
        isolation in the next cycle, or stop the crossing's pop a cycle
        earlier.
      - None yet. Listed in the README's known issues
+   * - R5-1
+     - Dual-path, ``THRESH`` 6, a loose PATH 0 read response at (2,1) from
+       (2,1) to (3,4). North has a room of 3, so Y measures 3. East has a
+       room of 12, but the report of (3,1) for its east output is 2, so X
+       measures 2 and the packet stays on the congested column-2 link,
+       although it turns north at (3,1) and never uses that east output.
+     - Performance
+     - A report counts toward the measure of an output only when the
+       packet has two or more hops left on that output's axis, and the room
+       alone counts otherwise. The route unit registers the class-1 flags
+       of every output pair in four variants, with and without each report.
+       Each input VC registers two straight-ahead bits with its front flit,
+       and they pick the variant.
+     - Router ``fallback_straight_even`` and ``_edge`` (turning heads ignore
+       the report on either axis, straight heads take it into account). The
+       6x6 transpose was not run on this branch.
+   * - R5-2
+     - The requirements ask for fallback when downstream free credits drop
+       below a threshold. The Selection section described the measure as a
+       combination of local and neighbor counts, and did not say that both
+       are free credits downstream or why two buffers are counted.
+     - Documentation
+     - The Selection section states that the measure counts free credits in
+       the next router's input buffer and in the one after it, because a
+       link two hops on saturates before the next buffer fills.
+     - Router ``fallback_remote`` and ``fallback_remote_local``
+   * - R5-3
+     - The Selection section placed the report of output o on the link that
+       enters the router from the neighbor behind o. It is the reverse wire
+       of the link that leaves through o, driven by the neighbor at the far
+       end of o. The Link signals section also said that a link at the mesh
+       edge has no sender.
+     - Documentation
+     - Both sections corrected. An output at the mesh edge has no neighbor
+       and reads its report as 12, and the report a router sends for its
+       own edge output is always 12.
+     - Router ``congestion_report_centre`` and ``_corner``, and the link
+       checker's report bounds in the top-level set
+   * - R5-4
+     - The router constraints matched the link ports with
+       ``{s_flit_* m_credit_*}`` and ``{m_flit_* s_credit_*}``, so
+       ``m_congestion`` got the unit budget instead of the link budget and
+       ``s_congestion`` was not held to the send budget.
+     - Timing constraints
+     - ``m_congestion*`` and ``s_congestion*`` added to the link globs of
+       the router constraints.
+     - Router synthesis (``syn/synth.sh mar_router rtl/router.f
+       syn/mar_router.sdc``)
+   * - R5-5
+     - Every class-0 packet (requests and write responses) is strict, so
+       the class-0 half of the 8-bit report never affected a choice and
+       cost four wires and four flops per link.
+     - Area
+     - The ``congestion`` wire carries the class-1 room only, in 4 bits.
+       Class-0 selection uses the local room.
+     - Router ``congestion_report_centre`` and ``_corner``, ``make lint``,
+       ``make elab`` and the 3x3 top-level set

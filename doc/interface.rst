@@ -241,8 +241,8 @@ flit_tail     1      Last flit of a packet
 flit_data     288    Flit payload
 credit_valid  1      Reverse wire, one credit returned
 credit_vc     2      VC of the returned credit
-congestion    8      Reverse wire, room report of the receiver (mesh links only),
-                     class 1 in bits 7:4 and class 0 in bits 3:0
+congestion    4      Reverse wire, class-1 room report of the receiver (mesh
+                     links only)
 ============  =====  ==========================================================
 
 Each receiver of a link, whether a router input or the interface, has four
@@ -254,10 +254,13 @@ credits returned must stay between 0 and 6, and each flit that enters a
 router must leave it once, without loss or duplication.
 
 The injection and ejection links carry no ``congestion`` wire. On a mesh
-link, the receiving router drives ``congestion`` with the room of its output
-straight ahead, in the direction the link travels (see `Selection`_), and 12
-for both classes while it is in reset. A link at the mesh edge has no
-sender, and the router reads its ``congestion`` as 12 for both classes.
+link, the receiving router drives ``congestion`` with the class-1 room of
+its output straight ahead, in the direction the link travels (see
+`Selection`_), and 12 while it is in reset. The report covers class 1 only,
+because every class-0 packet is strict and no choice reads it. An output at
+the mesh edge has no neighbor, and the router reads the ``congestion`` input
+of that output as 12. The report that a router sends for its own edge output
+is therefore always 12.
 
 Link outputs are driven from registers. Flits of different VCs can interleave
 on a link flit by flit, but within one VC the flits of a packet are
@@ -494,33 +497,46 @@ When it has two, one is on the Y axis (north or south) and one on the X axis
 
 The rule applies at each router, including the source router.
 
-The congestion measure combines what the router sees at its own output
-with what the next router sees one link further on, so a loose packet can
-leave an axis before it reaches a saturated link. Both are counted per
-output o and class c.
+The congestion measure counts free credits downstream, in the next
+router's input buffer and in the buffer one router further on. It looks two
+hops ahead because a link two hops on saturates, and stalls the packets
+behind it, before the next router's buffer fills. A loose packet can
+therefore leave an axis before it reaches a saturated link. The measure is
+counted per output o and class c.
 
 * The room of o is the number of free credits of the two class-c VCs at o
   (0 to 12), minus the class-c flits in this router's input buffers whose
   packet is already allocated to o, floored at 0.
-* The report of o is the class-c half of ``congestion`` on the link that
-  enters this router from the neighbor behind o. That neighbor sends the
-  room, by its own count, of its output that continues in the same
-  direction, registered one cycle after it counts it. A router east of the
-  node, for example, reports the room of its own east output.
-* The measure of o is the smaller of the room and the report (0 to 12).
+* The report of o is the ``congestion`` wire that returns on the link
+  leaving through o, driven by the neighbor at the far end of o. That
+  neighbor sends the class-1 room, by its own count, of its output that
+  continues in the same direction, registered one cycle after it counts it.
+  A router east of the node, for example, reports the room of its own east
+  output.
+* For class 1, the measure of o is the smaller of the room and the report
+  when the packet has at least two hops left on the axis of o (dy for the Y
+  output, dx for the X output), and the room alone otherwise. With one hop
+  left on that axis, the packet turns or leaves at the neighbor and never
+  uses the link that the report describes. For class 0, the measure is the
+  room.
 
-Output o is congested when its measure is below ``THRESH`` of the router's
-node. A threshold of 0 therefore disables fallback. The router registers
-the congested flag and the comparison one cycle ahead, so a choice can lag
-the credits by a cycle and the neighbor's count by two.
+Output o is congested for a packet when its measure is below ``THRESH`` of
+the router's node. A threshold of 0 therefore disables fallback. The router
+registers the congested flags and the comparison one cycle ahead for every
+pair of outputs, both with and without each report, and each head picks its
+variant by its hops left. A choice can therefore lag the credits by a cycle
+and the neighbor's count by two.
 
-For example, take a loose dual-path packet with PATH 0 at a router whose
-``THRESH`` is 6. Its Y output has 12 free credits and no flit allocated, and
-the neighbor behind it reports a room of 4, because the link beyond that
-router is saturated. Its X output has a room of 9 and a report of 12. The Y
-measure is 4 and the X measure is 9, so the packet falls back to X. With a
-report of 6 on Y, or a room of 4 on X, it stays on Y. A strict packet in the
-same case stays on Y.
+For example, take a loose dual-path read response with PATH 0 at node
+(2,1), from source (2,1) to destination (3,4), at a router whose ``THRESH``
+is 6. Its set holds north and east. North has a room of 3 and a report of
+12, and the packet has 3 hops left on Y, so the Y measure is 3 and north is
+congested. East has a room of 12 and a report of 2, because the east output
+of (3,1) carries eastbound traffic. The packet has 1 hop left on X and will
+turn north at (3,1), so the report is not used and the X measure is 12. The
+packet falls back to east. Were the destination (4,4), with 2 hops left on
+X, the X measure would be 2 and the packet would stay on north. A strict
+packet in either case stays on north.
 
 Because that timing cannot be seen at the ports, a checker must accept any
 loose choice within the admissible set. What it can always check is:

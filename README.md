@@ -21,7 +21,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure that takes the smaller of the local room and the room the next router reports for the link beyond, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure of free credits downstream, the smaller of the local room and the class-1 room the next router reports for the link beyond when the packet goes on straight there, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
@@ -67,7 +67,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Transpose in odd-even and XY mode, before age-based arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle | at least 0.40 | 0.331 mean, 0.237 lowest (tile 10), missed | `make perf` (`perf_uniform`, windows of 3,000 and 6,000 cycles through `TB_PLUSARGS`) |
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
-| Router testbench | | 67 passed, 0 failed | `make test` |
+| Router testbench | | 69 passed, 0 failed | `make test` (`bash dv/router/run.sh`) |
 | Reorder buffer and request-side loopback testbenches | | 26 passed and 1 known failure (`seventeenth_id_read`) | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
@@ -104,7 +104,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | item | reason |
 | --- | --- |
-| Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, which the router testbench checks, but the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
+| Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, and uses that report only when the packet has two or more hops left on the output's axis and so goes on straight at the next router, as design review row R5-1 requires. The router testbench checks both rules. The 6x6 figures for this measure will come from the merged tree. On this branch the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40) | With four AXI IDs the same-ID stall allowed one write in flight per ID, which capped the first figure at 0.236. With 16 IDs the mesh links carry at most 0.59 request flits per cycle and the ejection links about 0.3, so the remaining limit is not in the links. Column 4 is lowest. Not yet diagnosed. |
 | `seventeenth_id_read` fails at some seeds | With all 16 read remap groups busy and a seventeenth ID waiting, that ID receives another read's data at some seeds and initial states (`dv/known_failures.txt`). This may be a data fault, so the release is held until it is diagnosed. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | A fast group reading beside a slow group's held slots falls short of its full rate: 0.583 with the per-slot allocation, 0.863 with the earlier contiguous runs. Not yet diagnosed. |
