@@ -312,9 +312,11 @@ module mar_rt_in #(
       assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_reg;
       assign front_strict[v] = front_strict_reg;
       assign front_path[v] = front_path_reg;
-      assign front_straight[v*2+:2] = front_straight_reg;
       assign front_head[v] = front_head_reg;
       assign front_tail[v] = front_tail_reg;
+
+      // Drop the straight bits of class 0, which takes no report
+      assign front_straight[v*2+:2] = VC_ID[`MAR_VC_CLASS] ? front_straight_reg : 2'b00;
 
       assign slot_data[v] = store_reg[read_slot_reg];
       assign read_pointer[v] = read_pointer_reg;
