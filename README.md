@@ -78,7 +78,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router and 2x2 interface netlists from commit 5084ddc | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 268 s to build and run | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run: Verilator needs more than 9.5 GB for the two netlists (about 23 KB per cell instance, from lint runs) and 6 GB were free | `make gates` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +297 ps flop to flop, 219,384 cells, 37,779 flop bits | `make synth` (router run, `syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc`) |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget, the congestion wires included), +238 ps flop to flop, 223,809 cells, 37,819 flop bits | `make synth` (router run, `syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc`) |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | -1,749 ps, 12,089 failing endpoints, missed; 251,200 cells, 44,074 flop bits, 10 macros | `make synth` |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +249 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +764 ps, +1,207 ps, +625 ps | `make synth` |
@@ -88,10 +88,10 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
 | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 5 | 201,803 | 35,875 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
-| `mar_rt_swa` | 1 | 7,686 | 1,552 | 0 | 5x5 crossbar and output registers |
-| `mar_rt_vca` | 1 | 5,879 | 220 | 0 | VC allocation ranked by age key |
-| `mar_rt_route` | 1 | 3,484 | 56 | 0 | selection, congestion measure and report, next-hop set |
+| `mar_rt_in` | 5 | 205,603 | 35,895 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
+| `mar_rt_swa` | 1 | 7,663 | 1,552 | 0 | 5x5 crossbar and output registers |
+| `mar_rt_vca` | 1 | 5,984 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 4,016 | 76 | 0 | selection, congestion measure and report, next-hop set |
 | `mar_ni_rob` | 1 | 87,969 | 13,100 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
 | `mar_ni_tgt` | 1 | 65,296 | 11,674 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 51,777 | 9,731 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
