@@ -8,6 +8,8 @@ module mar_rt_in #(
     input wire                   clk,
     input wire                   rst_n,
     input wire [`MAR_TIME_W-1:0] mesh_time,
+    input wire [`MAR_COORD_W-1:0] node_x,
+    input wire [`MAR_COORD_W-1:0] node_y,
 
     input  wire                   s_flit_valid,
     input  wire [  `MAR_VC_W-1:0] s_flit_vc,
@@ -32,6 +34,7 @@ module mar_rt_in #(
     output wire [  `MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
     output wire [              `MAR_NUM_VC-1:0] front_strict,
     output wire [              `MAR_NUM_VC-1:0] front_path,
+    output wire [            `MAR_NUM_VC*2-1:0] front_straight,
     output wire [              `MAR_NUM_VC-1:0] front_head,
     output wire [              `MAR_NUM_VC-1:0] front_tail,
 
@@ -60,7 +63,8 @@ module mar_rt_in #(
   localparam F_PATH = F_STRICT + 1;
   localparam F_PRIO = F_PATH + 1;
   localparam F_TIME = F_PRIO + 1;
-  localparam FIELD_W = F_TIME + `MAR_TIME_W;
+  localparam F_STRAIGHT = F_TIME + `MAR_TIME_W;
+  localparam FIELD_W = F_STRAIGHT + 2;
 
   localparam [1:0] VC_IDLE = 2'd0;
   localparam [1:0] VC_ROUTING = 2'd1;
@@ -71,8 +75,18 @@ module mar_rt_in #(
   wire [      FIELD_W-1:0] link_fields;
   wire [`MAR_CREDIT_W-1:0] write_pointer    [0:`MAR_NUM_VC-1];
   wire [`MAR_CREDIT_W-1:0] read_pointer     [0:`MAR_NUM_VC-1];
+  wire [   `MAR_COORD_W:0] node_x_next;
+  wire [   `MAR_COORD_W:0] node_y_next;
+  wire [              1:0] incoming_straight;
+
+  // Flag the axes with two or more hops left, X in bit 0
+  assign node_x_next = {1'b0, node_x} + 1'b1;
+  assign node_y_next = {1'b0, node_y} + 1'b1;
+  assign incoming_straight[0] = ({1'b0, s_flit_data[`MAR_H_DST_X]} > node_x_next) || ({1'b0, node_x} > {1'b0, s_flit_data[`MAR_H_DST_X]} + 1'b1);
+  assign incoming_straight[1] = ({1'b0, s_flit_data[`MAR_H_DST_Y]} > node_y_next) || ({1'b0, node_y} > {1'b0, s_flit_data[`MAR_H_DST_Y]} + 1'b1);
 
   assign link_fields = {
+    incoming_straight,
     s_flit_data[`MAR_H_TIME],
     s_flit_data[`MAR_H_PRIO],
     s_flit_data[`MAR_H_PATH],
@@ -114,6 +128,7 @@ module mar_rt_in #(
       reg  [  `MAR_MODE_W-1:0] front_mode_reg;
       reg                      front_strict_reg;
       reg                      front_path_reg;
+      reg  [              1:0] front_straight_reg;
       reg                      front_head_reg;
       reg                      front_tail_reg;
       wire [`MAR_CREDIT_W-1:0] next_pointer;
@@ -186,6 +201,7 @@ module mar_rt_in #(
           front_mode_reg <= {`MAR_MODE_W{1'b0}};
           front_strict_reg <= 1'b0;
           front_path_reg <= 1'b0;
+          front_straight_reg <= 2'b00;
           front_head_reg <= 1'b0;
           front_tail_reg <= 1'b0;
         end else if (take_next) begin
@@ -193,6 +209,7 @@ module mar_rt_in #(
           front_mode_reg <= next_fields[F_STRICT-1:F_MODE];
           front_strict_reg <= next_fields[F_STRICT];
           front_path_reg <= next_fields[F_PATH];
+          front_straight_reg <= next_fields[FIELD_W-1:F_STRAIGHT];
           front_head_reg <= head_bits_reg[next_pointer];
           front_tail_reg <= tail_bits_reg[next_pointer];
         end else if (take_incoming) begin
@@ -200,6 +217,7 @@ module mar_rt_in #(
           front_mode_reg <= link_fields[F_STRICT-1:F_MODE];
           front_strict_reg <= link_fields[F_STRICT];
           front_path_reg <= link_fields[F_PATH];
+          front_straight_reg <= incoming_straight;
           front_head_reg <= s_flit_head;
           front_tail_reg <= s_flit_tail;
         end
@@ -247,7 +265,7 @@ module mar_rt_in #(
       end
 
       // Find the head that would come to the front, from registers and the link only
-      assign arriving_time = arriving_fields[FIELD_W-1:F_TIME];
+      assign arriving_time = arriving_fields[F_STRAIGHT-1:F_TIME];
       assign arriving_prio = arriving_fields[F_PRIO];
       assign arriving_head = (count_reg > 3'd1) ? head_bits_reg[next_pointer] : (write && s_flit_head);
       assign new_head = (take_next || take_incoming) && arriving_head;
@@ -315,6 +333,10 @@ module mar_rt_in #(
       assign front_tail[v] = front_tail_reg;
 
       assign write_pointer[v] = write_pointer_reg;
+
+      // Drop the straight bits of class 0, which takes no report
+      assign front_straight[v*2+:2] = VC_ID[`MAR_VC_CLASS] ? front_straight_reg : 2'b00;
+
       assign read_pointer[v] = read_pointer_reg;
     end
   endgenerate

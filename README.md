@@ -21,7 +21,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
-| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure that takes the smaller of the local room and the room the next router reports for the link beyond, flit buffers on two-port register-file macros, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
+| Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure of free credits downstream, the smaller of the local room and the class-1 room the next router reports for the link beyond when the packet goes on straight there, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
@@ -69,7 +69,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | The same on the short window of `make test` | at least 0.40 | 0.334 mean, missed | `make test` (`target_uniform_6x6`) |
 | The same after the write data buffer fix, 6x6, and in odd-even and XY mode | at least 0.40 | not measured: the 6x6 testbench was not rebuilt with the fix | `make perf` (`perf_uniform`, `perf_uniform_oe`, `perf_uniform_xy`) |
 | Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0), against 0.469 mean and 0.432 lowest before the buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
-| Router testbench | | 67 passed, 0 failed | `make test` |
+| Router testbench | | 69 passed, 0 failed | `make test` (`bash dv/router/run.sh`) |
 | Reorder buffer and request-side loopback testbenches | | 28 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 42 passed and 5 known failures (`reset_short_pulses`, `single_beat_rate`, `rob_fast_group`, `target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
@@ -92,10 +92,10 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | unit | copies | cells, all copies | flop bits, all copies | macros | what the cells are for |
 | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 5 | 27,797 | 4,395 | 35 | four VCs of six 288-bit flits per port in seven 32x46 register-file macros, and the head fields of every slot in flops for the front copies |
-| `mar_rt_swa` | 1 | 7,695 | 1,552 | 0 | 5x5 crossbar and output registers |
-| `mar_rt_vca` | 1 | 5,942 | 220 | 0 | VC allocation ranked by age key |
-| `mar_rt_route` | 1 | 3,173 | 24 | 0 | selection, congestion measure and next-hop set |
+| `mar_rt_in` | 5 | 205,603 | 35,895 | 0 | four VCs of six 288-bit flits per port in flops, each bit with a hold multiplexer, and the read multiplexers |
+| `mar_rt_swa` | 1 | 7,663 | 1,552 | 0 | 5x5 crossbar and output registers |
+| `mar_rt_vca` | 1 | 5,984 | 220 | 0 | VC allocation ranked by age key |
+| `mar_rt_route` | 1 | 4,016 | 76 | 0 | selection, congestion measure and report, next-hop set |
 | `mar_ni_rob` | 1 | 88,901 | 13,117 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
 | `mar_ni_tgt` | 1 | 65,065 | 11,657 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 52,311 | 9,788 | 2 | outstanding tables (2 x 14,600 cells), packing, remap groups |
@@ -108,7 +108,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | item | reason |
 | --- | --- |
-| Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, which the router testbench checks, but the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
+| Transpose target missed (0.127 lowest, 0.209 mean against 0.22), and the second attempt is not yet measured | Age-based arbitration raised the lowest tile from 0.071 to 0.127. The column 2 and 3 links across the middle rows still ran at 0.91 to 0.97 flits per cycle, and column-2 sources fell back only 7 to 18% of the time because both of their outputs lead onto saturated links. The selection now takes the smaller of the local room and the room the next router reports for the link beyond it, and uses that report only when the packet has two or more hops left on the output's axis and so goes on straight at the next router, as design review row R5-1 requires. The router testbench checks both rules. The 6x6 figures for this measure will come from the merged tree. On this branch the 6x6 testbench has not been built with it, so `perf_transpose`, `perf_sweep`, `target_transpose_6x6`, `target_latency_6x6` and `random_full_6x6` have not been run on it, and the `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
 | Uniform random write target missed (0.331 mean, 0.237 lowest against 0.40), not remeasured at 6x6 after the buffer fix | The write path tables of `perf_uniform_3x3` showed the request side's write data buffer sending a packet at about half rate: a bank read that lost to a write fell into step with the writes that followed, so every later write took the bank too. The buffer now holds such a write a cycle, which removed every empty-buffer gap (0.28 of cycles to 0) and raised the 3x3 mean from 0.469 to 0.501. What remains at 3x3: the local link refuses a request flit for lack of credit in 0.29 of cycles, a staged AW waits on the same-ID stall in 0.22, and `s_axi` W is stalled in 0.11 of tile cycles. The testbench presents W in every cycle and never reaches its limit of 32 writes, but it takes the 16 IDs in a fixed rotation, so a write waits whenever its ID is still in flight to another tile. |
 | `reset_short_pulses` not yet passing with the corrected checker | The design drops RVALID only in its own synchronized reset, and the protocol checker now holds each side of a port to its own reset. A first version of that change reported withdrawals at power-on from the random state ahead of the first reset, and the version that waits for the synchronizer to fill has not been run at the top level. |
 | `rob_fast_group` reaches 0.583 R beats per cycle against 0.9 | The limit is the fast tile's read table, not the reorder buffer. One AXI ID toward one tile is one ordering group, which keeps its LANE while in flight, and the target holds at most 3 read packets per lane. In the test every fast packet went on lane 1 and held its target entry for 81 mesh cycles (AR crossing, 40-cycle memory, 16 beats, R crossing, 9-flit injection), so 3 x 16 / 81 = 0.59 beats per cycle. Even with no crossing or injection time the specification's limits allow one group 3 x 16 / (40 + 16) = 0.857, so the test's 0.9 cannot be met by one ID. The earlier 0.863 is above that bound, which suggests the group then emptied between reads and restarted on the other lane. |
