@@ -25,11 +25,13 @@ module mar_ram_tp_model #(
     end
   end
 
-  // Read one row a cycle after its address; the output holds while no read is asked.
-  // A read of the row being written returns the old row, so callers must not do it.
+  // Read one row a cycle after its address. The output is unknown after a cycle without a
+  // read, as the macro's is, and a read of the row being written returns the old row.
   always @(posedge clk) begin
     if (read) begin
       read_data <= memory[read_addr];
+    end else begin
+      read_data <= {WIDTH{1'bx}};
     end
   end
 
