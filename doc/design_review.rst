@@ -11,7 +11,9 @@ the changes after the first build. Rows R4-1 onward come from a review of
 the changes that followed: age arbitration, the loose selection rule, the
 target's write store and lane queues, the request side and reorder buffer,
 and the clock-crossing reset corrections. Rows R5-1 onward come from a
-review of the congestion report on the mesh links. A test name refers to the top-level
+review of the congestion report on the mesh links, and rows R6-1 onward
+from a review of the router's flit buffers on register files and of the
+pipelined read issue. A test name refers to the top-level
 testbench unless the router, reorder buffer or clock-crossing testbench is
 named.
 
@@ -388,3 +390,26 @@ named.
        Class-0 selection uses the local room.
      - Router ``congestion_report_centre`` and ``_corner``, ``make lint``,
        ``make elab`` and the 3x3 top-level set
+   * - R6-1
+     - After the router's flit buffers moved onto register-file macros, the
+       gate-level flow had no model for the macro, and its own router
+       synthesis rule left out the macro define, so it mapped the
+       behavioural model to 46,080 flops. The Icarus start from X could no
+       longer run on the shipped router.
+     - Sign-off check
+     - The gate-level rule synthesizes the router as ``make synth`` does,
+       and the gate-level script builds a corrected copy of the macro's
+       model (stored word under its mask, unknown read data without a read
+       enable).
+     - ``make gates``
+   * - R6-2
+     - The register file's simulation model held its read data in a cycle
+       without a read, where the macro drives it unknown. Nothing reads the
+       data in such a cycle today (the crossbar selects it only after a
+       grant), but a later reader relying on the hold would pass in
+       simulation and fail in silicon.
+     - Documentation
+     - The model drives its read data unknown after a cycle without a
+       read.
+     - Router testbench and the 3x3 top-level set, which run with unknown
+       values randomized
