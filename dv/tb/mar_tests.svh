@@ -1036,12 +1036,23 @@ class mar_tests;
     int fast = 1;
     int waited = 0;
     int held;
-    real rates[];
+    bit idle;
+    real alone[];
+    real loaded[];
     int readers[1] = '{0};
     bit [15:0] slow_group = {8'd0, 8'h1};
     mar_axi_txn slow_reads[$];
     env.managers[0].max_reads = 40;
     env.memories[slow].latency = 3000;
+
+    // Measure the fast group alone
+    env.progress("512-byte reads of one ID stream from a fast memory, alone");
+    feeding = 1;
+    start_feed(0, 0, mar_ref_model::tile_address(fast, 40'h8_4000), 2, 1, 31);
+    read_rates(readers, 400, 1500, alone);
+    feeding = 0;
+    env.wait_idle(4000, idle);
+    if (!idle) mar_log::error("the fast group did not drain after its measurement alone");
 
     // Hold 2 KB of reorder slots with four 512-byte reads
     env.progress("four 512-byte reads wait on a memory of 3000 cycles");
@@ -1054,23 +1065,25 @@ class mar_tests;
       waited += 4;
     end
 
-    env.progress("512-byte reads of another ID stream from a fast memory");
+    // Measure the same reads beside the held slots
+    env.progress("the same reads of the fast group beside the held slots");
     feeding = 1;
     start_feed(0, 0, mar_ref_model::tile_address(fast, 40'h8_4000), 2, 1, 31);
-    env.mesh_cycles(400);
-    env.progress($sformatf("%0d R beats of the fast group in the first 400 cycles", env.managers[0].read_beats));
-    read_rates(readers, 0, 1500, rates);
+    read_rates(readers, 400, 1500, loaded);
     feeding = 0;
     held = mar_probe::read_packets.exists(slow_group) ? mar_probe::read_packets[slow_group].size() : 0;
     foreach (slow_reads[index])
       if (slow_reads[index].done) held = 0;
 
-    // R carries one 16-byte beat per tile cycle
-    env.progress($sformatf("fast group read %0.3f beats per cycle with %0d slow packets held, at least 0.9 expected",
-                           rates[0], held));
+    // Slots are freed per packet, so the held group must not slow the other one
+    $display("fast group, R beats per cycle over 1500 cycles, beside the held slots at least 0.95 of alone");
+    $display("| alone | beside %0d held packets | ratio |", held);
+    $display("| %5.3f | %22.3f | %5.3f |", alone[0], loaded[0], alone[0] > 0.0 ? loaded[0] / alone[0] : 0.0);
     if (held != 8) mar_log::error($sformatf("%0d of the slow group's 8 packets were in flight through the window, so the case was not reached", held));
-    if (rates[0] < 0.9)
-      mar_log::error($sformatf("fast group read %0.3f beats per cycle beside the held slots, expected at least 0.9", rates[0]));
+    if (alone[0] == 0.0) mar_log::error("the fast group read nothing alone, so the case was not reached");
+    else if (loaded[0] < 0.95 * alone[0])
+      mar_log::error($sformatf("fast group read %0.3f beats per cycle beside the held slots, under 0.95 of %0.3f alone",
+                               loaded[0], alone[0]));
   endtask
 
   // Put a decode-error read between two reads of one ID, with its DECERR beats held
