@@ -5,7 +5,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${FORMAL_BUILD:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-2400}
 jobs=${JOBS:-2}
 
 mkdir -p "$build"
