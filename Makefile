@@ -128,7 +128,8 @@ GATE_ROUTER := $(BUILD)/syn/mar_router/mar_router.v
 GATE_NI := $(BUILD)/gates/mar_ni/mar_ni.v
 
 $(GATE_ROUTER): rtl/router.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rtl/router.f))
-	@SYN_OUT=$(@D) bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
+	@SYN_OUT=$(@D) SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeregfile_32x46" \
+	  bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
 
 $(GATE_NI): rtl/ni.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rtl/ni.f))
 	@SYN_OUT=$(@D) SYN_DEFINES="-D MAR_ASAP7_MACROS -G MESH_X=2 -G MESH_Y=2" \
