@@ -16,7 +16,7 @@ status=0
 
 # Check the inputs
 for file in "$router" "$ni" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v" "$platform/verilog/fakeram7_256x32.v" \
-  "$platform/verilog/fakeram7_256x256.v"; do
+  "$platform/verilog/fakeram7_256x256.v" "$platform/verilog/fakeregfile_32x46.v"; do
   if [ ! -s "$file" ]; then
     echo "FAIL gates: $file is missing"
     exit 1
@@ -41,6 +41,23 @@ if [ "$(cat "$sim"/fakeram7_*.v | grep -c 'mem\[addr_in\] <= wd_in;')" -ne 2 ]; 
   exit 1
 fi
 
+# Copy the PDK's register file model with four changes. Icarus rejects it as
+# shipped, because its port list ends in a comma and an end closes the read
+# block before its else, so the comma is removed and the read branch gets its
+# begin. Its write ORs the new word into the old one and ignores wmask_in, so
+# the copy stores the masked bits of the word. The specify block is dropped as
+# for the fakeram models. The read data still goes to X when ren_in is low.
+sed -e 's/^\( *wclk\),$/\1/' -e 's/^\( *if (ren_in)\)$/\1 begin/' \
+  -e 's/mem\[waddr_in\] <= (wdata_in) | (mem\[waddr_in\]);/mem[waddr_in] <= (wdata_in \& wmask_in) | (mem[waddr_in] \& ~wmask_in);/' \
+  -e '/^ *specify/,/^ *endspecify/d' \
+  "$platform/verilog/fakeregfile_32x46.v" > "$sim/fakeregfile_32x46.v"
+if ! grep -q '^ *wclk$' "$sim/fakeregfile_32x46.v" || ! grep -q '^ *if (ren_in) begin$' "$sim/fakeregfile_32x46.v" ||
+  ! grep -q 'mem\[waddr_in\] <= (wdata_in & wmask_in)' "$sim/fakeregfile_32x46.v" ||
+  ! iverilog -g2012 -o /dev/null "$sim/fakeregfile_32x46.v"; then
+  echo "FAIL gates: the fakeregfile_32x46 model no longer matches the expected text"
+  exit 1
+fi
+
 # Give the interface netlist the mesh size it was synthesized for, so that
 # mar_node can pass its parameters to it
 add_mesh_size() {
@@ -56,6 +73,7 @@ add_mesh_size "$ni" "$sim/mar_ni.v"
 # Gate-level sources: the RTL top and reset synchronizer around the two netlists
 sources=$(echo "$root/rtl/common/mar_sync_cell.v" "$root/rtl/common/mar_rst_sync.v" "$root/rtl/top/mar_node.v" \
   "$root/rtl/top/mar_mesh.v" "$router" "$sim/mar_ni.v" "$sim/fakeram7_256x32.v" "$sim/fakeram7_64x256.v" \
+  "$sim/fakeregfile_32x46.v" \
   "$cells/asap7sc7p5t_AO_RVT_TT_201020.v" "$cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v" \
   "$cells/asap7sc7p5t_OA_RVT_TT_201020.v" "$cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v" \
   "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v")
