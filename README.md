@@ -51,7 +51,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 
 CI runs `.ci/run`, which installs make, python3, ccache and lcov and calls `make ci`. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must be on the path. The testbench C++ is split into small files and built through ccache, so a mutant copy recompiles only what its fault changed.
 
-`make gates` builds the mesh from the RTL top (`mar_mesh`, `mar_node`) around the router netlist of `make synth` and an interface netlist of its own, because the interface netlist fixes the mesh size (`MESH_X` and `MESH_Y` are 2 there). The ASAP7 cell models and the fakeram and register-file models are read where the OpenROAD flow's platform directory keeps them. The script copies the fakeram models into the build folder with their write corrected to store the word (the shipped model ORs it into the old one) and their zero-delay specify block removed for Icarus, and it derives the 64x256 model from the 256x256 one. The register-file model of the router's flit buffers (`fakeregfile_32x46`) does not compile as shipped, so its copy also gets a repaired port list and read block, and its write stores the bits that `wmask_in` selects. The read data of every macro model goes to X when the macro is not enabled, as shipped. The cell models are used unchanged. The mesh testbench leaves out the unit checkers that bind inside the blocks and keeps the checkers on the router ports and the AXI ports (`dv/tb/README.rst`). The Verilator build is not started with less than `GATE_MIN_GB` (16) GB free, and `BUILD_LOCK` names a lock file to hold while it builds. The power-on test (`dv/gates/mar_node_x_tb.v`) holds both resets of one gate-level node for 16 tile cycles with every flop and RAM word starting at X, then checks on every mesh and tile clock edge that the AXI valid and ready outputs, `pready`, `pslverr`, `irq` and the valid and credit outputs of every link, the local link included, are 0 or 1, and reads the `ID` and `NODE` registers.
+`make gates` builds the mesh from the RTL top (`mar_mesh`, `mar_node`) around the router netlist of `make synth` and an interface netlist of its own, because the interface netlist fixes the mesh size (`MESH_X` and `MESH_Y` are 2 there). The ASAP7 cell models and the fakeram and register-file models are read where the OpenROAD flow's platform directory keeps them. The script copies the fakeram models into the build folder with their write corrected to store the word (the shipped model ORs it into the old one) and their zero-delay specify block removed for Icarus, and it derives the 64x256 model from the 256x256 one. The register-file model of the router's flit buffers (`fakeregfile_32x46`) does not compile as shipped, so its copy also gets a repaired port list and read block, and its write stores the bits that `wmask_in` selects. The read data of every macro model goes to X when the macro is not enabled, as shipped. At time 0 the register-file copies print a warning for each write clock edge seen with an unknown write enable or address, and fill their array with X as shipped, which is expected while every flop is still X. The cell models are used unchanged. The mesh testbench leaves out the unit checkers that bind inside the blocks and keeps the checkers on the router ports and the AXI ports (`dv/tb/README.rst`). The Verilator build is not started with less than `GATE_MIN_GB` (16) GB free, and `BUILD_LOCK` names a lock file to hold while it builds. The power-on test (`dv/gates/mar_node_x_tb.v`) holds both resets of one gate-level node for 16 tile cycles with every flop and RAM word starting at X, then checks on every mesh and tile clock edge that the AXI valid and ready outputs, `pready`, `pslverr`, `irq` and the valid and credit outputs of every link, the local link included, are 0 or 1, and reads the `ID` and `NODE` registers.
 
 `make synth` models each block by its ports only, so the internal paths of a block are timed in that block's own run. A 500 ps wire is charged on every path between blocks. The mesh timing leaves out placement, clock trees and skew, reset paths, block-internal hold and the fast corner. Both blocks exceed 40,000 cells, so `make pnr` takes their units one by one.
 
@@ -81,8 +81,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 25 killed, 3 proved equivalent (rows 12 and 28 with eqy, row 18 with a SymbiYosys miter), 2 waived (rows 7 and 9); rows 16, 21 and 30 were settled in a second run of those rows (16 and 21 on their whole unit suites, 30 once its log was line-buffered); rows 11, 23, 25 and 26 left the table when their lines were rewritten, and rows 31 to 34 were drawn in their units | `make mutants`, `python3 scripts/mutants.py run 16 21 30` |
 | CI stage times on this 8-core machine | under two hours on 2 cores | lint 182 s, elab 31 s, test 1,304 s (both mesh sizes built once, on coverage builds), coverage 5 s, formal 664 s; the mutant stage took about 35 minutes on 4 jobs in a separate run beside other work. Not measured on 2 cores for this tree | `.ci/run` |
 | CI parts on two cores (`taskset -c 6,7`, each stage run on its own, empty HOME and ccache for everything but the mutants, which used a cache warm from the 3x3 builds; the machine was shared and a second two-core job ran on the same cores, so wall times are upper bounds) | under two hours on 2 cores, aiming at half an hour | CPU time (user and sys): lint 186 s, elab 41 s, router testbench build and 59 tests 233 s, reorder buffer testbenches 269 s, clock crossing 138 s, 3x3 coverage build and `smoke_rw` 1,160 s, the other 42 tests of the 3x3 set 489 s, formal 956 s (1,562 s wall, with `router_exclusive` cut off by its 1,200 s limit), mutant stage 3,549 s (2,606 s wall on 2 jobs, 90.7% cache hits, 1,077 s of it in row 30). Not measured on two cores: the 6x6 coverage build and its four tests (the machine-wide 6x6 build lock stayed taken by other builds) and coverage. Not yet shown to fit | `make lint`, `make elab`, each suite's `run.sh`, `make formal`, `make mutants` |
-| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router and 2x2 interface netlists from commit 5084ddc | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 268 s to build and run | `make gates` |
-| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run: Verilator needs more than 9.5 GB for the two netlists (about 23 KB per cell instance, from lint runs) and 6 GB were free | `make gates` |
+| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router netlist on its 35 register-file macros and 2x2 interface netlist, both from commit 39faaea | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly; 125 s to build and run | `make gates` |
+| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | failed: the Verilator build stopped at elaboration with 34 errors, because the write probe (`dv/tb/mar_write_probe.sv`) binds to signals inside `mar_ni` that the netlist does not keep, so the test did not run | `make gates` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement | 2.353 ns | +147 ps (flop to link output, with the link budget), +288 ps flop to flop, 45,144 cells, 6,267 flop bits, 35 macros | `make synth` |
 | Interface (`mar_ni`), mesh clock | 2.353 ns | +250 ps flop to flop, +144 to +147 ps flop to link output (with the link budget), +120 ps APB PSLVERR; 252,960 cells, 44,393 flop bits, 10 macros | `make synth` (interface run, `syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc`) |
 | Interface (`mar_ni`), tile clock | 2.353 ns | +312 ps | `make synth` |
@@ -115,7 +115,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | Every flop-to-flop path of the mesh clock has at least +250 ps. The link outputs (+144 to +147 ps) leave straight from flops into the link budget, and PSLVERR (+120 ps) comes through the zero-wait-state APB decode, so neither changes with the logic behind it. The read issue reached this without added latency: each piece is cut a cycle ahead, and the window of the next piece is stepped on the burst type alone, because a piece that is not the last of an INCR burst always ends on a window boundary. |
 | Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables and the request side's outstanding tables are the largest parts. The router is within its plan, at 45,144 cells, since its flit buffers moved onto register-file macros. |
 | `make pnr` has been run on one unit only | `mar_rt_vca`: every net routed, no DRC violation, +392 ps setup at the slow corner and +8 ps hold at the fast corner. The other units have not been laid out. |
-| No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because Verilator needs more than 9.5 GB for the router and interface netlists (about 23 KB per cell instance) and this machine had 6 GB free. A lint run of the whole gate-level mesh was killed at 9.5 GB. It needs a machine with more memory. |
+| No gate-level top-level test has run | `make gates` starts a gate-level node from X in Icarus and passes, but `burst_kinds` on the 2x2 gate-level mesh was not built, because the write probe of the mesh testbench binds to signals inside `mar_ni` that the interface netlist does not keep. The gate-level mesh build must leave that probe out, as it leaves out the unit checkers. Earlier runs were not started for lack of memory (the script needs `GATE_MIN_GB`, 16 GB, free), and a lint run of the whole gate-level mesh with earlier netlists was killed at 9.5 GB, so the build may also need more memory than this machine has. |
 | Router exclusivity proof not timed on an idle machine since the congestion report was added | With the report as a free input of the proof harness, `router_exclusive` passed in 2,630 s under a machine load of about 30, after a first run timed out at the 1,200 s limit of `make formal` (`FORMAL_TIMEOUT=3600 bash formal/run.sh router_exclusive`). The other router proofs passed within the limit. |
 | `router_exclusive` not yet proved with the register-file buffers | On a machine loaded by other work the proof reached depth 7 of 9 in 3,000 s and timed out. Its proof model has the same size as before the buffers moved (3,494 registers, 73,186 AND gates), because flit data lies outside its cone, and the previous RTL ran at the same pace beside it. `router_order`, `router_credit` and `router_cover` passed at their depths. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. |
