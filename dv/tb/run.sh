@@ -92,6 +92,12 @@ rtl_sources() {
   echo "${TB_SOURCES:--f $root/rtl/mesh.f}"
 }
 
+# Probes bound inside the interface, which a gate-level build leaves out
+internal_probes() {
+  [ -n "${TB_SOURCES:-}" ] && return
+  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv"
+}
+
 # Unit checkers carry their own bind statements. A gate-level build leaves them
 # out because they reach inside the blocks; the port-level binds stay.
 unit_checkers() {
@@ -143,7 +149,7 @@ build_mesh() {
     $(rtl_sources) \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
-    dv/tb/mar_perf_probe.sv dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv \
+    dv/tb/mar_perf_probe.sv $(internal_probes) \
     $(unit_checkers) \
     dv/tb/mar_tb_top.sv +incdir+dv/tb) > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
   local status=$?
