@@ -62,13 +62,13 @@ Every figure below names the make target that measured it. Simulation figures ar
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.111 lowest (tile 13), 0.209 mean, missed, on commit 8ba8c67, before the report was limited to heads that go on straight; 2.6% of two-way loose heads left their PATH axis, busiest link 0.980 flits per cycle | `make perf` (`perf_transpose`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.112 lowest (tile 13), 0.209 mean, missed; 2.5% of two-way loose heads left their PATH axis, busiest link 0.980 flits per cycle | `make perf` (`perf_transpose`) |
 | The same on the short window of `make test` | at least 0.22 | 0.112 lowest (tile 19), 0.210 mean, missed; 2.0% of two-way loose heads left their PATH axis, busiest link 0.981 flits per cycle | `make test` (`target_transpose_6x6`) |
 | Transpose with age arbitration only, before the room report (commit ea56df4) | at least 0.22 | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose in odd-even and XY mode, before age arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
-| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed, on commit 8ba8c67 with the write data buffer fix; injection link busy in 0.89 of cycles, gaps inside a packet in 0.63 | `make perf` (`perf_uniform`) |
+| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed; injection link busy in 0.89 of cycles, gaps inside a packet in 0.63 (measured on commit 8ba8c67, the same figures) | `make perf` (`perf_uniform`) |
 | The same on the short window of `make test` | at least 0.40 | 0.326 mean, 0.203 lowest (tile 22), missed; busiest link 0.592 flits per cycle | `make test` (`target_uniform_6x6`) |
-| Uniform random writes in odd-even and XY mode | at least 0.40 | not measured | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`) |
+| Uniform random writes in odd-even and XY mode | | odd-even 0.317 mean, 0.137 lowest (tile 10); XY 0.379 mean, 0.306 lowest (tile 9) | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`) |
 | Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0), against 0.469 and 0.432 before the write data buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Router testbench | | 69 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 28 passed, 0 failed | `make test` |
@@ -112,8 +112,8 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 
 | item | reason |
 | --- | --- |
-| Transpose target missed (0.112 lowest, 0.210 mean on the short window against 0.22) | Two design attempts were made. Age arbitration (injection time in the head, a 5-bit age key in switch and VC allocation) raised the lowest tile from 0.071 to 0.127. The room report (each router tells its upstream neighbor the class-1 room of the output straight ahead, and a loose head that goes on straight takes the smaller of that and its own room) did not raise it further: 0.111 lowest and 0.209 mean in `make perf` (commit 8ba8c67), 0.112 and 0.210 on the short window of `make test`. The column 2 and 3 links across the middle rows stay at about 0.98 flits per cycle, and only about 2% of two-way loose heads leave their PATH axis, because both admissible outputs of the column-2 and column-3 routers lead onto saturated links. The `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
-| Uniform random write target missed (0.326 mean, 0.203 lowest on the short window against 0.40) | Two design attempts were made: the target's write data store with per-lane response queues, then the request side's write data buffer, which sent packets at half rate after a bank collision (3x3 mean 0.469 to 0.501). At 6x6 the injection link of a tile is busy in 0.89 of cycles and a write packet has gaps in 0.63 of them, because the router's local input has no credit while strict requests wait on their fixed paths, and the request side holds AW in 0.96 of tile cycles behind the packet being split. The mesh links carry at most 0.59 flits per cycle, so the limit is head-of-line blocking of strict wormhole requests, not link bandwidth. Odd-even and XY modes were not measured. |
+| Transpose target missed (0.112 lowest, 0.210 mean on the short window against 0.22) | Two design attempts were made. Age arbitration (injection time in the head, a 5-bit age key in switch and VC allocation) raised the lowest tile from 0.071 to 0.127. The room report (each router tells its upstream neighbor the class-1 room of the output straight ahead, and a loose head that goes on straight takes the smaller of that and its own room) did not raise it further: 0.112 lowest and 0.209 mean in `make perf`, 0.112 and 0.210 on the short window of `make test`. The column 2 and 3 links across the middle rows stay at about 0.98 flits per cycle, and only about 2% of two-way loose heads leave their PATH axis, because both admissible outputs of the column-2 and column-3 routers lead onto saturated links. The `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
+| Uniform random write target missed (0.326 mean, 0.203 lowest on the short window against 0.40) | Two design attempts were made: the target's write data store with per-lane response queues, then the request side's write data buffer, which sent packets at half rate after a bank collision (3x3 mean 0.469 to 0.501). At 6x6 the injection link of a tile is busy in 0.89 of cycles and a write packet has gaps in 0.63 of them, because the router's local input has no credit while strict requests wait on their fixed paths, and the request side holds AW in 0.96 of tile cycles behind the packet being split. The mesh links carry at most 0.59 flits per cycle, so the limit is head-of-line blocking of strict wormhole requests, not link bandwidth. XY mode reaches 0.379 and odd-even 0.317, so the two paths of dual-path mode do not yet gain on XY for this pattern. |
 | Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables, the target's tables and the request side's outstanding tables sit in flops. The router is within its plan, at 45,642 cells, since its flit buffers moved onto register-file macros. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | Every flop-to-flop path of the mesh clock has at least +250 ps. The link outputs (+144 ps) leave straight from flops into the 250 ps send budget, and PSLVERR (+120 ps) is decoded from the address with no wait state. |
 | Layouts missing or failing | Only `mar_rt_vca` meets every layout check. `mar_regs` misses setup by 29 ps on a threshold output. `mar_rt_swa`, `mar_rt_in` and `mar_ni_port` fail hold repair after clock tree synthesis: the unit constraints give an input's minimum delay against the ideal clock edge, so every flop fed from a port misses hold by about the clock insertion delay. `mar_rt_route` and `mar_cdc` were still running and the reorder buffer, request side, target and QoS units were not laid out. |
