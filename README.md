@@ -87,6 +87,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router | 2.353 ns, 500 ps wire charged | +807 ps, +1,216 ps, +722 ps | `make synth` |
 | 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold | | +621 ps, +141 ps, +350 ps, +3 ps | `make synth` |
 | Layout of `mar_rt_vca` (an earlier tree; its RTL is unchanged since) | every net routed, no DRC violation, no negative slack | met: +392 ps setup (slow corner), +8 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_vca` |
+| Layout of `mar_rt_route` (commit 8ba8c67, with the room report but before the straight-ahead rule) | every net routed, no DRC violation, no negative slack | met: 5,686 cells, +328 ps setup (slow corner), +13 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_route` |
 | Layout of `mar_regs` (commit 5084ddc; its RTL is unchanged since) | the same | missed: every net routed, no DRC violation, +10 ps hold, but -29 ps setup from a `cfg_threshold` flop to its port, which the link budget wants out within 250 ps | `make pnr PNR_UNITS=mar_regs` |
 | Layout of `mar_rt_swa`, `mar_rt_in` (register-file buffers) and `mar_ni_port` | the same | failed after clock tree synthesis: hold repair reached its buffer limit (`mar_rt_swa` at -114 ps after 2,175 hold buffers, in two attempts) | `make pnr PNR_UNITS=...` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus, router netlist on its 35 register-file macros and 2x2 interface netlist (commit 39faaea, RTL as CI ran it) | every control output known after reset | passed: 25 control outputs known on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle power-on reset, `ID` and `NODE` read correctly | `make gates` |
@@ -116,7 +117,7 @@ Cells per unit from `make synth` (slow ASAP7 corner, before placement; a unit's 
 | Uniform random write target missed (0.326 mean, 0.203 lowest on the short window against 0.40) | Two design attempts were made: the target's write data store with per-lane response queues, then the request side's write data buffer, which sent packets at half rate after a bank collision (3x3 mean 0.469 to 0.501). At 6x6 the injection link of a tile is busy in 0.89 of cycles and a write packet has gaps in 0.63 of them, because the router's local input has no credit while strict requests wait on their fixed paths, and the request side holds AW in 0.96 of tile cycles behind the packet being split. The mesh links carry at most 0.59 flits per cycle, so the limit is head-of-line blocking of strict wormhole requests, not link bandwidth. XY mode reaches 0.379 and odd-even 0.317, so the two paths of dual-path mode do not yet gain on XY for this pattern. |
 | Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables, the target's tables and the request side's outstanding tables sit in flops. The router is within its plan, at 45,642 cells, since its flit buffers moved onto register-file macros. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | Every flop-to-flop path of the mesh clock has at least +250 ps. The link outputs (+144 ps) leave straight from flops into the 250 ps send budget, and PSLVERR (+120 ps) is decoded from the address with no wait state. |
-| Layouts missing or failing | Only `mar_rt_vca` meets every layout check. `mar_regs` misses setup by 29 ps on a threshold output. `mar_rt_swa`, `mar_rt_in` and `mar_ni_port` fail hold repair after clock tree synthesis: the unit constraints give an input's minimum delay against the ideal clock edge, so every flop fed from a port misses hold by about the clock insertion delay. `mar_rt_route` and `mar_cdc` were still running and the reorder buffer, request side, target and QoS units were not laid out. |
+| Layouts missing or failing | `mar_rt_vca` meets every layout check, and so does `mar_rt_route` as it was before the straight-ahead rule; the current `mar_rt_route` has not been laid out. `mar_regs` misses setup by 29 ps on a threshold output. `mar_rt_swa`, `mar_rt_in` and `mar_ni_port` fail hold repair after clock tree synthesis: the unit constraints give an input's minimum delay against the ideal clock edge, so every flop fed from a port misses hold by about the clock insertion delay. `mar_cdc` and `mar_qos` were still running and the reorder buffer, request side and target were not laid out. |
 | No gate-level top-level test has run | `make gates` passes its start from X in Icarus, but `burst_kinds` on the 2x2 gate-level mesh has not run. Its last build failed on a probe bound inside the interface, now left out, and the build needs more memory than was free beside other work (over 9.5 GB, about 23 KB per cell instance). The release waits for this test. |
 | Whole-router proofs are bounded | The router's credit, exclusivity and order proofs are bounded at depth 9 to 10 (`formal/README.rst`); k-induction of the credit proof at depth 4 failed with counter-range invariants. `router_exclusive` takes about 380 s on an idle core and over 1,200 s on a loaded machine, so each proof has 2,400 s. |
 | CI does not fit two cores | The CI run used 276 CPU-minutes on this 8-core machine, which other work shared, so two cores need at least 138 minutes even with both kept busy, over the two-hour limit. The test stage builds the 6x6 and 3x3 testbenches with coverage, and the mutant stage rebuilds a 3x3 copy per top-level row with about half its compiler calls missing the cache. |
