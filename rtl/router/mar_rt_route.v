@@ -50,6 +50,19 @@ module mar_rt_route (
 
   assign report = report_reg;
 
+  // Choose for one output pair from the measures of its X and Y outputs: bit 0 takes X in
+  // odd-even mode, bit 1 sends a PATH 0 head to X, bit 2 keeps a PATH 1 head on X
+  function [2:0] pair_choice;
+    input [`MAR_CLASS_CREDIT_W-1:0] measure_x;
+    input [`MAR_CLASS_CREDIT_W-1:0] measure_y;
+    input [`MAR_THRESH_W-1:0] threshold;
+    begin
+      pair_choice[0] = measure_x > measure_y;
+      pair_choice[1] = (measure_y < threshold) && (measure_x > measure_y);
+      pair_choice[2] = !((measure_x < threshold) && (measure_y > measure_x));
+    end
+  endfunction
+
   genvar o;
   genvar c;
   genvar k;
@@ -110,11 +123,9 @@ module mar_rt_route (
       localparam Y_PORT = (k >= 2) ? `MAR_PORT_SOUTH : `MAR_PORT_NORTH;
       localparam X_PORT = (k % 2 == 1) ? `MAR_PORT_WEST : `MAR_PORT_EAST;
 
-      wire req_x_more;
-      wire req_y_more;
+      wire [2:0] req_choice;
 
-      assign req_x_more = room[X_PORT*2] > room[Y_PORT*2];
-      assign req_y_more = room[Y_PORT*2] > room[X_PORT*2];
+      assign req_choice = pair_choice(room[X_PORT*2], room[Y_PORT*2], cfg_threshold);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -122,9 +133,9 @@ module mar_rt_route (
           dp_x_path0_req_reg[k] <= 1'b0;
           dp_x_path1_req_reg[k] <= 1'b1;
         end else begin
-          oe_x_req_reg[k] <= req_x_more;
-          dp_x_path0_req_reg[k] <= (room[Y_PORT*2] < cfg_threshold) && req_x_more;
-          dp_x_path1_req_reg[k] <= !((room[X_PORT*2] < cfg_threshold) && req_y_more);
+          oe_x_req_reg[k] <= req_choice[0];
+          dp_x_path0_req_reg[k] <= req_choice[1];
+          dp_x_path1_req_reg[k] <= req_choice[2];
         end
       end
 
@@ -132,13 +143,11 @@ module mar_rt_route (
       for (v = 0; v < VARIANTS; v = v + 1) begin : g_variant
         wire [`MAR_CLASS_CREDIT_W-1:0] measure_x;
         wire [`MAR_CLASS_CREDIT_W-1:0] measure_y;
-        wire x_more;
-        wire y_more;
+        wire [2:0] rsp_choice;
 
         assign measure_x = (v % 2 == 1) ? far[X_PORT] : room[X_PORT*2+1];
         assign measure_y = (v >= 2) ? far[Y_PORT] : room[Y_PORT*2+1];
-        assign x_more = measure_x > measure_y;
-        assign y_more = measure_y > measure_x;
+        assign rsp_choice = pair_choice(measure_x, measure_y, cfg_threshold);
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -146,9 +155,9 @@ module mar_rt_route (
             dp_x_path0_rsp_reg[k*VARIANTS+v] <= 1'b0;
             dp_x_path1_rsp_reg[k*VARIANTS+v] <= 1'b1;
           end else begin
-            oe_x_rsp_reg[k*VARIANTS+v] <= x_more;
-            dp_x_path0_rsp_reg[k*VARIANTS+v] <= (measure_y < cfg_threshold) && x_more;
-            dp_x_path1_rsp_reg[k*VARIANTS+v] <= !((measure_x < cfg_threshold) && y_more);
+            oe_x_rsp_reg[k*VARIANTS+v] <= rsp_choice[0];
+            dp_x_path0_rsp_reg[k*VARIANTS+v] <= rsp_choice[1];
+            dp_x_path1_rsp_reg[k*VARIANTS+v] <= rsp_choice[2];
           end
         end
       end
