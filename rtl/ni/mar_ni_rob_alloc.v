@@ -95,6 +95,15 @@ module mar_ni_rob_alloc (
   assign return_row[0] = return_row0;
   assign return_row[1] = return_row1;
 
+  // Find the longest packet that fits when starting in a bank with own free rows
+  function [COUNT_W:0] fit_from;
+    input [COUNT_W-1:0] own;
+    input [COUNT_W-1:0] other;
+    begin
+      fit_from = (own > other) ? {other, 1'b1} : {own, 1'b0};
+    end
+  endfunction
+
   // Form both next counts and fits, so the issue only selects one
   genvar g;
   generate
@@ -111,16 +120,8 @@ module mar_ni_rob_alloc (
       free_issue[b] = free_hold[b] - count_take[b];
     end
     for (b = 0; b < 2; b = b + 1) begin
-      if (free_hold[b] > free_hold[1-b]) begin
-        fit_hold[b] = {free_hold[1-b], 1'b1};
-      end else begin
-        fit_hold[b] = {free_hold[b], 1'b0};
-      end
-      if (free_issue[b] > free_issue[1-b]) begin
-        fit_issue[b] = {free_issue[1-b], 1'b1};
-      end else begin
-        fit_issue[b] = {free_issue[b], 1'b0};
-      end
+      fit_hold[b]  = fit_from(free_hold[b], free_hold[1-b]);
+      fit_issue[b] = fit_from(free_issue[b], free_issue[1-b]);
     end
   end
 
