@@ -317,14 +317,19 @@ module mar_ni_req_rd #(
   // A piece that is not the last of an INCR burst always ends on the window boundary, and a
   // legal WRAP or a FIXED piece stays in its window. Selecting the upper bits on the burst type
   // keeps the piece size out of the window carry chain.
-  assign ar_step_addr = {
-    (ar_burst == `MAR_BURST_INCR) ? ar_addr[`MAR_ADDR_W-1:WINDOW_W] + 1'b1 : ar_addr[`MAR_ADDR_W-1:WINDOW_W],
-    ar_next_addr[WINDOW_W-1:0]
-  };
-  assign rd_step_addr = {
-    (rd_burst_reg == `MAR_BURST_INCR) ? rd_after_addr_reg[`MAR_ADDR_W-1:WINDOW_W] + 1'b1 : rd_after_addr_reg[`MAR_ADDR_W-1:WINDOW_W],
-    rd_next_addr[WINDOW_W-1:0]
-  };
+  function [`MAR_ADDR_W-1:0] step_window;
+    input [`MAR_ADDR_W-WINDOW_W-1:0] window;
+    input [WINDOW_W-1:0] offset;
+    input [`MAR_BURST_W-1:0] burst;
+    begin
+      step_window = {(burst == `MAR_BURST_INCR) ? window + 1'b1 : window, offset};
+    end
+  endfunction
+
+  assign ar_step_addr = step_window(ar_addr[`MAR_ADDR_W-1:WINDOW_W], ar_next_addr[WINDOW_W-1:0], ar_burst);
+  assign rd_step_addr = step_window(
+      rd_after_addr_reg[`MAR_ADDR_W-1:WINDOW_W], rd_next_addr[WINDOW_W-1:0], rd_burst_reg
+  );
 
   // Load the transaction and its first piece, or move to the next piece
   assign rd_advance = rd_send || rd_drop;
