@@ -45,7 +45,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - The ``m_axi`` ID is the requester's tile index joined to the AXI ID
        (14 bits), and the AXI ID travels in the head.
-     - Top-level ``dr2_exclusive``
+     - Top-level ``exclusive_pairs``
    * - DR-3
      - The units count data flits differently. An 8-beat FIXED read of 16
        bytes reserves 8 flits but gets 1, and a 16-beat INCR write of 4
@@ -62,7 +62,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - The target injects write responses through a FIFO in the order the
        memory returned them, and the requester releases the Bs of one ID
        in issue order.
-     - Top-level ``dr4_stalled_responses`` and ``model_c1``
+     - Top-level ``stalled_write_responses`` and ``same_id_b_order``
    * - DR-5
      - Two saturating high-priority streams share an output with a
        low-priority read. Priority outranks age, and the read never wins.
@@ -109,7 +109,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - A pending change stops only the acceptance of new AW and AR.
        Accepted requests finish.
-     - Top-level ``dr10_change_mid_burst``
+     - Top-level ``mode_change_mid_burst``
    * - DR-11
      - The requester tile resets during the W beats of a write's second
        packet. The partial packet is never injected and its entry never
@@ -117,7 +117,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - On isolation the request side drops everything not yet injected
        and counts those packets as answered.
-     - Top-level ``dr11_tile_reset_mid_write``
+     - Top-level ``tile_reset_mid_write``
    * - DR-12
      - After a mesh reset the memory still waits for 12 W beats of an old
        AW, and an old R with a reused ID is taken as new data.
@@ -126,7 +126,7 @@ router, reorder buffer or clock-crossing testbench is named.
        only a tile reset clears. They finish owed W bursts with zero
        strobes, absorb old responses and drop owed ``s_axi`` W beats
        through WLAST.
-     - Top-level ``dr12_mesh_reset_mid_burst``, clock crossing
+     - Top-level ``mesh_reset_mid_burst``, clock crossing
        ``cdc.mesh_reset_w_owed``, ``cdc.mesh_reset_r_absorbed`` and
        ``cdc.mesh_reset_s_w_dropped``
    * - DR-13
@@ -145,14 +145,14 @@ router, reorder buffer or clock-crossing testbench is named.
      - Medium
      - A decode error counts as a destination of its own under the same-ID
        stall.
-     - Top-level ``dr14_decerr_order`` and ``model_c5``
+     - Top-level ``own_write_then_decerr`` and ``decerr_then_own_write``
    * - DR-15
      - The target's mode changes between two Bs of one group. The second
        B takes the other path and overtakes the first.
      - Medium
      - The requester's mode travels in the request and is copied into the
        response.
-     - Top-level ``dr15_target_mode_change``
+     - Top-level ``target_mode_change``
    * - R2-1
      - A mesh reset comes while the tile memory has taken a write's W
        beats but not its AW. AWVALID drops without a handshake, and the
@@ -257,7 +257,7 @@ router, reorder buffer or clock-crossing testbench is named.
        lane holds at most three of the four read packets. BREADY and
        RREADY stay high, and the target injects from whichever lane has a
        credit.
-     - Top-level ``r3_5_lane_stall``
+     - Top-level ``response_lane_stall``
    * - R4-1
      - The QoS bonus is added to the age before bucketing, and above an
        age of 128 a bucket spans more than 64 cycles. A PRIO 1 head of age
@@ -327,7 +327,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - Fixed. The target's write and read tables match a registered B or R
        beat whatever the isolation, and a matched B or last R beat takes
        precedence over the SLVERR that isolation gives the entry.
-     - Top-level ``r4_5_isolation_edge``: a single-beat write and then a
+     - Top-level ``isolation_edge``: a single-beat write and then a
        single-beat read to a target whose reset is swept in quarter cycles
        over 120 cycles, at a tile clock ratio of 1.7.
        A probe notes the step whose B or last R beat is registered in the
@@ -457,7 +457,7 @@ router, reorder buffer or clock-crossing testbench is named.
        isolation as R4-5 asks. The request side's B merge and the reorder
        buffer take one RESP per landing packet, with no second assignment
        in the same cycle.
-     - Top-level ``r4_5_isolation_edge``, whose third pass sends an
+     - Top-level ``isolation_edge``, whose third pass sends an
        exclusive INCR read of two 16-byte beats from the start of a
        256-byte window while the reset is swept in quarter cycles. The
        probe notes a step whose beat 0 (EXOKAY) is matched in the first

@@ -136,13 +136,13 @@ class mar_tests;
       "group_flip_landing": group_flip_landing();
       "fallback_hotspot": fallback_hotspot();
       "tile_reset_reads": tile_reset_reads();
-      "dr2_exclusive": dr2_exclusive();
-      "dr4_stalled_responses": dr4_stalled_responses();
-      "dr10_change_mid_burst": dr10_change_mid_burst();
-      "dr11_tile_reset_mid_write": dr11_tile_reset_mid_write();
-      "dr12_mesh_reset_mid_burst": dr12_mesh_reset_mid_burst();
-      "dr14_decerr_order": dr14_decerr_order();
-      "dr15_target_mode_change": dr15_target_mode_change();
+      "exclusive_pairs": exclusive_pairs();
+      "stalled_write_responses": stalled_write_responses();
+      "mode_change_mid_burst": mode_change_mid_burst();
+      "tile_reset_mid_write": tile_reset_mid_write();
+      "mesh_reset_mid_burst": mesh_reset_mid_burst();
+      "own_write_then_decerr": own_write_then_decerr();
+      "target_mode_change": target_mode_change();
       "mesh_reset_alone": mesh_reset_alone();
       "tile_reset_alone": tile_reset_alone();
       "mesh_reset_hold": mesh_reset_hold();
@@ -150,17 +150,17 @@ class mar_tests;
       "mesh_reset_rvalid_held": mesh_reset_rvalid_held();
       "reset_short_pulses": reset_short_pulses();
       "mesh_reset_early_w": mesh_reset_early_w();
-      "r3_5_lane_stall": r3_5_lane_stall();
+      "response_lane_stall": response_lane_stall();
       "slow_target_writes": slow_target_writes();
       "single_beat_rate": single_beat_rate();
       "rob_fast_group": rob_fast_group();
       "decerr_read_in_group": decerr_read_in_group();
       "error_log_severity": error_log_severity();
-      "model_c1": model_c1();
-      "model_c2": model_c2();
-      "model_c3": model_c3();
-      "model_c4": model_c4();
-      "model_c5": model_c5();
+      "same_id_b_order": same_id_b_order();
+      "same_id_read_at_rlast": same_id_read_at_rlast();
+      "split_read_rready_low": split_read_rready_low();
+      "same_id_same_address": same_id_same_address();
+      "decerr_then_own_write": decerr_then_own_write();
       "two_id_same_address": two_id_same_address();
       "interleave": interleave();
       "error_log": error_log();
@@ -175,7 +175,7 @@ class mar_tests;
       "perf_uniform": perf_uniform(`MAR_MODE_DP);
       "perf_uniform_oe": perf_uniform(`MAR_MODE_OE);
       "perf_uniform_xy": perf_uniform(`MAR_MODE_XY);
-      "r4_5_isolation_edge": r4_5_isolation_edge();
+      "isolation_edge": isolation_edge();
       "tile_reset_lengths": tile_reset_lengths();
       default: begin
         $display("FAIL %s: no such test", label);
@@ -682,7 +682,7 @@ class mar_tests;
   endtask
 
   // Run exclusive pairs with other reads in flight
-  task dr2_exclusive();
+  task exclusive_pairs();
     int far = nodes - 1;
     bit [39:0] addr = mar_ref_model::tile_address(far, 40'h8_0040);
     mar_axi_txn read_txn;
@@ -704,7 +704,7 @@ class mar_tests;
   endtask
 
   // Stall the target's responses under same-ID writes
-  task dr4_stalled_responses();
+  task stalled_write_responses();
     int target = nodes - 1;
     foreach (env.managers[tile]) env.managers[tile].bready_percent = 30;
     for (int tile = 1; tile < nodes - 1; tile++)
@@ -717,7 +717,7 @@ class mar_tests;
   endtask
 
   // Write a mode and map change in mid burst
-  task dr10_change_mid_burst();
+  task mode_change_mid_burst();
     int far = nodes - 1;
     mar_axi_txn txn;
     bit [31:0] data;
@@ -741,7 +741,7 @@ class mar_tests;
   endtask
 
   // Reset the requester in mid write burst, then write at once
-  task dr11_tile_reset_mid_write();
+  task tile_reset_mid_write();
     int far = nodes - 1;
     mar_axi_txn txn;
     env.managers[0].valid_gap_percent = 60;
@@ -759,7 +759,7 @@ class mar_tests;
   endtask
 
   // Reset the mesh in mid write bursts on both ports, then access at once
-  task dr12_mesh_reset_mid_burst();
+  task mesh_reset_mid_burst();
     int far = nodes - 1;
     mar_axi_txn txn;
     foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
@@ -781,7 +781,7 @@ class mar_tests;
   endtask
 
   // Write the own aperture, then an unmapped address, with one ID
-  task dr14_decerr_order();
+  task own_write_then_decerr();
     mar_axi_txn first;
     mar_axi_txn second;
     env.memories[0].latency = 200;
@@ -797,7 +797,7 @@ class mar_tests;
   endtask
 
   // Change the target's mode between responses of one group
-  task dr15_target_mode_change();
+  task target_mode_change();
     int target = nodes - 1;
     for (int index = 0; index < 16; index++)
       env.managers[0].submit(make(index % 2, 8'h5, mar_ref_model::tile_address(target, 40'hF_0000 + 40'((index / 2) * 512)), 15, 4));
@@ -997,7 +997,7 @@ class mar_tests;
   endtask
 
   // Stall one response lane at a target behind a saturated west link while the other lane runs
-  task r3_5_lane_stall();
+  task response_lane_stall();
     int target = env.node(1, 1);
     int west = env.node(0, 1);
     int east = env.node(2, 1);
@@ -1147,7 +1147,7 @@ class mar_tests;
   // clock is slower than the mesh clock, and the test runs at a ratio of 1.7. A third pass sends
   // an exclusive read of two 16-byte beats, until a step lands its first beat, EXOKAY, in that
   // cycle. The read is cut off there, so both beats must return SLVERR with zero data.
-  task r4_5_isolation_edge();
+  task isolation_edge();
     int target = 1;
     int hits[3] = '{0, 0, 0};
     string kinds[3] = '{"write", "read", "exclusive read"};
@@ -1558,7 +1558,7 @@ class mar_tests;
   endtask
 
   // Hold BREADY low until two same-ID Bs have landed, then take them in AW order
-  task model_c1();
+  task same_id_b_order();
     int target = nodes - 1;
     mar_axi_txn first;
     mar_axi_txn second;
@@ -1580,7 +1580,7 @@ class mar_tests;
   endtask
 
   // Issue a same-ID read around the cycle the previous RLAST is taken, over a range of offsets
-  task model_c2();
+  task same_id_read_at_rlast();
     int target = nodes - 1;
     int other = nodes / 2;
     mar_axi_txn first;
@@ -1603,7 +1603,7 @@ class mar_tests;
   endtask
 
   // Land both packets of a 512-byte read before RREADY, then read the same ID elsewhere
-  task model_c3();
+  task split_read_rready_low();
     int target = nodes - 1;
     int other = 1;
     mar_axi_txn first;
@@ -1622,7 +1622,7 @@ class mar_tests;
   endtask
 
   // Write one address twice with one ID under congestion, then read it after both Bs
-  task model_c4();
+  task same_id_same_address();
     int target = nodes - 1;
     bit [39:0] addr = mar_ref_model::tile_address(target, 40'h3_7000);
     mar_axi_txn first;
@@ -1683,7 +1683,7 @@ class mar_tests;
   endtask
 
   // Split write to an unmapped address, then the same ID to the own tile
-  task model_c5();
+  task decerr_then_own_write();
     mar_axi_txn first;
     mar_axi_txn second;
     for (int round = 0; round < 4; round++) begin

@@ -31,13 +31,13 @@ quick_tests=(
   "group_flip_landing 3 group_flip_landing"
   "fallback_hotspot 3 fallback_hotspot"
   "tile_reset_reads 3 tile_reset_reads"
-  "dr2_exclusive 3 dr2_exclusive"
-  "dr4_stalled_responses 3 dr4_stalled_responses"
-  "dr10_change_mid_burst 3 dr10_change_mid_burst"
-  "dr11_tile_reset_mid_write 3 dr11_tile_reset_mid_write"
-  "dr12_mesh_reset_mid_burst 3 dr12_mesh_reset_mid_burst"
-  "dr14_decerr_order 3 dr14_decerr_order"
-  "dr15_target_mode_change 3 dr15_target_mode_change"
+  "exclusive_pairs 3 exclusive_pairs"
+  "stalled_write_responses 3 stalled_write_responses"
+  "mode_change_mid_burst 3 mode_change_mid_burst"
+  "tile_reset_mid_write 3 tile_reset_mid_write"
+  "mesh_reset_mid_burst 3 mesh_reset_mid_burst"
+  "own_write_then_decerr 3 own_write_then_decerr"
+  "target_mode_change 3 target_mode_change"
   "mesh_reset_alone 3 mesh_reset_alone"
   "tile_reset_alone 3 tile_reset_alone"
   "mesh_reset_hold 3 mesh_reset_hold"
@@ -45,8 +45,8 @@ quick_tests=(
   "mesh_reset_rvalid_held 3 mesh_reset_rvalid_held"
   "reset_short_pulses 3 reset_short_pulses"
   "mesh_reset_early_w 3 mesh_reset_early_w"
-  "r3_5_lane_stall 3 r3_5_lane_stall"
-  "r4_5_isolation_edge 3 r4_5_isolation_edge +TILE_RATIO=1.7"
+  "response_lane_stall 3 response_lane_stall"
+  "isolation_edge 3 isolation_edge +TILE_RATIO=1.7"
   "tile_reset_lengths 3 tile_reset_lengths"
   "tile_reset_lengths_slow 3 tile_reset_lengths +TILE_RATIO=1.7"
   "tile_reset_lengths_fast 3 tile_reset_lengths +TILE_RATIO=0.6"
@@ -55,11 +55,11 @@ quick_tests=(
   "rob_fast_group 3 rob_fast_group"
   "decerr_read_in_group 3 decerr_read_in_group"
   "error_log_severity 3 error_log_severity"
-  "model_c1 3 model_c1"
-  "model_c2 3 model_c2"
-  "model_c3 3 model_c3"
-  "model_c4 3 model_c4"
-  "model_c5 3 model_c5"
+  "same_id_b_order 3 same_id_b_order"
+  "same_id_read_at_rlast 3 same_id_read_at_rlast"
+  "split_read_rready_low 3 split_read_rready_low"
+  "same_id_same_address 3 same_id_same_address"
+  "decerr_then_own_write 3 decerr_then_own_write"
   "two_id_same_address 3 two_id_same_address"
   "interleave 3 interleave"
   "error_log 3 error_log"
@@ -94,6 +94,24 @@ target_tests=(
   "target_transpose_6x6 6 perf_transpose +WARMUP=2000 +WINDOW=3000"
   "target_uniform_6x6 6 perf_uniform +WARMUP=2000 +WINDOW=3000"
   "target_latency_6x6 6 perf_latency"
+)
+
+# Keep the seeds these tests had before they were renamed, so that their recorded results still apply
+declare -A fixed_seeds=(
+  [exclusive_pairs]=25696
+  [stalled_write_responses]=44300
+  [mode_change_mid_burst]=67530
+  [tile_reset_mid_write]=74344
+  [mesh_reset_mid_burst]=6169
+  [own_write_then_decerr]=87219
+  [target_mode_change]=12860
+  [response_lane_stall]=69701
+  [isolation_edge]=70206
+  [same_id_b_order]=6307
+  [same_id_read_at_rlast]=62546
+  [split_read_rready_low]=47246
+  [same_id_same_address]=22776
+  [decerr_then_own_write]=60876
 )
 
 # Design sources: the shipped file list, or the gate-level sources given in TB_SOURCES
@@ -192,7 +210,8 @@ run_one() {
   local log="$build/logs/$name$log_suffix.log"
   local summary="$build/logs/$name$log_suffix.summary"
   local started
-  seed=$(( ($(echo -n "$name" | cksum | cut -d' ' -f1) + seed_offset) % 100000 + 1 ))
+  seed=${fixed_seeds[$name]:-$(( $(echo -n "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))}
+  seed=$(( (seed - 1 + seed_offset) % 100000 + 1 ))
   started=$(date +%s)
   {
     echo "tbv: running $name (${size}x${size}, seed $seed)"

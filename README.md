@@ -85,7 +85,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent (rows 12 and 28 with eqy, row 18 with a SymbiYosys miter), 1 waived (row 7); row 9 left the table with its waiver when its line was rewritten, and row 35 was drawn in its unit; rows 11, 23, 25 and 26 left earlier for the same reason | `make mutants` |
 | CI on two cores of this machine, commit 86586dc (`taskset -c 0,1 .ci/run` from a fresh clone with an empty HOME and compiler cache, beside layouts and a gate-level build on the other cores) | under two hours on 2 cores, aiming at half an hour | passed in 54.1 minutes wall, 104 CPU-minutes (user and sys), 4.7 GB peak: lint 173 s, elab 34 s, test 2,589 s (the 6x6 testbench built in 1,441 s), coverage 5 s, mutants 473 s, with formal (995 s) beside them. The half-hour aim is missed | `.ci/run` |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes: lint 152 s, elab 27 s, test 2,355 s with the three `tile_reset_lengths` tests failing as known failures, coverage 5 s, mutants 450 s, formal 619 s beside them | `.ci/run` |
-| Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run above) | every `cc_` corner-case point hit | 48 passed, 0 failed, 745 s of test run time at two tests at a time. `cc_group_flip_at_landing` 10 hits, 4 in `group_flip_landing` (2 of them accepted in the tile cycle of the last handshake, the same at seed offsets 1 to 4) and 6 in `model_c2`. The other corner-case points: `cc_column_no_split` 1,217, `cc_split_last_first` 2, `cc_tile_reset_reads` 113, `cc_narrow_sparse_write` 713, `cc_narrow_unaligned_read` 961. `fallback_taken` and `fallback_taken_at_source` 15 each, all at the source router in `fallback_hotspot`: 1 of 95 loose two-way hops at THRESH 6, 11 of 107 at THRESH 12 and 3 in the drain at the fixed seed, and 27 to 35 and 82 to 85 in the two phases at seed offsets 1 to 3 | `bash dv/tb/run.sh` with the 48 test names, and `SEED_OFFSET=n bash dv/tb/run.sh group_flip_landing` or `fallback_hotspot` |
+| Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run above) | every `cc_` corner-case point hit | 48 passed, 0 failed, 745 s of test run time at two tests at a time. `cc_group_flip_at_landing` 10 hits, 4 in `group_flip_landing` (2 of them accepted in the tile cycle of the last handshake, the same at seed offsets 1 to 4) and 6 in `same_id_read_at_rlast`. The other corner-case points: `cc_column_no_split` 1,217, `cc_split_last_first` 2, `cc_tile_reset_reads` 113, `cc_narrow_sparse_write` 713, `cc_narrow_unaligned_read` 961. `fallback_taken` and `fallback_taken_at_source` 15 each, all at the source router in `fallback_hotspot`: 1 of 95 loose two-way hops at THRESH 6, 11 of 107 at THRESH 12 and 3 in the drain at the fixed seed, and 27 to 35 and 82 to 85 in the two phases at seed offsets 1 to 3 | `bash dv/tb/run.sh` with the 48 test names, and `SEED_OFFSET=n bash dv/tb/run.sh group_flip_landing` or `fallback_hotspot` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 86586dc) | 2.353 ns | +147 ps worst (flop to link output, with the link budget), +185 ps flop to flop, +632 ps input to flop; 45,522 cells, 6,459 flop bits, 35 macros | `make synth` |
 | Interface (`mar_ni`), mesh clock (commit 86586dc) | 2.353 ns | +120 ps worst (APB address to PSLVERR, no wait state), +250 ps flop to flop, +144 ps flop to output; 254,215 cells, 44,925 flop bits, 10 macros. With the read word held in all ten RAMs (commit c510186) the same run gave +123 ps flop to flop, 260,465 cells and 46,530 flop bits | `make synth` |
 | Interface (`mar_ni`), tile clock (commit 86586dc) | 2.353 ns | +312 ps | `make synth` |
@@ -131,5 +131,5 @@ Cells per unit from `make synth` on commit 86586dc (slow ASAP7 corner, before pl
 | The router has no cycle bound for a waiting head | No proof shows that a waiting head in the router is allocated within a number of cycles. `vca_fair` proves that a head among the oldest requesters loses at most nine allocations of an output VC in a row, and `a_allocation_loss_bound` checks the same in simulation. A cycle bound under an assumption that output VCs free within one cycle was tried in the router harness (`formal/README.rst`, section Limits), but k-induction did not finish within 21 minutes and a bounded run cannot reach the bound, so it is left out. The per-cycle grant checks of the allocators are proved on each allocator alone, with the input assumptions proved in the whole router, because k-induction and PDR of those checks on the whole router did not finish within 13 minutes. `router_credit_order` takes 568 s on the loaded machine, so each proof keeps 2,400 s. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
-| Short tile resets exposed three testbench faults | A trial of `r4_5_isolation_edge` with the target reset for four mesh cycles at a tile clock ratio of 1.7 reported `m_axi` AW withdrawn before AWREADY and a B, later an R beat, at the target with no outstanding request of its ID. The memory model left reset when the reset input was released, so after a pulse of about two tile cycles it accepted requests that the interface presented before its own synchronized reset began, and answered them after that reset. The model now stays in reset until the synchronized tile reset ends, as the specification asks of a memory that shares the input. Once a reset tile left isolation under load, two more showed up in `tile_reset_lengths_slow` and `tile_reset_lengths_fast`. The `m_axi` protocol checker counted the burst of an AW when the AW was presented and kept it when the interface withdrew the AW in its own reset, so after a reset of 2.9 tile cycles it reported WLAST on the wrong beats and W before its AW, while the memory model saw every burst whole. It now forgets the burst of a withdrawn AW. The AXI manager model recorded an AR that the interface took on the first tile clock edge after the reset input fell and waited for its response, although the specification lets the interface drop such a request unanswered. A later read of the same ID, to another tile, was then matched to it and reported RLAST on the wrong beat and wrong data. The manager now abandons an AR or AW taken after its reset input fell. |
+| Short tile resets exposed three testbench faults | A trial of `isolation_edge` with the target reset for four mesh cycles at a tile clock ratio of 1.7 reported `m_axi` AW withdrawn before AWREADY and a B, later an R beat, at the target with no outstanding request of its ID. The memory model left reset when the reset input was released, so after a pulse of about two tile cycles it accepted requests that the interface presented before its own synchronized reset began, and answered them after that reset. The model now stays in reset until the synchronized tile reset ends, as the specification asks of a memory that shares the input. Once a reset tile left isolation under load, two more showed up in `tile_reset_lengths_slow` and `tile_reset_lengths_fast`. The `m_axi` protocol checker counted the burst of an AW when the AW was presented and kept it when the interface withdrew the AW in its own reset, so after a reset of 2.9 tile cycles it reported WLAST on the wrong beats and W before its AW, while the memory model saw every burst whole. It now forgets the burst of a withdrawn AW. The AXI manager model recorded an AR that the interface took on the first tile clock edge after the reset input fell and waited for its response, although the specification lets the interface drop such a request unanswered. A later read of the same ID, to another tile, was then matched to it and reported RLAST on the wrong beat and wrong data. The manager now abandons an AR or AW taken after its reset input fell. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it; the specification states the minimum and the design does not detect a shorter pulse. |
