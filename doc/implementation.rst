@@ -1,0 +1,294 @@
+====================
+Implementation guide
+====================
+
+The mesh is built from two blocks, the router (``mar_router``) and the
+network interface (``mar_ni``), one of each per node. Both are synthesized
+for the ASAP7 PDK at 425 MHz (2.353 ns) in the mesh clock, and the tile side
+of the interface is timed at the same frequency in its own clock. The flit
+buffers of the router sit in register-file macros and the large RAMs of the
+interface in fakeram macros, each behind a wrapper (``mar_ram_tp`` and
+``mar_ram_sp``).
+
+Synthesis
+=========
+
+``make synth`` synthesizes the router and the interface with their units
+kept, and times each block against its own SDC (``syn/mar_router.sdc`` and
+``syn/mar_ni.sdc``). It then times the 6x6 mesh from Liberty models of the
+two blocks.
+
+The mesh timing models each block by its ports only, so the internal paths
+of a block are timed in that block's own run. A 500 ps wire is charged on
+every path between blocks. The mesh timing leaves out placement, clock trees
+and skew, reset paths, block-internal hold and the fast corner.
+
+The results table of the README gives the worst slack and the cell count of
+each run. The runs on commit 86586dc, at the slow ASAP7 corner before
+placement, also gave these paths:
+
+=================================  =============================================
+Run                                Further results
+=================================  =============================================
+Router                             +185 ps flop to flop, +632 ps input to flop,
+                                   6,459 flop bits, 35 macros
+Interface, mesh clock              +250 ps flop to flop, +144 ps flop to output,
+                                   44,925 flop bits, 10 macros
+=================================  =============================================
+
+The worst path of the router runs from a flop to a link output, with the
+link budget, and the worst path of the interface from the APB address to
+PSLVERR, which is decoded with no wait state. With the read word held in all
+ten RAMs of the interface (commit c510186) the same run gave +123 ps flop to
+flop, 260,465 cells and 46,530 flop bits.
+
+Every flop-to-flop path of the mesh clock has at least +250 ps. The link
+outputs leave straight from flops into the 250 ps send budget.
+
+Cells per unit
+--------------
+
+The cells of each unit below come from ``make synth`` on commit 86586dc (slow
+ASAP7 corner, before placement). A unit's cells include its submodules.
+
+================  ======  ===========  ===========  ======  ==================================================
+Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
+                          copies       all copies
+================  ======  ===========  ===========  ======  ==================================================
+``mar_rt_in``     5       27,437       4,535        35      Four VCs of six 288-bit flits per port in seven
+                                                            32x46 register-file macros, and the head fields
+                                                            and straight-ahead bits of every slot in flops
+                                                            for the front copies
+``mar_rt_swa``    1       7,663        1,552        0       5x5 crossbar and output registers
+``mar_rt_vca``    1       5,909        220          0       VC allocation ranked by age key
+``mar_rt_route``  1       3,972        76           0       Selection flags in four variants per output
+                                                            pair, room and report, next-hop set
+``mar_ni_rob``    1       90,420       13,631       2       Per-slot and per-packet descriptor tables in
+                                                            flops, release lists, R unpacking
+``mar_ni_tgt``    1       65,490       11,675       6       Ejection lanes, write and read tables, per-lane
+                                                            response queues
+``mar_ni_req``    1       53,323       10,050       2       Outstanding tables (two copies, 29,129 cells),
+                                                            packing, remap groups
+``mar_cdc``       1       39,267       8,514        0       Ten depth-8 FIFOs with their data in flops
+``mar_regs``      1       3,086        636          0       Register map, error log, counters
+``mar_ni_port``   1       1,807        325          0       Local link multiplexer and credit counters
+``mar_qos``       1       821          94           0       Priority mapping and token buckets
+================  ======  ===========  ===========  ======  ==================================================
+
+The interface is about 2.6 times its planned cell count, because the reorder
+buffer's per-slot tables, the target's tables and the request side's
+outstanding tables sit in flops. The router is within its plan, since its
+flit buffers moved onto register-file macros.
+
+Layout
+======
+
+Both blocks exceed 40,000 cells, so ``make pnr`` lays out their units one by
+one. It runs the stock OpenROAD flow on each unit named in ``PNR_UNITS``, one
+at a time, at full width from ``syn/pnr/config.mk``, and
+``syn/pnr/check.sh`` checks each result. A layout fails when a metric, a
+report section or the final netlist or constraints are missing, or when a
+data port lacks its minimum or its maximum delay.
+
+.. code-block:: sh
+
+   make pnr PNR_UNITS=mar_rt_vca
+
+Port constraints
+----------------
+
+A unit laid out alone gives every port delay against the clock at one of its
+own flops (``-reference_pin`` in ``syn/mar_router.sdc`` and
+``syn/mar_ni.sdc``), not against the ideal clock edge. The flops of the
+neighbouring unit or block that drive and take those ports see about the
+same clock insertion delay. After clock tree synthesis a port path is
+therefore timed as the flop-to-flop path it is in the chip, for hold as well
+as setup. Before the clock tree is built the two references are the same,
+so the budgets and ``make synth`` are unchanged.
+
+The skew between the clock trees of two blocks is not modelled in a unit
+layout, which assumes that the mesh clock tree balances the blocks.
+
+Layout runs
+-----------
+
+The README gives the outcome and slack of each layout. Every run below used
+2 threads on a machine shared with other work, and every unit that met the
+checks had every net routed, no DRC violation, and a minimum and a maximum
+delay on every port. Setup slack is taken at the slow corner and hold slack
+at the fast corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 58
+
+   * - Unit
+     - Settings
+     - Run
+   * - ``mar_rt_vca``
+     - Pins two tracks apart
+     - 7,302 cells, 27 minutes. An earlier tree with the earlier unit
+       constraints met the checks at +392 ps and +8 ps.
+   * - ``mar_rt_route``
+     - Pins two tracks apart
+     - 6,102 cells and 6,888 nets. Detailed routing left 1,317 violations
+       after the first pass and none after four, in 16 minutes. With pins one
+       track apart, two M4 spacing violations between the clock pin and its
+       neighbours stayed from the fourth pass until the run was stopped in
+       the twentieth.
+   * - ``mar_ni_port``
+     - Port delays from a flop's clock
+     - 2,361 cells, 53 minutes.
+   * - ``mar_regs``
+     - Pins two tracks apart
+     - 3,878 cells and 3,648 nets. Detailed routing left 1,133 violations
+       after the first pass and none after four, in 26 minutes. The die was
+       not changed, because global routing used 11% of the routing resources
+       with no overflow.
+   * - ``mar_qos``
+     - Pins two tracks apart
+     - 1,582 cells and 1,488 nets. Detailed routing left 326 violations after
+       the first pass and none after four, in 6 minutes. With pins one track
+       apart (commit f079835) it also met every check, at +957 ps and +30 ps.
+   * - ``mar_rt_swa``
+     - 20% core utilization, pins one track apart
+     - 11,329 cells and 11,967 nets. Detailed routing left 6,474 violations
+       after the first pass, most of them M2 end-of-line rules among the
+       cells, and none after eight. The run took 85 minutes, 64 of them in
+       detailed routing, at 5.5 GB. Its 3,937 pins take 58% of the edge
+       slots.
+   * - ``mar_rt_in``
+     - Register-file buffers, 5 um macro halo, 30% core utilization, pins
+       two tracks apart
+     - 10,319 cells, 7 macros and 9,165 nets. Detailed routing left 1,855
+       violations after the first pass, most of them M2 end-of-line rules
+       among the cells, and none after six. Hold was met after 640 hold
+       buffers. The run took 34 minutes at 3.9 GB. With a 2 um halo and 40%
+       (commit 8e56428) detailed routing was stopped after 77 minutes, with
+       2,199 violations left by its first pass around the macros.
+   * - ``mar_cdc``
+     - Second attempt
+     - 41,899 cells after synthesis. No hold violation was left to repair
+       after clock tree synthesis or global route, and setup slack was +82
+       ps after clock tree synthesis and +85 ps after global route. Detailed
+       routing at 12.7 GB left 7,817 violations after its first pass (26
+       minutes) and 472 after its second, and was stopped for lack of time
+       at 314 in its third, 95 minutes into the flow.
+   * - ``mar_ni_req``
+     - First attempt
+     - 61,286 cells after synthesis. Worst setup slack was -313 ps and total
+       -5,557 ps after clock tree synthesis, and global routing stopped with
+       55 overflows left (GRT-0116) after 46 minutes.
+
+The request side needs a larger die or a change to its paths before it lays
+out. The reorder buffer (90,420 cells) and the target (65,490) were not
+attempted, because the flow needs about 18 GB at 60,000 cells beside the
+other work on this machine.
+
+Gate-level checks
+=================
+
+``make gates`` runs outside CI. It synthesizes the router and a 2x2
+interface when their RTL changed, runs ``burst_kinds`` on a 2x2 mesh of the
+two netlists in Verilator, and starts one gate-level node from X in Icarus
+(``dv/gates/run.sh``).
+
+Building the gate-level mesh
+----------------------------
+
+The mesh is built from the RTL top (``mar_mesh``, ``mar_node``) around the
+router netlist of ``make synth`` and an interface netlist of its own,
+because the interface netlist fixes the mesh size (``MESH_X`` and ``MESH_Y``
+are 2 there). The ASAP7 cell models and the fakeram and register-file models
+are read where the OpenROAD flow's platform directory keeps them.
+
+The macro models need these corrections, which the script makes on copies
+in the build folder:
+
+* The fakeram models get a write that stores the word, because the shipped
+  model ORs it into the old one. Their zero-delay specify block is removed
+  for Icarus, and the 64x256 model is derived from the 256x256 one.
+* The register-file model of the router's flit buffers
+  (``fakeregfile_32x46``) does not compile as shipped, so its copy also gets
+  a repaired port list and read block, and its write stores the bits that
+  ``wmask_in`` selects.
+
+The read data of every macro model goes to X when the macro is not enabled,
+as shipped. At time 0 the register-file copies print a warning for each
+write clock edge seen with an unknown write enable or address, and fill their
+array with X as shipped. This is expected while every flop is still X.
+
+The macro's read data is unknown after a cycle without a read and shows the
+old word of a row being written. The reorder buffer's unpacker takes several
+beats from one read, so its RAM wrapper (``mar_ram_sp``) keeps the last word
+read in a register of its own (``HOLD``). The other RAM users take the read
+word in the cycle after the read. The RTL model of the wrapper
+(``mar_ram_sp_model``) behaves like the macro, so the RTL tests exercise the
+same hold register.
+
+For Verilator, Yosys reads each netlist with the Liberty files of its cells
+and flattens it into plain gates and flops, so the mesh test checks the cell
+functions as the Liberty files state them. Each flat netlist is then
+compiled once into a library of its own (``verilator --lib-create``) with its
+macro models, and the mesh testbench reaches it through a wrapper that has
+the block's name and ports. This is needed because Verilator expands a
+netlist once per node. A first build of the flat netlists straight into the
+2x2 mesh reached 11.9 GB in the Verilator front end after six minutes and
+was stopped.
+
+The flat netlists and the libraries stay in ``build/gates`` and are rebuilt
+only when a netlist is newer, so you must delete ``build/gates/lib`` after you
+change a macro model. The flattening and the library builds are not started
+with less than ``GATE_MIN_GB`` (12) GB free, and ``BUILD_LOCK`` names a lock
+file to hold while they run.
+
+The mesh testbench leaves out the unit checkers and the probes that bind
+inside the blocks, and keeps the checkers on the router ports and the AXI
+ports (see the Mesh testbench guide).
+
+Power-on from X
+---------------
+
+The Icarus test (``dv/gates/mar_node_x_tb.v``) reads the netlists as
+synthesized, with the PDK cell models unchanged. It holds both resets of one
+gate-level node for 16 tile cycles with every flop and RAM word starting at
+X. It then checks on every mesh and tile clock edge that the AXI valid and
+ready outputs, ``pready``, ``pslverr``, ``irq`` and the valid and credit
+outputs of every link, the local link included, are 0 or 1, and it reads the
+``ID`` and ``NODE`` registers.
+
+Results
+-------
+
+On commit 86586dc, with the router netlist on its 35 register-file macros
+and the 2x2 interface netlist, the Icarus test saw 25 control outputs known
+on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle
+power-on reset, and read ``ID`` and ``NODE`` correctly. ``burst_kinds`` on
+the 2x2 mesh (router 246,686 cells and interface 1,000,712 once flattened)
+saw no read data error, and no AXI protocol, route or link checker fired
+over 13,898 handshakes and 2,304 heads. The memory image (10,879 bytes)
+matched the model. The run before the reorder buffer's RAM wrapper kept its
+read word (commit 819cf89) failed with 219 read data errors on later beats
+of INCR and WRAP reads.
+
+The build was measured from an empty build folder and compiler cache with
+``taskset -c 2-7 make gates JOBS=3``, under ``/usr/bin/time`` and a sampler
+of process memory, on the shared 8-core machine beside layouts and a CI run.
+
+==================================  ===========  ==============
+Step                                Time         Peak memory
+==================================  ===========  ==============
+Synthesis of the router             146 s        0.4 GB
+Synthesis of the 2x2 interface      440 s        1.4 GB
+Flattening of the router            28 s         1.2 GB
+Flattening of the interface         201 s        6.5 GB
+Library of the router               148 s        1.3 GB
+Library of the interface            648 s        5.3 GB
+Build of the 2x2 testbench          105 s
+``gates_burst_kinds``, 65 us        65 s
+Icarus power-on test with build     191 s
+==================================  ===========  ==============
+
+The two syntheses ran side by side, and the interface library was built at
+three jobs. The whole ``make gates`` after synthesis took 23 minutes of wall
+time at a peak of 6.7 GB.

@@ -1,0 +1,226 @@
+==================
+Verification guide
+==================
+
+The design is verified against the interface specification, which the
+reference model and the tests are written from. Every unit runs in the
+top-level testbench, and the router, the reorder buffer with the request
+side, and the clock crossing also have testbenches of their own. Proofs in
+SymbiYosys cover what simulation reaches least easily, and two Murphi models
+check the ordering protocol.
+
+==========================  ==================================================
+Check                       Guide
+==========================  ==================================================
+Top-level tests             Mesh testbench
+Router tests                Router testbench
+Coverage                    Coverage
+Proofs                      Formal proofs
+Mutant table                Mutants
+Ordering models             Ordering models, Ordering model findings
+Gate-level checks           Implementation guide, section Gate-level checks
+==========================  ==================================================
+
+Continuous integration
+======================
+
+CI runs ``.ci/run``, which installs make, python3, ccache and lcov, checks
+that every tool is on the path and calls ``make ci``. Verilator 5.052,
+slang, Yosys with ``read_slang``, SymbiYosys, eqy and Icarus must be
+installed beforehand.
+
+``make ci`` runs lint, test, coverage and mutants in turn. Elab and then
+formal run one job at a time beside them, and their lines are marked
+``elab:`` and ``formal:``. The formal stage runs beside the others because
+its longest proof holds one core for most of the stage. Every stage is
+timed, and every stage runs even after another fails.
+
+The test stage runs the unit suites beside the top-level ones, with their
+lines marked ``unit:``. It builds the unit and 3x3 testbenches with coverage
+and the 6x6 testbench without it (``TB_PLAIN_SIZES=6``), so the coverage
+stage only reads the data of that run. These settings keep the builds short:
+
+* The testbench C++ is split into files of about 40,000 statements and
+  built through ccache.
+* The unit testbenches compile their C++ at ``-O0`` (reorder buffer, clock
+  crossing), or at ``-O1`` for the per-cycle code only (router), because
+  their runs take seconds and their builds minutes.
+* The mutant stage builds one copy per suite with every row of the suite
+  behind its own plusarg select, so it builds four testbenches however many
+  rows the table holds.
+
+CI runs
+-------
+
+Both runs below were made with ``taskset -c 0,1 .ci/run`` on two cores of
+the shared 8-core machine, from a fresh clone with an empty HOME and
+compiler cache, beside layouts and a gate-level build on the other cores.
+The README gives the total of each run.
+
+=========  ======  =====  ========  ============  ========  =======  ======
+Commit     Lint    Elab   Test      Coverage      Mutants   Formal   Peak
+=========  ======  =====  ========  ============  ========  =======  ======
+86586dc    173 s   34 s   2,589 s   5 s           473 s     995 s    4.7 GB
+c510186    152 s   27 s   2,355 s   5 s           450 s     619 s
+=========  ======  =====  ========  ============  ========  =======  ======
+
+On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
+build. Commit c510186 came before the end of isolation under load was
+fixed, and the three ``tile_reset_lengths`` tests failed in it as known
+failures.
+
+Test results
+============
+
+The results table of the README gives the count of each suite. The 140
+clock-crossing tests are 86 of the FIFO, 37 of the crossing, 16 power-on
+runs from random state at eight seeds and one power-on from X in Icarus.
+They apply backpressure on every output, one- and two-cycle resets and
+sweeps of the reset window.
+
+Coverage
+--------
+
+The coverage figures come from the CI run on commit 86586dc, over the unit
+suites, the 3x3 set on a coverage build and the 6x6 tests. No file is
+excluded. The corner-case points were hit as follows:
+
+====================================  ======
+Point                                 Hits
+====================================  ======
+``cc_column_no_split``                9,024
+``cc_split_last_first``               6
+``cc_group_flip_at_landing``          14
+``cc_tile_reset_reads``               395
+``cc_narrow_sparse_write``            4,489
+``cc_narrow_unaligned_read``          5,279
+``fallback_taken``                    513
+``fallback_refused``                  19,293
+``rresp_exokay_beat_at_isolation``    1
+====================================  ======
+
+Cover points of the 3x3 set
+---------------------------
+
+Before that CI run, the 3x3 set without the three ``tile_reset_lengths``
+runs was run on a plain build, not a coverage build, with ``bash
+dv/tb/run.sh`` and the 48 test names. Its 745 s of test run time at two
+tests at a time hit every corner-case point.
+
+* ``cc_group_flip_at_landing`` had 10 hits, 4 in ``group_flip_landing`` and
+  6 in ``same_id_read_at_rlast``. Two of the hits in
+  ``group_flip_landing`` were accepted in the tile cycle of the last
+  handshake, and the same held at seed offsets 1 to 4
+  (``SEED_OFFSET=n bash dv/tb/run.sh group_flip_landing``).
+* The other corner-case points had ``cc_column_no_split`` 1,217,
+  ``cc_split_last_first`` 2, ``cc_tile_reset_reads`` 113,
+  ``cc_narrow_sparse_write`` 713 and ``cc_narrow_unaligned_read`` 961 hits.
+* ``fallback_taken`` and ``fallback_taken_at_source`` had 15 hits each, all
+  at the source router in ``fallback_hotspot``. At the fixed seed that was
+  1 of 95 loose two-way hops at THRESH 6, 11 of 107 at THRESH 12 and 3 in
+  the drain. At seed offsets 1 to 3 the two phases gave 27 to 35 and 82 to
+  85 (``SEED_OFFSET=n bash dv/tb/run.sh fallback_hotspot``).
+
+Proofs
+------
+
+The nine proofs passed one at a time on the loaded machine (``JOBS=1 bash
+formal/run.sh``). Allocator exclusivity is unbounded (pdr). ``vca_fair``
+shows, unbounded (pdr, 139 s), that a head among the oldest requesters loses
+at most nine allocations of an output VC in a row.
+``router_credit_order`` (568 s) proves whole-router credit conservation, one
+holder per output VC and flit order, unbounded by k-induction with buffer
+invariants. Reorder-buffer release order is proved by k-induction (274 s),
+and ``rob_progress`` (7 s) proves release within 5 cycles with R never
+stalled, unbounded by k-induction with progress invariants. The CI run of an
+earlier tree had 10 proofs, with the router proofs bounded at depth 9 to 10,
+in a 742 s formal stage. The Formal proofs guide gives each proof's time and
+its limits.
+
+Mutant table
+------------
+
+Rows 12 and 28 were proved equivalent with eqy and row 18 with a SymbiYosys
+miter, and row 7 is waived. Row 9 left the table with its waiver when its
+line was rewritten, and row 35 was drawn in its unit. Rows 11,
+23, 25 and 26 left earlier for the same reason.
+
+Performance
+===========
+
+The Mesh testbench guide, section Measurements, says how each figure is
+taken. Simulation figures are in mesh cycles, with 40-cycle tile memories,
+from the fixed seeds in the test scripts.
+
+Transpose
+---------
+
+The results table of the README gives the lowest and mean rate of each
+transpose run. In the same runs, 2.5% of two-way loose heads left their PATH
+axis in ``make perf`` and 2.0% on the short window of ``make test``. The
+busiest link carried 0.980 and 0.981 flits per cycle.
+
+Two design changes were made against the missed target. Age arbitration
+(injection time in the head, a 5-bit age key in switch and VC allocation)
+raised the lowest tile from 0.071 to 0.127. The room report did not raise it
+further. In it each router tells its upstream neighbor the class-1 room of
+the output straight ahead, and a loose head that goes on straight takes the
+smaller of that and its own room.
+
+The column 2 and 3 links across the middle rows stay at about 0.98 flits per
+cycle, and only about 2% of two-way loose heads leave their PATH axis,
+because both admissible outputs of the column-2 and column-3 routers lead
+onto saturated links. The ``THRESH`` reset value (6) was not chosen from a
+sweep of the new measure, and ``perf_sweep`` has not been run with the
+report.
+
+Uniform random writes
+---------------------
+
+The results table of the README gives the mean and lowest rate of each
+uniform run. In ``make perf`` the injection link of a tile was busy in 0.89
+of cycles and a write packet had gaps in 0.63 of them, and commit 8ba8c67
+gave the same figures. On the short window of ``make test`` the busiest link
+carried 0.592 flits per cycle.
+
+Two design changes were made against the missed target. The first was the
+target's write data store with per-lane response queues. The second fixed
+the request side's write data buffer, which sent packets at half rate after
+a bank collision. On the 3x3 mesh (``perf_uniform_3x3``) it moved the mean
+from 0.469 to 0.501 and the lowest tile from 0.432 to 0.470.
+
+The gaps come from the router's local input, which has no credit while
+strict requests wait on their fixed paths, and the request side holds AW in
+0.96 of tile cycles behind the packet being split. The mesh links carry at
+most 0.59 flits per cycle, so the limit is head-of-line blocking of strict
+wormhole requests, not link bandwidth. XY mode does better than dual-path
+mode on this pattern, so the two paths of dual-path mode do not yet gain on
+XY here.
+
+Testbench faults found by short resets
+======================================
+
+Short tile resets exposed three faults in the testbench, each now fixed.
+
+* A trial of ``isolation_edge`` with the target reset for four mesh cycles
+  at a tile clock ratio of 1.7 reported ``m_axi`` AW withdrawn before AWREADY
+  and a B, later an R beat, at the target with no outstanding request of its
+  ID. The memory model left reset when the reset input was released, so
+  after a pulse of about two tile cycles it accepted requests that the
+  interface presented before its own synchronized reset began, and answered
+  them after that reset. The model now stays in reset until the
+  synchronized tile reset ends, as the specification asks of a memory that
+  shares the input.
+* Once a reset tile left isolation under load, ``tile_reset_lengths_slow``
+  and ``tile_reset_lengths_fast`` showed that the ``m_axi`` protocol checker
+  counted the burst of an AW when the AW was presented and kept it when the
+  interface withdrew the AW in its own reset. After a reset of 2.9 tile
+  cycles it reported WLAST on the wrong beats and W before its AW, while the
+  memory model saw every burst whole. It now forgets the burst of a
+  withdrawn AW.
+* The AXI manager model recorded an AR that the interface took on the first
+  tile clock edge after the reset input fell and waited for its response,
+  although the specification lets the interface drop such a request
+  unanswered. A later read of the same ID, to another tile, was then matched
+  to it and reported RLAST on the wrong beat and wrong data. The manager now
+  abandons an AR or AW taken after its reset input fell.
