@@ -69,14 +69,15 @@ router, reorder buffer or clock-crossing testbench is named.
      - Medium
      - Arbitration ranks packets by their age since injection, and high
        priority only adds 64 cycles to the age, so an older low-priority
-       packet wins (see R3-3).
+       packet wins (see R3-3). R4-1 later moved the priority bonus onto
+       the key.
      - Router ``aging`` and ``aging_long``
    * - DR-6
      - Router stage 1 takes about 3.4 ns, with the congestion compare in
        series with a 10-bit key compare over two arbitration levels.
      - High
      - The congestion flags are registered one cycle ahead, and the
-       ranking key is 3 bits wide.
+       ranking key is 3 bits wide. R3-3 later widened the key to 5 bits.
      - ``make synth``
    * - DR-7
      - Laying out the whole router or the whole interface needs about
@@ -234,7 +235,8 @@ router, reorder buffer or clock-crossing testbench is named.
        TIME field that the source router writes. It is bucketed into a
        5-bit key that keeps rising up to 49,152 cycles, high priority adds
        64 cycles, and each key is registered a cycle ahead. The VC
-       allocator uses the same key.
+       allocator uses the same key. R4-1 later replaced the 64 cycles
+       with a bonus of two keys.
      - Router ``local_injection``, ``merge_fairness``, ``aging`` and
        ``aging_long``, top-level ``perf_transpose`` lowest-tile rate
    * - R3-4
@@ -349,7 +351,8 @@ router, reorder buffer or clock-crossing testbench is named.
        and they pick the variant.
      - Router ``fallback_straight_even`` and ``_edge`` (turning heads ignore
        the report on either axis, straight heads take it into account). The
-       6x6 transpose was not run on this branch.
+       6x6 transpose was run with the fix later, and the README gives its
+       result.
    * - R5-2
      - The requirements ask for fallback when downstream free credits drop
        below a threshold. The Selection section described the measure as a
