@@ -25,9 +25,8 @@ Continuous integration
 ======================
 
 CI runs ``.ci/run``, which installs make, python3, ccache and lcov, checks
-that every tool is on the path and calls ``make ci``. Verilator 5.052,
-slang, Yosys with ``read_slang``, SymbiYosys, eqy and Icarus must be
-installed beforehand.
+that every tool is on the path and calls ``make ci``. The simulators and
+proof tools that the README lists must be installed beforehand.
 
 ``make ci`` runs lint, test, coverage and mutants in turn. Elab and then
 formal run one job at a time beside them, and their lines are marked
@@ -57,12 +56,12 @@ the shared 8-core machine, from a fresh clone with an empty HOME and
 compiler cache, beside layouts and a gate-level build on the other cores.
 The README gives the total of each run.
 
-=========  ======  =====  ========  ============  ========  =======  ======
-Commit     Lint    Elab   Test      Coverage      Mutants   Formal   Peak
-=========  ======  =====  ========  ============  ========  =======  ======
-86586dc    173 s   34 s   2,589 s   5 s           473 s     995 s    4.7 GB
-c510186    152 s   27 s   2,355 s   5 s           450 s     619 s
-=========  ======  =====  ========  ============  ========  =======  ======
+=========  ======  =====  ========  ========  ========  =======
+Commit     Lint    Elab   Test      Coverage  Mutants   Formal
+=========  ======  =====  ========  ========  ========  =======
+86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s
+c510186    152 s   27 s   2,355 s   5 s       450 s     619 s
+=========  ======  =====  ========  ========  ========  =======
 
 On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
 build. Commit c510186 came before the end of isolation under load was
@@ -142,8 +141,8 @@ Mutant table
 
 Rows 12 and 28 were proved equivalent with eqy and row 18 with a SymbiYosys
 miter, and row 7 is waived. Row 9 left the table with its waiver when its
-line was rewritten, and row 35 was drawn in its unit. Rows 11,
-23, 25 and 26 left earlier for the same reason.
+line was rewritten, and row 35 was drawn in its unit. Rows 11, 23, 25 and
+26 left earlier for the same reason.
 
 Performance
 ===========
@@ -167,10 +166,9 @@ further. In it each router tells its upstream neighbor the class-1 room of
 the output straight ahead, and a loose head that goes on straight takes the
 smaller of that and its own room.
 
-The column 2 and 3 links across the middle rows stay at about 0.98 flits per
-cycle, and only about 2% of two-way loose heads leave their PATH axis,
-because both admissible outputs of the column-2 and column-3 routers lead
-onto saturated links. The ``THRESH`` reset value (6) was not chosen from a
+The busiest links are those of columns 2 and 3 across the middle rows. Few
+two-way loose heads leave their PATH axis, because both admissible outputs
+of the column-2 and column-3 routers lead onto these saturated links. The ``THRESH`` reset value (6) was not chosen from a
 sweep of the new measure, and ``perf_sweep`` has not been run with the
 report.
 
@@ -191,8 +189,8 @@ from 0.469 to 0.501 and the lowest tile from 0.432 to 0.470.
 
 The gaps come from the router's local input, which has no credit while
 strict requests wait on their fixed paths, and the request side holds AW in
-0.96 of tile cycles behind the packet being split. The mesh links carry at
-most 0.59 flits per cycle, so the limit is head-of-line blocking of strict
+0.96 of tile cycles behind the packet being split. The mesh links stay well
+below one flit per cycle, so the limit is head-of-line blocking of strict
 wormhole requests, not link bandwidth. XY mode does better than dual-path
 mode on this pattern, so the two paths of dual-path mode do not yet gain on
 XY here.
