@@ -33,7 +33,7 @@ The design is hand-written Verilog-2005. Everything seen at the ports and regist
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | flow built; every router unit and `mar_ni_port`, `mar_regs` and `mar_qos` meet every check, the other interface units do not yet, see known issues |
+| Layout of each unit (`make pnr`) | flow built. Every router unit and `mar_ni_port`, `mar_regs` and `mar_qos` meet every check, the other interface units do not yet, see known issues |
 
 ## Using the repository
 
@@ -77,14 +77,14 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 53 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | `rob_fast_group`, R beats per cycle of one ID from a fast tile, alone and beside 64 reorder slots held by another ID | beside at least 0.95 of alone | 0.583 alone, 0.583 beside, passes | `make test` |
 | Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,841 of 1,843), 99.0% of branches (4,548 of 4,595), all 60 cover properties and cover points hit | `make coverage` (the CI run below) |
-| SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU); no cycle bound for a waiting head in the router (see known issues) | `make formal` |
+| SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI on two cores of this machine, commit 86586dc | under two hours on 2 cores, aiming at half an hour | passed in 54.1 minutes wall, 104 CPU-minutes (user and sys), 4.7 GB peak. The half-hour aim is missed | `.ci/run` |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `.ci/run` |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run above) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 86586dc) | 2.353 ns | +147 ps worst; 45,522 cells | `make synth` |
-| Interface (`mar_ni`), mesh clock (commit 86586dc) | 2.353 ns | +120 ps worst; 254,215 cells | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 86586dc) | 2.353 ns | +147 ps worst, 45,522 cells | `make synth` |
+| Interface (`mar_ni`), mesh clock (commit 86586dc) | 2.353 ns | +120 ps worst, 254,215 cells | `make synth` |
 | Interface (`mar_ni`), tile clock (commit 86586dc) | 2.353 ns | +312 ps | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit 86586dc) | 2.353 ns, 500 ps wire charged | +823 ps, +1,180 ps, +753 ps | `make synth` |
 | 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (commit 86586dc) | | +618 ps, +141 ps, +350 ps, +3 ps | `make synth` |
