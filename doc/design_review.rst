@@ -45,7 +45,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - The ``m_axi`` ID is the requester's tile index joined to the AXI ID
        (14 bits), and the AXI ID travels in the head.
-     - Top-level ``dr2_exclusive``
+     - Top-level ``exclusive_pairs``
    * - DR-3
      - The units count data flits differently. An 8-beat FIXED read of 16
        bytes reserves 8 flits but gets 1, and a 16-beat INCR write of 4
@@ -62,21 +62,22 @@ router, reorder buffer or clock-crossing testbench is named.
      - The target injects write responses through a FIFO in the order the
        memory returned them, and the requester releases the Bs of one ID
        in issue order.
-     - Top-level ``dr4_stalled_responses`` and ``model_c1``
+     - Top-level ``stalled_write_responses`` and ``same_id_b_order``
    * - DR-5
      - Two saturating high-priority streams share an output with a
        low-priority read. Priority outranks age, and the read never wins.
      - Medium
      - Arbitration ranks packets by their age since injection, and high
        priority only adds 64 cycles to the age, so an older low-priority
-       packet wins (see R3-3).
+       packet wins (see R3-3). R4-1 later moved the priority bonus onto
+       the key.
      - Router ``aging`` and ``aging_long``
    * - DR-6
      - Router stage 1 takes about 3.4 ns, with the congestion compare in
        series with a 10-bit key compare over two arbitration levels.
      - High
      - The congestion flags are registered one cycle ahead, and the
-       ranking key is 3 bits wide.
+       ranking key is 3 bits wide. R3-3 later widened the key to 5 bits.
      - ``make synth``
    * - DR-7
      - Laying out the whole router or the whole interface needs about
@@ -109,7 +110,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - A pending change stops only the acceptance of new AW and AR.
        Accepted requests finish.
-     - Top-level ``dr10_change_mid_burst``
+     - Top-level ``mode_change_mid_burst``
    * - DR-11
      - The requester tile resets during the W beats of a write's second
        packet. The partial packet is never injected and its entry never
@@ -117,7 +118,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - On isolation the request side drops everything not yet injected
        and counts those packets as answered.
-     - Top-level ``dr11_tile_reset_mid_write``
+     - Top-level ``tile_reset_mid_write``
    * - DR-12
      - After a mesh reset the memory still waits for 12 W beats of an old
        AW, and an old R with a reused ID is taken as new data.
@@ -126,7 +127,7 @@ router, reorder buffer or clock-crossing testbench is named.
        only a tile reset clears. They finish owed W bursts with zero
        strobes, absorb old responses and drop owed ``s_axi`` W beats
        through WLAST.
-     - Top-level ``dr12_mesh_reset_mid_burst``, clock crossing
+     - Top-level ``mesh_reset_mid_burst``, clock crossing
        ``cdc.mesh_reset_w_owed``, ``cdc.mesh_reset_r_absorbed`` and
        ``cdc.mesh_reset_s_w_dropped``
    * - DR-13
@@ -145,14 +146,14 @@ router, reorder buffer or clock-crossing testbench is named.
      - Medium
      - A decode error counts as a destination of its own under the same-ID
        stall.
-     - Top-level ``dr14_decerr_order`` and ``model_c5``
+     - Top-level ``own_write_then_decerr`` and ``decerr_then_own_write``
    * - DR-15
      - The target's mode changes between two Bs of one group. The second
        B takes the other path and overtakes the first.
      - Medium
      - The requester's mode travels in the request and is copied into the
        response.
-     - Top-level ``dr15_target_mode_change``
+     - Top-level ``target_mode_change``
    * - R2-1
      - A mesh reset comes while the tile memory has taken a write's W
        beats but not its AW. AWVALID drops without a handshake, and the
@@ -234,7 +235,8 @@ router, reorder buffer or clock-crossing testbench is named.
        TIME field that the source router writes. It is bucketed into a
        5-bit key that keeps rising up to 49,152 cycles, high priority adds
        64 cycles, and each key is registered a cycle ahead. The VC
-       allocator uses the same key.
+       allocator uses the same key. R4-1 later replaced the 64 cycles
+       with a bonus of two keys.
      - Router ``local_injection``, ``merge_fairness``, ``aging`` and
        ``aging_long``, top-level ``perf_transpose`` lowest-tile rate
    * - R3-4
@@ -257,7 +259,7 @@ router, reorder buffer or clock-crossing testbench is named.
        lane holds at most three of the four read packets. BREADY and
        RREADY stay high, and the target injects from whichever lane has a
        credit.
-     - Top-level ``r3_5_lane_stall``
+     - Top-level ``response_lane_stall``
    * - R4-1
      - The QoS bonus is added to the age before bucketing, and above an
        age of 128 a bucket spans more than 64 cycles. A PRIO 1 head of age
@@ -327,7 +329,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - Fixed. The target's write and read tables match a registered B or R
        beat whatever the isolation, and a matched B or last R beat takes
        precedence over the SLVERR that isolation gives the entry.
-     - Top-level ``r4_5_isolation_edge``: a single-beat write and then a
+     - Top-level ``isolation_edge``: a single-beat write and then a
        single-beat read to a target whose reset is swept in quarter cycles
        over 120 cycles, at a tile clock ratio of 1.7.
        A probe notes the step whose B or last R beat is registered in the
@@ -349,7 +351,8 @@ router, reorder buffer or clock-crossing testbench is named.
        and they pick the variant.
      - Router ``fallback_straight_even`` and ``_edge`` (turning heads ignore
        the report on either axis, straight heads take it into account). The
-       6x6 transpose was not run on this branch.
+       6x6 transpose was run with the fix later, and the README gives its
+       result.
    * - R5-2
      - The requirements ask for fallback when downstream free credits drop
        below a threshold. The Selection section described the measure as a
@@ -457,7 +460,7 @@ router, reorder buffer or clock-crossing testbench is named.
        isolation as R4-5 asks. The request side's B merge and the reorder
        buffer take one RESP per landing packet, with no second assignment
        in the same cycle.
-     - Top-level ``r4_5_isolation_edge``, whose third pass sends an
+     - Top-level ``isolation_edge``, whose third pass sends an
        exclusive INCR read of two 16-byte beats from the start of a
        256-byte window while the reset is swept in quarter cycles. The
        probe notes a step whose beat 0 (EXOKAY) is matched in the first
