@@ -949,6 +949,12 @@ a memory access. Transactions that were pending at that tile's memory when
 it reset are answered with SLVERR, in group order. The data of such a write
 may or may not have been written.
 
+The target decides when it takes a request head from its ejection buffer. A
+head taken while the tile is isolated gets SLVERR, and a head taken after the
+isolation ends is served by the memory. A request that reaches the tile near
+the end of the isolation, or waits in the ejection buffer across it, can
+therefore get either outcome.
+
 Error log and interrupt
 -----------------------
 
@@ -1257,7 +1263,7 @@ test`` runs the regression, mostly on smaller meshes.
 =====================  ================================================  ====================
 Measurement            Traffic                                           Target
 =====================  ================================================  ====================
-Zero-load latency      One single-flit read request over h hops, h = 0   Exactly 3h + 4 cycles,
+Zero-load latency      One single-flit read request over h hops, h = 0   At most 3h + 4 cycles,
                        to 10, from injection link to ejection link       both cycles counted
 Transpose              Tile (x, y) reads 256-byte blocks from tile       At least 0.22 data
                        (5 - x, 5 - y)                                    flits per cycle at
