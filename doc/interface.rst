@@ -83,6 +83,10 @@ All domains are timed at 425 MHz (2.353 ns). The tile clocks are asynchronous
 to the mesh clock and to each other, and they can run at any frequency up to
 425 MHz. The clocks must keep running while a reset is asserted.
 
+Every AXI channel of both ports crosses between its tile clock and the mesh
+clock through an asynchronous FIFO of eight entries, so a port takes at most
+eight transfers of a channel ahead of the side that drains them.
+
 Both reset inputs can be asserted and released at any time, without regard
 to either clock. Each passes through a three-stage synchronizer in the clock
 of its own domain, so a domain enters reset three of its cycles after you
