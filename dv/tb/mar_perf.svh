@@ -22,6 +22,9 @@ class mar_perf;
   // Count reorder-buffer slots reserved by read requests on the injection link
   static longint read_flits_issued[64];
 
+  // Hold each reorder buffer's own count of slots held, from the interface probe
+  static int rob_used[64];
+
   // Count write path stalls per node, in mesh cycles
   typedef enum int {
     AW_ADMITTED,

@@ -21,6 +21,7 @@ class mar_perf_report;
   longint rob_reserved_max[64];
   longint rob_filled_sum[64];
   longint rob_filled_max[64];
+  longint rob_estimate_max[64];
   longint samples = 0;
   bit sampling = 0;
 
@@ -148,9 +149,9 @@ class mar_perf_report;
     end
   endtask
 
-  // Estimate reorder-buffer use from the links and s_axi, for the 16-byte beats these tests use.
-  // Slots are reserved before the request is injected, so the estimate trails by a few cycles,
-  // and a slot counts as free once its first beat has left.
+  // Take the reservation from the reorder buffer's own slot count. The older estimate from the
+  // links and s_axi still counts a slot after it is given back at read-out, while its beats cross
+  // to the tile, so its peak can pass 128. It is printed beside the count in the summary only.
   task sample_loop();
     longint value;
     forever begin
@@ -164,9 +165,11 @@ class mar_perf_report;
         value = m_reads_issued[tile] - m_reads_done[tile];
         m_inflight_sum[tile] += value;
         if (value > m_inflight_max[tile]) m_inflight_max[tile] = value;
-        value = mar_perf::read_flits_issued[tile] - (s_read_beats[tile] + 1) / 2;
+        value = mar_perf::rob_used[tile];
         rob_reserved_sum[tile] += value;
         if (value > rob_reserved_max[tile]) rob_reserved_max[tile] = value;
+        value = mar_perf::read_flits_issued[tile] - (s_read_beats[tile] + 1) / 2;
+        if (value > rob_estimate_max[tile]) rob_estimate_max[tile] = value;
         value = mar_probe::out_data_flits[tile][0][1] - (s_read_beats[tile] + 1) / 2;
         rob_filled_sum[tile] += value;
         if (value > rob_filled_max[tile]) rob_filled_max[tile] = value;
@@ -191,6 +194,7 @@ class mar_perf_report;
       rob_reserved_max[tile] = 0;
       rob_filled_sum[tile] = 0;
       rob_filled_max[tile] = 0;
+      rob_estimate_max[tile] = 0;
       s_cycles[tile] = 0;
       s_aw_stall[tile] = 0;
       s_w_stall[tile] = 0;
@@ -304,6 +308,7 @@ class mar_perf_report;
   function void interface_table();
     real worst_inflight = 0;
     real worst_rob = 0;
+    real worst_estimate = 0;
     line($sformatf("reads in flight and reorder-buffer flits, mean and peak over %0d cycles", samples));
     $display("| tile | s_axi reads | peak | m_axi reads | peak | ROB reserved | peak | ROB filled | peak |");
     for (int tile = 0; tile < nodes; tile++) begin
@@ -314,9 +319,10 @@ class mar_perf_report;
                rob_reserved_max[tile], real'(rob_filled_sum[tile]) / samples, rob_filled_max[tile]);
       if (s_inflight_max[tile] > worst_inflight) worst_inflight = s_inflight_max[tile];
       if (rob_reserved_max[tile] > worst_rob) worst_rob = rob_reserved_max[tile];
+      if (rob_estimate_max[tile] > worst_estimate) worst_estimate = rob_estimate_max[tile];
     end
-    line($sformatf("peak reads in flight %0.0f of 32, peak ROB reservation %0.0f of 128 flits", worst_inflight,
-                   worst_rob));
+    line($sformatf("peak reads in flight %0.0f of 32, peak ROB reservation %0.0f of 128 slots (%0.0f by the link estimate)",
+                   worst_inflight, worst_rob, worst_estimate));
   endfunction
 
   // Print ejection use and waits of one class per target
