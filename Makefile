@@ -118,7 +118,7 @@ perf:
 formal:
 	@JOBS=$(JOBS) bash formal/run.sh
 
-# Ordering protocol models (outside CI)
+# Ordering models and transpose flow model (outside CI)
 model:
 	@$(MAKE) -s -C model model
 

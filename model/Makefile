@@ -1,16 +1,19 @@
-# Ordering protocol models
+# Ordering models and transpose flow model
 
 BUILD   ?= ../build/model
 RUMUR   ?= rumur
 CC      ?= cc
 THREADS ?= 2
 LIMIT   ?= 300
+PYTHON  ?= python3
 MODELS  := ordering req_pipeline
+SHELL   := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 
-.PHONY: model clean FORCE
+.PHONY: model flow clean FORCE
 .SECONDARY:
 
-model: $(addprefix $(BUILD)/,$(addsuffix .pass,$(MODELS)))
+model: $(addprefix $(BUILD)/,$(addsuffix .pass,$(MODELS))) flow
 
 $(BUILD)/%.c: %.m | $(BUILD)
 	$(RUMUR) --threads $(THREADS) $< -o $@
@@ -28,6 +31,11 @@ $(BUILD)/%.pass: $(BUILD)/% FORCE
 	  if [ $$status -ne 0 ]; then echo "model $*: FAILED, see $(BUILD)/$*.log"; exit 1; fi
 	@echo "model $*: passed"
 	@touch $@
+
+# Print the model's progress and keep its tables in the build folder
+flow: | $(BUILD)
+	@echo "model transpose_flow: running"
+	@$(PYTHON) transpose_flow.py | tee $(BUILD)/transpose_flow.log
 
 $(BUILD):
 	mkdir -p $@

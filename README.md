@@ -45,7 +45,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | `make coverage` | the tests on coverage builds, then line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points (`dv/coverage/README.rst`) |
 | `make formal` | the SymbiYosys proofs (`formal/README.rst`) |
 | `make mutants` | the mutant table, deliberate test bugs applied to copies of the RTL (`dv/mutants/README.rst`) |
-| `make model` | the Murphi models (needs the `rumur` package) |
+| `make model` | the Murphi models (needs the `rumur` package) and the transpose flow model (Python 3 with numpy), `model/README.rst` |
 | `make synth` | synthesis of the router and of the interface with their units kept, each timed against its own SDC, and the 6x6 mesh timed from Liberty models of the two blocks |
 | `make gates` | gate-level checks outside CI: synthesizes the router and a 2x2 interface when their RTL changed, runs `burst_kinds` on a 2x2 mesh of the two netlists in Verilator, and starts one gate-level node from X in Icarus (`dv/gates/run.sh`) |
 | `make pnr` | the OpenROAD flow on each unit in `PNR_UNITS`, one at a time, at full width from `syn/pnr/config.mk`, checked by `syn/pnr/check.sh` |
