@@ -48,7 +48,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must
 | `make coverage` | Runs the tests on coverage builds, then checks line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points. |
 | `make formal` | Runs the SymbiYosys proofs. |
 | `make mutants` | Runs the mutant table, deliberate test bugs applied to copies of the RTL. |
-| `make model` | Runs the Murphi models (needs the `rumur` package). |
+| `make model` | Runs the Murphi models (needs the `rumur` package) and the transpose flow model (Python 3 with numpy). |
 | `make synth` | Synthesizes the router and the interface, times each against its own SDC, and times the 6x6 mesh from Liberty models of the two blocks. |
 | `make gates` | Runs `burst_kinds` on a 2x2 mesh of the router and interface netlists in Verilator, and starts one gate-level node from X in Icarus. It runs outside CI. |
 | `make pnr` | Runs the OpenROAD flow on each unit in `PNR_UNITS`, one at a time, at full width from `syn/pnr/config.mk`, checked by `syn/pnr/check.sh`. |
