@@ -58,6 +58,18 @@ if ! grep -q '^ *wclk$' "$sim/fakeregfile_32x46.v" || ! grep -q '^ *if (ren_in) 
   exit 1
 fi
 
+# Make the model of the reorder buffer's 128x64 register file from the repaired 32x46
+# copy, because the shipped 128x64 model has a single port and not the pins of its
+# Liberty file.
+sed -e 's/fakeregfile_32x46/fakeregfile_128x64/g' -e 's/BITS = 46;/BITS = 64;/' \
+  -e 's/WORD_DEPTH = 32;/WORD_DEPTH = 128;/' -e 's/ADDR_WIDTH = 5;/ADDR_WIDTH = 7;/' \
+  "$sim/fakeregfile_32x46.v" > "$sim/fakeregfile_128x64.v"
+if ! grep -q 'BITS = 64;' "$sim/fakeregfile_128x64.v" || ! grep -q 'WORD_DEPTH = 128;' "$sim/fakeregfile_128x64.v" ||
+  ! grep -q 'ADDR_WIDTH = 7;' "$sim/fakeregfile_128x64.v" || ! iverilog -g2012 -o /dev/null "$sim/fakeregfile_128x64.v"; then
+  echo "FAIL gates: the fakeregfile_128x64 model could not be made"
+  exit 1
+fi
+
 # Give the interface netlist the mesh size it was synthesized for, so that
 # mar_node can pass its parameters to it
 add_mesh_size() {
@@ -72,7 +84,7 @@ add_mesh_size "$ni" "$sim/mar_ni.v"
 
 # Collect the Icarus sources: the RTL top and reset synchronizer around the two netlists
 top_sources="$root/rtl/common/mar_sync_cell.v $root/rtl/common/mar_rst_sync.v $root/rtl/top/mar_node.v $root/rtl/top/mar_mesh.v"
-macro_models="$sim/fakeram7_256x32.v $sim/fakeram7_64x256.v $sim/fakeregfile_32x46.v"
+macro_models="$sim/fakeram7_256x32.v $sim/fakeram7_64x256.v $sim/fakeregfile_32x46.v $sim/fakeregfile_128x64.v"
 sources="$top_sources $router $sim/mar_ni.v $macro_models"
 sources+=" $cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v"
 sources+=" $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
@@ -93,7 +105,7 @@ for group in SIMPLE INVBUF AO OA SEQ; do
   esac
   read_libs+="read_liberty -ignore_miss_func $sim/$group.lib; "
 done
-for macro in fakeregfile_32x46 fakeram7_64x256 fakeram7_256x32; do
+for macro in fakeregfile_32x46 fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64; do
   read_libs+="read_liberty -lib $liberty/$macro.lib; "
 done
 
@@ -209,7 +221,7 @@ lib_sources+=" $build/lib/mar_ni/mar_ni_gate_lib.sv $build/lib/mar_ni/libmar_ni_
 export TB_TAG=gates TB_SOURCES="$top_sources $sim/mar_router_wrap.v $sim/mar_ni_wrap.v $lib_sources" BUILD="$build_root"
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-14400} TEST_TIMEOUT=${TEST_TIMEOUT:-14400}
 if build_gate_lib mar_router "$sim/fakeregfile_32x46.v" &&
-  build_gate_lib mar_ni "$sim/fakeram7_256x32.v" "$sim/fakeram7_64x256.v"; then
+  build_gate_lib mar_ni "$sim/fakeram7_256x32.v" "$sim/fakeram7_64x256.v" "$sim/fakeregfile_128x64.v"; then
   echo "gates: building the 2x2 gate-level mesh testbench"
   BUILD_ONLY=1 bash "$root/dv/tb/run.sh" gates_burst_kinds
   build_status=$?

@@ -14,6 +14,8 @@ common=(
   rtl/common/mar_rr_arb.v
   rtl/common/mar_ram_sp_model.v
   rtl/common/mar_ram_sp.v
+  rtl/common/mar_ram_tp_model.v
+  rtl/common/mar_ram_tp.v
   rtl/common/mar_route_set.v
   rtl/ni/mar_ni_rob_order.v
   rtl/ni/mar_ni_rob_alloc.v

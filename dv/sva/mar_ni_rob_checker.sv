@@ -45,7 +45,12 @@ module mar_ni_rob_checker (
     input logic [`MAR_ROB_SLOT_W-1:0] return_slot0,
     input logic [`MAR_ROB_SLOT_W-1:0] return_slot1,
     input logic unpack_done,
-    input logic [`MAR_FLITS_W-1:0] unpack_left
+    input logic [`MAR_FLITS_W-1:0] unpack_left,
+    input logic [`MAR_ROB_SLOT_W-1:0] issue_handle,
+    input logic list_read_valid,
+    input logic [`MAR_ROB_SLOT_W-1:0] list_read_handle,
+    input logic desc_read_valid,
+    input logic [`MAR_ROB_SLOT_W-1:0] desc_read_handle
 );
 
   default clocking cb @(posedge clk);
@@ -129,6 +134,15 @@ module mar_ni_rob_checker (
   assert property (unpack_done |-> unpack_left == return_valid[0] + return_valid[1])
   else $error("packet read out with slots not returned");
 
+  // Register files return the old row on a read of the row being written
+  a_list_read_after_issue :
+  assert property (list_read_valid && rd_issue_valid |-> list_read_handle != issue_handle)
+  else $error("slot list read in the cycle it is written");
+
+  a_desc_read_after_issue :
+  assert property (desc_read_valid && rd_issue_valid |-> desc_read_handle != issue_handle)
+  else $error("descriptor read in the cycle it is written");
+
   // One access per bank per cycle
   a_bank_conflict :
   assert property (ram_write && ram_read_valid |-> data_slot[0] != ram_read_slot[0])
@@ -179,5 +193,10 @@ bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
     .return_slot0(return_slot0),
     .return_slot1(return_slot1),
     .unpack_done(unpack_done_valid),
-    .unpack_left(u_unpack.cur_left_reg)
+    .unpack_left(u_unpack.cur_left_reg),
+    .issue_handle(rob_next_handle),
+    .list_read_valid(list_read_valid),
+    .list_read_handle(head_handle),
+    .desc_read_valid(order_read_valid),
+    .desc_read_handle(order_read_handle)
 );

@@ -17,7 +17,7 @@ module mar_ram_tp #(
 );
 
 `ifdef MAR_ASAP7_MACROS
-  localparam MACRO_W = 46;
+  localparam MACRO_W = (DEPTH == 128) ? 64 : 46;
   localparam MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
 
   wire [MACROS*MACRO_W-1:0] macro_write_data;
@@ -38,6 +38,20 @@ module mar_ram_tp #(
     if (DEPTH == 32 && ADDR_W == 5) begin : g_fakeregfile
       for (m = 0; m < MACROS; m = m + 1) begin : g_slice
         fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .ren_in   (read),
+            .raddr_in (read_addr),
+            .rdata_out(macro_read_data[m*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (write),
+            .waddr_in (write_addr),
+            .wdata_in (macro_write_data[m*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end
+    end else if (DEPTH == 128 && ADDR_W == 7) begin : g_fakeregfile_128
+      for (m = 0; m < MACROS; m = m + 1) begin : g_slice
+        fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .ren_in   (read),
             .raddr_in (read_addr),

@@ -12,7 +12,10 @@ module mar_ni_rob #(
     input wire s_flit_lane,
     input wire s_flit_head,
     input wire s_flit_tail,
+    // Response flits carry strobes that are not stored
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MAR_FLIT_W-1:0] s_flit_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire s_credit_valid,
     output wire s_credit_lane,
     output wire [`MAR_AXI_ID_W-1:0] s_axi_bid,
@@ -51,10 +54,12 @@ module mar_ni_rob #(
     output wire s_b_ready
 );
 
-  localparam EJECT_W = `MAR_FLIT_W + 2;
+  localparam EJECT_W = `MAR_DATA_W + 2;
   localparam SLOT_W = `MAR_ROB_SLOT_W;
   localparam TAG_SLOT_LSB = `MAR_OST_W;
   localparam TAG_W = `MAR_TAG_W;
+  localparam LIST_W = `MAR_PKT_FLITS * SLOT_W;
+  localparam DESC_W = LIST_W + `MAR_FLITS_W + WINDOW_W + `MAR_LEN_W + `MAR_SIZE_W + 2 + `MAR_AXI_ID_W + `MAR_OST_W;
 
   // Ejection buffers
   wire [1:0] eject_valid;
@@ -70,7 +75,8 @@ module mar_ni_rob #(
 
   // Lane context of the read packet being received
   reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
-  reg [`MAR_ROB_SLOT_W-1:0] lane_slot_reg[0:1];
+  reg [LIST_W-1:0] lane_list_reg[0:1];
+  reg [1:0] lane_fresh_reg;
   reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
   reg last_lane_reg;
@@ -78,17 +84,7 @@ module mar_ni_rob #(
   // Landed packets, by handle
   reg [`MAR_ROB_SLOTS-1:0] done_reg;
 
-  // Packet descriptors, by handle, and the next slot of each packet, by slot
-  reg [`MAR_ROB_SLOT_W-1:0] desc_first_reg[0:`MAR_ROB_SLOTS-1];
-  reg [`MAR_ROB_SLOT_W-1:0] link_reg[0:`MAR_ROB_SLOTS-1];
-  reg [`MAR_FLITS_W-1:0] desc_slots_reg[0:`MAR_ROB_SLOTS-1];
-  reg [WINDOW_W-1:0] desc_addr_reg[0:`MAR_ROB_SLOTS-1];
-  reg [`MAR_LEN_W-1:0] desc_len_reg[0:`MAR_ROB_SLOTS-1];
-  reg [`MAR_SIZE_W-1:0] desc_size_reg[0:`MAR_ROB_SLOTS-1];
-  reg [`MAR_ROB_SLOTS-1:0] desc_fixed_reg;
-  reg [`MAR_ROB_SLOTS-1:0] desc_last_reg;
-  reg [`MAR_AXI_ID_W-1:0] desc_id_reg[0:`MAR_ROB_SLOTS-1];
-  reg [`MAR_OST_W-1:0] desc_entry_reg[0:`MAR_ROB_SLOTS-1];
+  // Response code of each landed packet, by handle
   reg [`MAR_RESP_W-1:0] desc_resp_reg[0:`MAR_ROB_SLOTS-1];
 
   // Landing report
@@ -102,9 +98,9 @@ module mar_ni_rob #(
   wire pop_valid;
   wire pop_head;
   wire pop_tail;
-  // Read data flits carry strobes that read-out does not need
+  // Only the head's type, tag and response are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MAR_FLIT_W-1:0] pop_flit;
+  wire [`MAR_DATA_W-1:0] pop_flit;
   /* verilator lint_on UNUSEDSIGNAL */
   wire pop_write;
   wire [TAG_W-1:0] pop_tag;
@@ -119,8 +115,24 @@ module mar_ni_rob #(
   wire land_now;
   wire [`MAR_ROB_SLOT_W-1:0] land_handle;
   wire [`MAR_RESP_W-1:0] land_resp;
-  wire [`MAR_PKT_FLITS*SLOT_W-1:0] alloc_list;
-  wire [`MAR_ROB_SLOT_W-1:0] link_slot;
+  wire [LIST_W-1:0] alloc_list;
+  wire list_read_valid;
+  wire [LIST_W-1:0] list_read;
+  wire [LIST_W-1:0] lane_list0;
+  wire [LIST_W-1:0] lane_list1;
+  wire [DESC_W-1:0] desc_write;
+  wire [DESC_W-1:0] desc_read;
+  wire [LIST_W-1:0] desc_list;
+  wire [`MAR_FLITS_W-1:0] desc_slots;
+  wire [WINDOW_W-1:0] desc_addr;
+  wire [`MAR_LEN_W-1:0] desc_len;
+  wire [`MAR_SIZE_W-1:0] desc_size;
+  wire desc_fixed;
+  wire desc_last;
+  wire [`MAR_AXI_ID_W-1:0] desc_id;
+  wire [`MAR_OST_W-1:0] desc_entry;
+  wire order_read_valid;
+  wire [`MAR_ROB_SLOT_W-1:0] order_read_handle;
   wire [1:0] return_valid;
   wire [`MAR_ROB_SLOT_W-1:0] return_slot0;
   wire [`MAR_ROB_SLOT_W-1:0] return_slot1;
@@ -147,7 +159,7 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .s_valid(s_flit_valid && !s_flit_lane),
       .s_ready(eject_ready[0]),
-      .s_data({s_flit_head, s_flit_tail, s_flit_data}),
+      .s_data({s_flit_head, s_flit_tail, s_flit_data[`MAR_F_DATA]}),
       .m_valid(eject_valid[0]),
       .m_ready(eject_pop[0]),
       .m_data(eject_data0),
@@ -163,16 +175,20 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .s_valid(s_flit_valid && s_flit_lane),
       .s_ready(eject_ready[1]),
-      .s_data({s_flit_head, s_flit_tail, s_flit_data}),
+      .s_data({s_flit_head, s_flit_tail, s_flit_data[`MAR_F_DATA]}),
       .m_valid(eject_valid[1]),
       .m_ready(eject_pop[1]),
       .m_data(eject_data1),
       .level(eject_level1)
   );
 
+  // Take the slot of each lane's next data flit, from the RAM in the cycle after the head
+  assign lane_list0 = lane_fresh_reg[0] ? list_read : lane_list_reg[0];
+  assign lane_list1 = lane_fresh_reg[1] ? list_read : lane_list_reg[1];
+  assign data_slot0 = lane_list0[SLOT_W-1:0];
+  assign data_slot1 = lane_list1[SLOT_W-1:0];
+
   // Keep data flits off the bank being read this cycle
-  assign data_slot0 = lane_slot_reg[0];
-  assign data_slot1 = lane_slot_reg[1];
   assign blocked[0] = !eject_data0[EJECT_W-1] && ram_read_valid && (data_slot0[0] == ram_read_slot[0]);
   assign blocked[1] = !eject_data1[EJECT_W-1] && ram_read_valid && (data_slot1[0] == ram_read_slot[0]);
   assign eligible = eject_valid & ~blocked;
@@ -188,7 +204,7 @@ module mar_ni_rob #(
   assign pop_data = pop_lane ? eject_data1 : eject_data0;
   assign pop_head = pop_data[EJECT_W-1];
   assign pop_tail = pop_data[EJECT_W-2];
-  assign pop_flit = pop_data[`MAR_FLIT_W-1:0];
+  assign pop_flit = pop_data[`MAR_DATA_W-1:0];
   assign pop_write = pop_flit[`MAR_H_TYPE] == `MAR_PKT_WR_RSP;
   assign pop_tag = pop_flit[`MAR_H_TAG];
   assign head_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
@@ -209,20 +225,45 @@ module mar_ni_rob #(
     end
   end
 
-  // Follow the packet's slot list, one slot per data flit
-  always @(posedge clk) begin : lane_slot_regs
-    integer i;
+  // Look up the packet's slot list when its head pops
+  // A read of the handle written in the same cycle would return the old row, but a head
+  // never lands in the cycle its read is issued.
+  assign list_read_valid = pop_valid && pop_head && !pop_write;
 
+  mar_ram_tp #(
+      .DEPTH (`MAR_ROB_SLOTS),
+      .WIDTH (LIST_W),
+      .ADDR_W(SLOT_W)
+  ) u_lane_list (
+      .clk(clk),
+      .write(rd_issue_valid),
+      .write_addr(rob_next_handle),
+      .write_data(alloc_list),
+      .read(list_read_valid),
+      .read_addr(head_handle),
+      .read_data(list_read)
+  );
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        lane_slot_reg[i] <= {SLOT_W{1'b0}};
-      end
-    end else if (pop_valid) begin
-      if (pop_head) begin
-        lane_slot_reg[pop_lane] <= desc_first_reg[head_handle];
-      end else begin
-        lane_slot_reg[pop_lane] <= link_reg[lane_slot_reg[pop_lane]];
-      end
+      lane_fresh_reg <= 2'b00;
+    end else begin
+      lane_fresh_reg[0] <= list_read_valid && !pop_lane;
+      lane_fresh_reg[1] <= list_read_valid && pop_lane;
+    end
+  end
+
+  // Shift the lane's list by one slot per data flit
+  always @(posedge clk) begin
+    if (ram_write && !pop_lane) begin
+      lane_list_reg[0] <= lane_list0 >> SLOT_W;
+    end else if (lane_fresh_reg[0]) begin
+      lane_list_reg[0] <= list_read;
+    end
+    if (ram_write && pop_lane) begin
+      lane_list_reg[1] <= lane_list1 >> SLOT_W;
+    end else if (lane_fresh_reg[1]) begin
+      lane_list_reg[1] <= list_read;
     end
   end
 
@@ -311,36 +352,50 @@ module mar_ni_rob #(
   assign bank_return_row0 = (return_valid[0] && !return_slot0[0]) ? return_slot0[SLOT_W-1:1] : return_slot1[SLOT_W-1:1];
   assign bank_return_row1 = (return_valid[0] && return_slot0[0]) ? return_slot0[SLOT_W-1:1] : return_slot1[SLOT_W-1:1];
 
-  // Record descriptors and link the packet's slots at issue
-  always @(posedge clk) begin : link_regs
-    integer i;
+  // Record the descriptor at issue
+  assign desc_write = {
+    alloc_list,
+    rd_issue_slots,
+    rd_issue_addr,
+    rd_issue_len,
+    rd_issue_size,
+    rd_issue_fixed,
+    rd_issue_last,
+    rd_issue_id,
+    rd_issue_entry
+  };
 
-    for (i = 0; i < `MAR_PKT_FLITS - 1; i = i + 1) begin
-      if (rd_issue_valid && (i + 1 < rd_issue_slots)) begin
-        link_reg[alloc_list[i*SLOT_W+:SLOT_W]] <= alloc_list[(i+1)*SLOT_W+:SLOT_W];
-      end
-    end
-  end
+  // Read it a cycle ahead of read-out, again every cycle the selection waits
+  mar_ram_tp #(
+      .DEPTH (`MAR_ROB_SLOTS),
+      .WIDTH (DESC_W),
+      .ADDR_W(SLOT_W)
+  ) u_desc (
+      .clk(clk),
+      .write(rd_issue_valid),
+      .write_addr(rob_next_handle),
+      .write_data(desc_write),
+      .read(order_read_valid),
+      .read_addr(order_read_handle),
+      .read_data(desc_read)
+  );
 
+  assign {
+    desc_list,
+    desc_slots,
+    desc_addr,
+    desc_len,
+    desc_size,
+    desc_fixed,
+    desc_last,
+    desc_id,
+    desc_entry
+  } = desc_read;
+
+  // Keep the response code in flops, as it is written when the packet lands
   always @(posedge clk) begin
-    if (rd_issue_valid) begin
-      desc_first_reg[rob_next_handle] <= alloc_list[SLOT_W-1:0];
-      desc_slots_reg[rob_next_handle] <= rd_issue_slots;
-      desc_addr_reg[rob_next_handle]  <= rd_issue_addr;
-      desc_len_reg[rob_next_handle]   <= rd_issue_len;
-      desc_size_reg[rob_next_handle]  <= rd_issue_size;
-      desc_id_reg[rob_next_handle]    <= rd_issue_id;
-      desc_entry_reg[rob_next_handle] <= rd_issue_entry;
-    end
     if (land_now && !(pop_head && pop_write)) begin
       desc_resp_reg[land_handle] <= land_resp;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_issue_valid) begin
-      desc_fixed_reg[rob_next_handle] <= rd_issue_fixed;
-      desc_last_reg[rob_next_handle]  <= rd_issue_last;
     end
   end
 
@@ -368,7 +423,9 @@ module mar_ni_rob #(
       .done(done_reg),
       .m_valid(order_valid),
       .m_ready(order_ready),
-      .m_slot(order_handle)
+      .m_slot(order_handle),
+      .next_valid(order_read_valid),
+      .next_slot(order_read_handle)
   );
 
   // Read out and unpack
@@ -381,20 +438,18 @@ module mar_ni_rob #(
       .pkt_valid(order_valid),
       .pkt_ready(order_ready),
       .pkt_handle(order_handle),
-      .pkt_first(desc_first_reg[order_handle]),
-      .pkt_slots(desc_slots_reg[order_handle]),
-      .pkt_addr(desc_addr_reg[order_handle]),
-      .pkt_len(desc_len_reg[order_handle]),
-      .pkt_size(desc_size_reg[order_handle]),
-      .pkt_fixed(desc_fixed_reg[order_handle]),
-      .pkt_last(desc_last_reg[order_handle]),
-      .pkt_id(desc_id_reg[order_handle]),
-      .pkt_entry(desc_entry_reg[order_handle]),
+      .pkt_list(desc_list),
+      .pkt_slots(desc_slots),
+      .pkt_addr(desc_addr),
+      .pkt_len(desc_len),
+      .pkt_size(desc_size),
+      .pkt_fixed(desc_fixed),
+      .pkt_last(desc_last),
+      .pkt_id(desc_id),
+      .pkt_entry(desc_entry),
       .pkt_resp(desc_resp_reg[order_handle]),
       .ram_read_valid(ram_read_valid),
       .ram_read_slot(ram_read_slot),
-      .link_slot(link_slot),
-      .link_next(link_reg[link_slot]),
       .return_valid(return_valid),
       .return_slot0(return_slot0),
       .return_slot1(return_slot1),

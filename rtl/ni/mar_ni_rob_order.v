@@ -11,7 +11,9 @@ module mar_ni_rob_order (
     input wire [`MAR_ROB_SLOTS-1:0] done,
     output wire m_valid,
     input wire m_ready,
-    output wire [`MAR_ROB_SLOT_W-1:0] m_slot
+    output wire [`MAR_ROB_SLOT_W-1:0] m_slot,
+    output wire next_valid,
+    output wire [`MAR_ROB_SLOT_W-1:0] next_slot
 );
 
   localparam GROUPS = `MAR_REMAP_ENTRIES;
@@ -84,6 +86,10 @@ module mar_ni_rob_order (
 
   assign m_valid = select_valid_reg;
   assign m_slot = select_slot_reg;
+
+  // Name the selection of the next cycle, for a descriptor read one cycle ahead
+  assign next_valid = take ? pop : select_valid_reg;
+  assign next_slot = pop ? head_reg[pick] : select_slot_reg;
 
   // Append at issue, remove at selection
   assign push_count = count_reg[push_rid] - {{(COUNT_W - 1) {1'b0}}, pop && (pick == push_rid)};

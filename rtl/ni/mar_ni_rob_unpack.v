@@ -11,7 +11,7 @@ module mar_ni_rob_unpack #(
     input wire pkt_valid,
     output wire pkt_ready,
     input wire [`MAR_ROB_SLOT_W-1:0] pkt_handle,
-    input wire [`MAR_ROB_SLOT_W-1:0] pkt_first,
+    input wire [`MAR_PKT_FLITS*`MAR_ROB_SLOT_W-1:0] pkt_list,
     input wire [`MAR_FLITS_W-1:0] pkt_slots,
     input wire [WINDOW_W-1:0] pkt_addr,
     input wire [`MAR_LEN_W-1:0] pkt_len,
@@ -23,8 +23,6 @@ module mar_ni_rob_unpack #(
     input wire [`MAR_RESP_W-1:0] pkt_resp,
     output wire ram_read_valid,
     output wire [`MAR_ROB_SLOT_W-1:0] ram_read_slot,
-    output wire [`MAR_ROB_SLOT_W-1:0] link_slot,
-    input wire [`MAR_ROB_SLOT_W-1:0] link_next,
     output wire [1:0] return_valid,
     output wire [`MAR_ROB_SLOT_W-1:0] return_slot0,
     output wire [`MAR_ROB_SLOT_W-1:0] return_slot1,
@@ -47,13 +45,14 @@ module mar_ni_rob_unpack #(
   localparam HALF_BIT = 4;
   localparam R_DEPTH = 4;
   localparam R_COUNT_W = 3;
+  localparam SLOT_W = `MAR_ROB_SLOT_W;
+  localparam LIST_W = `MAR_PKT_FLITS * SLOT_W;
   localparam R_W = `MAR_AXI_ID_W + `MAR_AXI_DATA_W + `MAR_RESP_W + 2 + `MAR_OST_W;
 
   // Packet being read out
   reg cur_valid_reg;
   reg [`MAR_ROB_SLOT_W-1:0] cur_handle_reg;
-  reg [`MAR_ROB_SLOT_W-1:0] cur_slot_reg;
-  reg [`MAR_ROB_SLOT_W-1:0] cur_next_reg;
+  reg [LIST_W-1:0] cur_list_reg;
   reg [`MAR_FLITS_W-1:0] cur_left_reg;
   reg [WINDOW_W-1:0] cur_addr_reg;
   reg [WORD_W-1:0] cur_word0_reg;
@@ -89,6 +88,8 @@ module mar_ni_rob_unpack #(
   wire return_current;
   wire [`MAR_FLITS_W-1:0] left_after;
   wire load;
+  wire [`MAR_ROB_SLOT_W-1:0] cur_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] cur_next;
   wire [`MAR_ROB_SLOT_W-1:0] word_slot;
   wire [WINDOW_W-1:0] size_mask;
   wire [WINDOW_W-1:0] next_addr;
@@ -116,7 +117,9 @@ module mar_ni_rob_unpack #(
   assign word = cur_fixed_reg ? cur_beat_reg[WORD_W-1:0] : cur_addr_reg[WINDOW_W-1:WORD_LSB] - cur_word0_reg;
   assign need_read = !cur_error && ((cur_beat_reg == {`MAR_LEN_W{1'b0}}) || cur_fixed_reg || (word != cur_word_reg));
   assign advance = emit && (word != cur_word_reg);
-  assign word_slot = (word != cur_word_reg) ? cur_next_reg : cur_slot_reg;
+  assign cur_slot = cur_list_reg[SLOT_W-1:0];
+  assign cur_next = cur_list_reg[2*SLOT_W-1:SLOT_W];
+  assign word_slot = (word != cur_word_reg) ? cur_next : cur_slot;
   assign ram_read_valid = emit && need_read;
   assign ram_read_slot = word_slot;
 
@@ -132,12 +135,10 @@ module mar_ni_rob_unpack #(
   assign return_current = done_valid && (left_after != {`MAR_FLITS_W{1'b0}});
   assign return_valid[0] = advance && (cur_left_reg != {`MAR_FLITS_W{1'b0}});
   assign return_valid[1] = return_current;
-  assign return_slot0 = cur_slot_reg;
+  assign return_slot0 = cur_slot;
   assign return_slot1 = word_slot;
 
-  // Look up the slot after the next one to be read
   assign load = pkt_ready && pkt_valid;
-  assign link_slot = load ? pkt_first : cur_next_reg;
 
   // Load the next packet or step the current one
   always @(posedge clk) begin
@@ -151,8 +152,7 @@ module mar_ni_rob_unpack #(
   always @(posedge clk) begin
     if (load) begin
       cur_handle_reg <= pkt_handle;
-      cur_slot_reg  <= pkt_first;
-      cur_next_reg  <= link_next;
+      cur_list_reg  <= pkt_list;
       cur_left_reg  <= pkt_slots;
       cur_addr_reg  <= pkt_addr;
       cur_word0_reg <= pkt_addr[WINDOW_W-1:WORD_LSB];
@@ -170,8 +170,7 @@ module mar_ni_rob_unpack #(
       cur_word_reg <= word;
       cur_left_reg <= left_after;
       if (advance) begin
-        cur_slot_reg <= cur_next_reg;
-        cur_next_reg <= link_next;
+        cur_list_reg <= cur_list_reg >> SLOT_W;
       end
       if (!cur_fixed_reg) begin
         cur_addr_reg <= next_addr;
