@@ -25,6 +25,9 @@ module mar_ni_rob_alloc (
   localparam ROW_W = `MAR_ROB_BANK_ADDR_W;
   localparam COUNT_W = ROW_W + 1;
   localparam WINDOW = `MAR_PKT_FLITS;
+  localparam WAYS = WINDOW / 2;
+  localparam WAY_W = $clog2(WAYS);
+  localparam WAY_ROW_W = ROW_W - WAY_W;
 
   // Free rows of each bank, kept as a circular list
   reg [ROW_W-1:0] list_reg[0:SLOTS-1];
@@ -61,8 +64,10 @@ module mar_ni_rob_alloc (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W:0] used;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ROW_W-1:0] list_index;
-  reg bank;
+  reg [ROW_W-1:0] way_row[0:1][0:WAYS-1];
+  reg [ROW_W-1:0] window_row[0:1][0:WAYS-1];
+  reg [WAY_ROW_W-1:0] way_index;
+  reg [WAY_W-1:0] way_pick;
 
   // Start where the previous packet left off, unless the waiting read fits only in the other bank
   // The longest packet that fits from each bank is registered, so the issue decision
@@ -72,15 +77,37 @@ module mar_ni_rob_alloc (
   assign start_fit = fit_reg[start_bank];
   assign slot_run = (start_fit > WINDOW) ? WINDOW[`MAR_FLITS_W-1:0] : start_fit[`MAR_FLITS_W-1:0];
 
+  // Read the four free rows at the head of each bank's list
+  // The list is read as four interleaved ways, so each of the four reads selects from
+  // the 16 entries of its own way rather than from the whole list.
+  always @(*) begin : window_rows
+    integer b;
+    integer w;
+    integer k;
+
+    for (b = 0; b < 2; b = b + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        way_index = list_head_reg[b][ROW_W-1:WAY_W] + {{(WAY_ROW_W - 1) {1'b0}}, w < list_head_reg[b][WAY_W-1:0]};
+        way_row[b][w] = list_reg[{b[0], way_index, w[WAY_W-1:0]}];
+      end
+      for (k = 0; k < WAYS; k = k + 1) begin
+        way_pick = list_head_reg[b][WAY_W-1:0] + k[WAY_W-1:0];
+        window_row[b][k] = way_row[b][way_pick];
+      end
+    end
+  end
+
   // Take alternate banks for consecutive flits
   always @(*) begin : window_list
     integer k;
 
     list_out = {(SLOT_W * WINDOW) {1'b0}};
     for (k = 0; k < WINDOW; k = k + 1) begin
-      bank = start_bank ^ k[0];
-      list_index = list_head_reg[bank] + k[ROW_W:1];
-      list_out[k*SLOT_W+:SLOT_W] = {list_reg[{bank, list_index}], bank};
+      if (start_bank ^ k[0]) begin
+        list_out[k*SLOT_W+:SLOT_W] = {window_row[1][k>>1], 1'b1};
+      end else begin
+        list_out[k*SLOT_W+:SLOT_W] = {window_row[0][k>>1], 1'b0};
+      end
     end
   end
 
