@@ -154,6 +154,11 @@ module mar_ni_rob_tb;
   int park_id;
   longint offer_cycle;
   longint issue_cycle;
+  bit one_lane;
+  longint land_cycles[$];
+  logic [1:0] land_codes[$];
+  longint beat_cycles[$];
+  longint pop_cycles[$];
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin
@@ -329,7 +334,7 @@ module mar_ni_rob_tb;
     s_flit_valid = 1'b0;
     candidates.delete();
     if (rst_n && !network_paused) begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < (one_lane ? 1 : 2); l++) begin
         int unparked[$];
         unparked.delete();
         foreach (pool[i]) if (!pool[i].parked) unparked.push_back(i);
@@ -456,6 +461,12 @@ module mar_ni_rob_tb;
 
   // Landing reports
   always @(posedge clk) begin
+    if (rst_n && rsp_land_valid && rsp_land_write) begin
+      land_cycles.push_back(cycle);
+      land_codes.push_back(rsp_land_resp);
+    end
+    if (rst_n && s_axi_rvalid && s_axi_rready) beat_cycles.push_back(cycle);
+    if (rst_n && s_credit_valid) pop_cycles.push_back(cycle);
     if (rst_n && rsp_land_valid) begin
       string key;
       if (rsp_land_write) key = $sformatf("w%0d_%0d", rsp_land_entry, rsp_land_resp);
@@ -495,6 +506,47 @@ module mar_ni_rob_tb;
     beats_seen = 0;
     park_id = -1;
     decode_error_reads = 0;
+    land_cycles.delete();
+    land_codes.delete();
+    beat_cycles.delete();
+    pop_cycles.delete();
+  endtask
+
+  // Check that a run of events took one cycle each
+  function automatic void check_consecutive(string what, longint cycles[$], int count);
+    if (cycles.size() != count) begin
+      report_error($sformatf("%0d %s seen, expected %0d", cycles.size(), what, count));
+      return;
+    end
+    for (int i = 1; i < cycles.size(); i++) begin
+      if (cycles[i] != cycles[i-1] + 1) begin
+        report_error($sformatf(
+                     "%s %0d came %0d cycles after the one before", what, i, cycles[i] - cycles[i-1]
+                     ));
+        return;
+      end
+    end
+  endfunction
+
+  // Two write responses of one split write on one lane, landing in consecutive cycles
+  task automatic write_responses_back_to_back(logic [1:0] first, logic [1:0] second);
+    one_lane = 1;
+    network_paused = 1;
+    issue_write_response(21, first);
+    issue_write_response(21, second);
+    repeat (2) @(negedge clk);
+    network_paused = 0;
+    drain(2000);
+    one_lane = 0;
+    check_consecutive("write landing", land_cycles, 2);
+    if (land_codes.size() == 2 && (land_codes[0] !== first || land_codes[1] !== second))
+      report_error($sformatf(
+                   "write landings carried %0d then %0d, sent %0d then %0d",
+                   land_codes[0],
+                   land_codes[1],
+                   first,
+                   second
+                   ));
   endtask
 
   // Wait for every expected beat, landing and release
@@ -576,6 +628,7 @@ module mar_ni_rob_tb;
     hold_max = 0;
     in_order_delivery = 0;
     reverse_delivery = 0;
+    one_lane = 0;
 
     // Random sizes, random arrival order, several IDs
     start_test("random_order");
@@ -768,6 +821,32 @@ module mar_ni_rob_tb;
     drain(20000);
     reverse_delivery = 0;
     end_test("decode_error_no_slots");
+
+    // Two answers of one split write, the error first, land one per cycle with their codes
+    start_test("write_slverr_then_okay_back_to_back");
+    write_responses_back_to_back(2'b10, 2'b00);
+    end_test("write_slverr_then_okay_back_to_back");
+
+    start_test("write_okay_then_slverr_back_to_back");
+    write_responses_back_to_back(2'b00, 2'b10);
+    end_test("write_okay_then_slverr_back_to_back");
+
+    // A split burst lands flit after flit on one lane, its first packet last, and leaves
+    // as 32 R beats in 32 cycles
+    start_test("burst_beats_back_to_back");
+    one_lane = 1;
+    reverse_delivery = 1;
+    in_order_delivery = 1;
+    network_paused = 1;
+    issue_read(4, 64'h90_0000_0000, 4, 31, 1, -1);
+    network_paused = 0;
+    drain(4000);
+    check_consecutive("flit pop", pop_cycles, 18);
+    check_consecutive("R beat", beat_cycles, 32);
+    one_lane = 0;
+    reverse_delivery = 0;
+    in_order_delivery = 0;
+    end_test("burst_beats_back_to_back");
 
     // Isolation drops R and B but frees everything
     start_test("isolation_discard");
