@@ -284,6 +284,10 @@ module mar_ni_reqrob_tb;
   int isolated_requests;
   bit inject_errors;
   bit in_order_reads;
+  bit write_burst;
+  bit reverse_writes;
+  longint write_land_cycles[$];
+  logic [1:0] write_land_codes[$];
 
   // Port model state
   beat_t expected_r[256][$];
@@ -566,14 +570,15 @@ module mar_ni_reqrob_tb;
       for (int l = 0; l < 2; l++) begin
         if (lane_packet[l].size() == 0) begin
           lane_position[l] = 0;
-          if (l == 0 && ($urandom % 3) == 0 && write_hold == 0) begin
+          if (l == 0 && (write_burst || ($urandom % 3) == 0) && write_hold == 0) begin
             int ready_queues[$];
             ready_queues.delete();
             for (int q = 0; q < 256; q++) if (write_queue[q].size() > 0) ready_queues.push_back(q);
             if (ready_queues.size() > 0) begin
               int pick;
               pick = ready_queues[$urandom%ready_queues.size()];
-              lane_packet[0] = write_queue[pick].pop_front();
+              if (reverse_writes) lane_packet[0] = write_queue[pick].pop_back();
+              else lane_packet[0] = write_queue[pick].pop_front();
             end
           end else if (l == 1 && read_pool.size() > 0 && ($urandom % 2) == 0) begin
             int pick;
@@ -623,6 +628,10 @@ module mar_ni_reqrob_tb;
     if (rst_n && wvalid && wready) w_cycles.push_back(cycle);
     if (rst_n && rvalid && rready && rlast) done_cycles[0][rid].push_back(cycle);
     if (rst_n && bvalid && bready) done_cycles[1][bid].push_back(cycle);
+    if (rst_n && rsp_land_valid && rsp_land_write) begin
+      write_land_cycles.push_back(cycle);
+      write_land_codes.push_back(rsp_land_resp);
+    end
   end
 
   // Count cycles in which the watched ID is looked up while every remap group is in flight
@@ -998,6 +1007,10 @@ module mar_ni_reqrob_tb;
     isolated_requests = 0;
     inject_errors = 0;
     in_order_reads = 0;
+    write_burst = 0;
+    reverse_writes = 0;
+    write_land_cycles.delete();
+    write_land_codes.delete();
     ar_cycles.delete();
     aw_cycles.delete();
     w_cycles.delete();
@@ -1339,6 +1352,47 @@ module mar_ni_reqrob_tb;
       end
     end
     end_test("error_log_severity");
+
+    // The two answers of a write split over an OKAY and an SLVERR window land in
+    // consecutive cycles, in either order, and the one B carries SLVERR
+    start_test("split_write_b_back_to_back");
+    inject_errors  = 1;
+    bready_percent = 100;
+    for (int order = 0; order < 2; order++) begin
+      int queued;
+      int waited;
+      write_land_cycles.delete();
+      write_land_codes.delete();
+      write_hold = 1;
+      write(25, 64'h00_C000_00F0 + 64'h1000 * order, 4, 1, 1);
+      queued = 0;
+      waited = 0;
+      while (queued < 2 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+        queued = 0;
+        for (int q = 0; q < 256; q++) queued += write_queue[q].size();
+      end
+      if (queued != 2) report_error($sformatf("%0d write answers queued, expected 2", queued));
+      reverse_writes = order == 0;
+      write_burst = 1;
+      write_hold = 0;
+      wait_idle(4000);
+      write_burst = 0;
+      reverse_writes = 0;
+      if (write_land_cycles.size() != 2) begin
+        report_error($sformatf("%0d write answers landed, expected 2", write_land_cycles.size()));
+      end else begin
+        if (write_land_cycles[1] != write_land_cycles[0] + 1)
+          report_error($sformatf("write answers landed %0d cycles apart",
+                                 write_land_cycles[1] - write_land_cycles[0]));
+        if (write_land_codes[0] !== (order == 0 ? 2'b10 : 2'b00) ||
+            write_land_codes[1] !== (order == 0 ? 2'b00 : 2'b10))
+          report_error($sformatf("write answers landed as %0d then %0d",
+                                 write_land_codes[0], write_land_codes[1]));
+      end
+    end
+    end_test("split_write_b_back_to_back");
 
     // Odd-even mode keeps every path bit at zero
     start_test("odd_even_mode");
