@@ -15,7 +15,9 @@ module mar_ni_rob_order_checker (
     input logic [   `MAR_ROB_SLOT_W-1:0] m_slot,
     input logic [`MAR_REMAP_ENTRIES-1:0] ready,
     input logic [`MAR_REMAP_ENTRIES-1:0] grant,
-    input logic                          pop
+    input logic                          pop,
+    input logic                          next_valid,
+    input logic [   `MAR_ROB_SLOT_W-1:0] next_slot
 );
 
   localparam int GROUPS = `MAR_REMAP_ENTRIES;
@@ -77,6 +79,14 @@ module mar_ni_rob_order_checker (
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_now |-> slot_seq[m_slot] == released[slot_rid[m_slot]]);
+
+  // The descriptor read a cycle ahead must be the one read out
+  a_next_selection :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (m_valid == $past(
+      next_valid
+  )) && (!m_valid || (m_slot == $past(
+      next_slot
+  ))));
 
   // Check the round-robin service bound
   for (genvar g = 0; g < GROUPS; g = g + 1) begin : g_group

@@ -62,6 +62,8 @@ module mar_ni_rob_order_formal (
   wire [`MAR_ROB_SLOTS-1:0] done;
   wire m_valid;
   wire [`MAR_ROB_SLOT_W-1:0] m_slot;
+  wire next_valid;
+  wire [`MAR_ROB_SLOT_W-1:0] next_slot;
   wire release_now;
 
   assign push_valid = push_request && (state_reg[push_pick] == FREE);
@@ -80,8 +82,21 @@ module mar_ni_rob_order_formal (
       .done(done),
       .m_valid(m_valid),
       .m_ready(r_ready),
-      .m_slot(m_slot)
+      .m_slot(m_slot),
+      .next_valid(next_valid),
+      .next_slot(next_slot)
   );
+
+  // Keep the look-ahead of the previous cycle, which names the descriptor read for read-out
+  reg past_valid_reg = 1'b0;
+  reg next_valid_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] next_slot_reg;
+
+  always @(posedge clk) begin
+    past_valid_reg <= rst_n;
+    next_valid_reg <= next_valid;
+    next_slot_reg  <= next_slot;
+  end
 
   wire [SLOTS-1:0] hit;
   wire [SLOTS-1:0] live;
@@ -260,6 +275,10 @@ module mar_ni_rob_order_formal (
       `FACT (!release_now || (hit != {SLOTS{1'b0}}));
       `FACT (!dut.select_valid_reg || (selected != {SLOTS{1'b0}}));
       `FACT (at_most_one(dut.u_arb.priority_reg) && (dut.u_arb.priority_reg != {GROUPS{1'b0}}));
+
+      // Check that the look-ahead named this cycle's selection
+      `FACT (!past_valid_reg || (m_valid == next_valid_reg));
+      `FACT (!past_valid_reg || !m_valid || (m_slot == next_slot_reg));
 `endif
     end
   end
