@@ -366,6 +366,8 @@ module mar_ni_rob #(
   };
 
   // Read it a cycle ahead of read-out, again every cycle the selection waits
+  // A packet is selected only after it lands, so the read never meets the issue write of
+  // its own row.
   mar_ram_tp #(
       .DEPTH (`MAR_ROB_SLOTS),
       .WIDTH (DESC_W),
