@@ -531,6 +531,7 @@ module mar_ni_rob_tb;
   // Two write responses of one split write on one lane, landing in consecutive cycles
   task automatic write_responses_back_to_back(logic [1:0] first, logic [1:0] second);
     one_lane = 1;
+    in_order_delivery = 1;
     network_paused = 1;
     issue_write_response(21, first);
     issue_write_response(21, second);
@@ -538,6 +539,7 @@ module mar_ni_rob_tb;
     network_paused = 0;
     drain(2000);
     one_lane = 0;
+    in_order_delivery = 0;
     check_consecutive("write landing", land_cycles, 2);
     if (land_codes.size() == 2 && (land_codes[0] !== first || land_codes[1] !== second))
       report_error($sformatf(
