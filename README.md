@@ -25,7 +25,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
 | Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure of free credits downstream, the smaller of the local room and the class-1 room the next router reports for the link beyond when the packet goes on straight there, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
-| Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
+| Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, packet descriptors and slot lists in 128x64 register files, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
 | Clock crossings: ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake reset at power-on, a stated reset window, W taken only after its AW, tile isolation, mesh-reset record | built, own testbenches pass (backpressure on every output, one- and two-cycle resets, window sweeps, power-on from X in Icarus) |
 | Registers (APB4) and QoS regulators | built, tested at the top level |
@@ -53,7 +53,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 
 CI runs `.ci/run`, which installs make, python3, ccache and lcov and calls `make ci`. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must be on the path. The testbench C++ is split into files of about 40,000 statements and built through ccache. The mutant stage builds one copy per suite with every row of the suite behind its own plusarg select, so it builds four testbenches however many rows the table holds. The unit testbenches compile their C++ at `-O0` (reorder buffer, clock crossing) or at `-O1` for the per-cycle code only (router), because their runs take seconds and their builds minutes. The formal stage runs beside the others because its longest proof holds one core for most of the stage.
 
-`make gates` builds the mesh from the RTL top (`mar_mesh`, `mar_node`) around the router netlist of `make synth` and an interface netlist of its own, because the interface netlist fixes the mesh size (`MESH_X` and `MESH_Y` are 2 there). The ASAP7 cell models and the fakeram and register-file models are read where the OpenROAD flow's platform directory keeps them. The script copies the fakeram models into the build folder with their write corrected to store the word (the shipped model ORs it into the old one) and their zero-delay specify block removed for Icarus, and it derives the 64x256 model from the 256x256 one. The register-file model of the router's flit buffers (`fakeregfile_32x46`) does not compile as shipped, so its copy also gets a repaired port list and read block, and its write stores the bits that `wmask_in` selects. The read data of every macro model goes to X when the macro is not enabled, as shipped. The macro's read data is unknown after a cycle without a read and shows the old word of a row being written, so the RAM wrapper (`mar_ram_sp`) of the reorder buffer, whose unpacker takes several beats from one read, keeps the last word read in a register of its own (`HOLD`). The other RAM users take the read word in the cycle after the read. Its RTL model (`mar_ram_sp_model`) behaves like the macro, so the RTL tests exercise the same hold register. At time 0 the register-file copies print a warning for each write clock edge seen with an unknown write enable or address, and fill their array with X as shipped, which is expected while every flop is still X. The Icarus power-on test reads the netlists as synthesized, with the PDK cell models unchanged. For Verilator, Yosys reads each netlist with the Liberty files of its cells and flattens it into plain gates and flops, so the mesh test checks the cell functions as the Liberty files state them. Each flat netlist is then compiled once into a library of its own (`verilator --lib-create`) with its macro models, and the mesh testbench reaches it through a wrapper that has the block's name and ports. This is needed because Verilator expands a netlist once per node. A first build of the flat netlists straight into the 2x2 mesh reached 11.9 GB in the Verilator front end after six minutes and was stopped. Measured from an empty build folder and compiler cache with `taskset -c 2-7 make gates JOBS=3`, under `/usr/bin/time` and a sampler of process memory, on the shared 8-core machine beside layouts and a CI run, synthesis took 146 s and 0.4 GB for the router and 440 s and 1.4 GB for the 2x2 interface (the two ran side by side). Flattening took 1.2 GB and 28 s for the router and 6.5 GB and 201 s for the interface. The router library took 1.3 GB and 148 s, and the interface library 5.3 GB and 648 s at three jobs. The 2x2 testbench then builds in 105 s, `gates_burst_kinds` simulates 65 µs in 65 s, and the Icarus power-on test takes 191 s with its build. The whole `make gates` after synthesis took 23 minutes wall at a peak of 6.7 GB. The flat netlists and the libraries stay in `build/gates` and are rebuilt only when a netlist is newer, so you must delete `build/gates/lib` after you change a macro model. The flattening and the library builds are not started with less than `GATE_MIN_GB` (12) GB free, and `BUILD_LOCK` names a lock file to hold while they run. The mesh testbench leaves out the unit checkers and the probes that bind inside the blocks and keeps the checkers on the router ports and the AXI ports (`dv/tb/README.rst`). The power-on test (`dv/gates/mar_node_x_tb.v`) holds both resets of one gate-level node for 16 tile cycles with every flop and RAM word starting at X, then checks on every mesh and tile clock edge that the AXI valid and ready outputs, `pready`, `pslverr`, `irq` and the valid and credit outputs of every link, the local link included, are 0 or 1, and reads the `ID` and `NODE` registers.
+`make gates` builds the mesh from the RTL top (`mar_mesh`, `mar_node`) around the router netlist of `make synth` and an interface netlist of its own, because the interface netlist fixes the mesh size (`MESH_X` and `MESH_Y` are 2 there). The ASAP7 cell models and the fakeram and register-file models are read where the OpenROAD flow's platform directory keeps them. The script copies the fakeram models into the build folder with their write corrected to store the word (the shipped model ORs it into the old one) and their zero-delay specify block removed for Icarus, and it derives the 64x256 model from the 256x256 one. The register-file model of the router's flit buffers (`fakeregfile_32x46`) does not compile as shipped, so its copy also gets a repaired port list and read block, and its write stores the bits that `wmask_in` selects. The shipped model of the reorder buffer's register file (`fakeregfile_128x64`) has a single port and not the pins of its Liberty file, so its model is made from the repaired 32x46 copy with the width, depth and address width changed. The read data of every macro model goes to X when the macro is not enabled, as shipped. The macro's read data is unknown after a cycle without a read and shows the old word of a row being written, so the RAM wrapper (`mar_ram_sp`) of the reorder buffer, whose unpacker takes several beats from one read, keeps the last word read in a register of its own (`HOLD`). The other RAM users take the read word in the cycle after the read. Its RTL model (`mar_ram_sp_model`) behaves like the macro, so the RTL tests exercise the same hold register. At time 0 the register-file copies print a warning for each write clock edge seen with an unknown write enable or address, and fill their array with X as shipped, which is expected while every flop is still X. The Icarus power-on test reads the netlists as synthesized, with the PDK cell models unchanged. For Verilator, Yosys reads each netlist with the Liberty files of its cells and flattens it into plain gates and flops, so the mesh test checks the cell functions as the Liberty files state them. Each flat netlist is then compiled once into a library of its own (`verilator --lib-create`) with its macro models, and the mesh testbench reaches it through a wrapper that has the block's name and ports. This is needed because Verilator expands a netlist once per node. A first build of the flat netlists straight into the 2x2 mesh reached 11.9 GB in the Verilator front end after six minutes and was stopped. Measured from an empty build folder and compiler cache with `taskset -c 2-7 make gates JOBS=3`, under `/usr/bin/time` and a sampler of process memory, on the shared 8-core machine beside layouts and a CI run, synthesis took 146 s and 0.4 GB for the router and 440 s and 1.4 GB for the 2x2 interface (the two ran side by side). Flattening took 1.2 GB and 28 s for the router and 6.5 GB and 201 s for the interface. The router library took 1.3 GB and 148 s, and the interface library 5.3 GB and 648 s at three jobs. The 2x2 testbench then builds in 105 s, `gates_burst_kinds` simulates 65 µs in 65 s, and the Icarus power-on test takes 191 s with its build. The whole `make gates` after synthesis took 23 minutes wall at a peak of 6.7 GB. The flat netlists and the libraries stay in `build/gates` and are rebuilt only when a netlist is newer, so you must delete `build/gates/lib` after you change a macro model. The flattening and the library builds are not started with less than `GATE_MIN_GB` (12) GB free, and `BUILD_LOCK` names a lock file to hold while they run. The mesh testbench leaves out the unit checkers and the probes that bind inside the blocks and keeps the checkers on the router ports and the AXI ports (`dv/tb/README.rst`). The power-on test (`dv/gates/mar_node_x_tb.v`) holds both resets of one gate-level node for 16 tile cycles with every flop and RAM word starting at X, then checks on every mesh and tile clock edge that the AXI valid and ready outputs, `pready`, `pslverr`, `irq` and the valid and credit outputs of every link, the local link included, are 0 or 1, and reads the `ID` and `NODE` registers.
 
 `make synth` models each block by its ports only, so the internal paths of a block are timed in that block's own run. A 500 ps wire is charged on every path between blocks. The mesh timing leaves out placement, clock trees and skew, reset paths, block-internal hold and the fast corner. Both blocks exceed 40,000 cells, so `make pnr` takes their units one by one.
 
@@ -75,7 +75,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Uniform random writes in odd-even and XY mode | | odd-even 0.317 mean, 0.137 lowest (tile 10); XY 0.379 mean, 0.306 lowest (tile 9) | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`) |
 | Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0), against 0.469 and 0.432 before the write data buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Router testbench | | 69 passed, 0 failed | `make test` |
-| Reorder buffer and request-side loopback testbenches | | 28 passed, 0 failed | `make test` |
+| Reorder buffer and request-side loopback testbenches | | 32 passed, 0 failed, among them back-to-back write answers of one split write in both orders of OKAY and SLVERR and back-to-back R beats of one burst | `bash dv/rob/run.sh` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 53 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | `rob_fast_group`, R beats per cycle of one ID from a fast tile, alone and beside 64 reorder slots held by another ID | beside at least 0.95 of alone | 0.583 alone, 0.583 beside, passes | `make test` |
@@ -111,7 +111,7 @@ Cells per unit from `make synth` on commit 86586dc (slow ASAP7 corner, before pl
 | `mar_rt_swa` | 1 | 7,663 | 1,552 | 0 | 5x5 crossbar and output registers |
 | `mar_rt_vca` | 1 | 5,909 | 220 | 0 | VC allocation ranked by age key |
 | `mar_rt_route` | 1 | 3,972 | 76 | 0 | selection flags in four variants per output pair, room and report, next-hop set |
-| `mar_ni_rob` | 1 | 90,420 | 13,631 | 2 | per-slot and per-packet descriptor tables in flops, release lists, R unpacking |
+| `mar_ni_rob` | 1 | 42,701 | 7,117 | 5 | ejection buffers, free lists and handle pool, release lists, R unpacking; packet descriptors and slot lists in three 128x64 register-file macros (synthesized alone with `syn/synth.sh`, commit b06dfca; 90,663 cells and 13,631 flop bits before) |
 | `mar_ni_tgt` | 1 | 65,490 | 11,675 | 6 | ejection lanes, write and read tables, per-lane response queues |
 | `mar_ni_req` | 1 | 53,323 | 10,050 | 2 | outstanding tables (two copies, 29,129 cells), packing, remap groups |
 | `mar_cdc` | 1 | 39,267 | 8,514 | 0 | ten depth-8 FIFOs with their data in flops |
@@ -125,9 +125,9 @@ Cells per unit from `make synth` on commit 86586dc (slow ASAP7 corner, before pl
 | --- | --- |
 | Transpose target missed (0.112 lowest, 0.210 mean on the short window against 0.22) | Two design attempts were made. Age arbitration (injection time in the head, a 5-bit age key in switch and VC allocation) raised the lowest tile from 0.071 to 0.127. The room report (each router tells its upstream neighbor the class-1 room of the output straight ahead, and a loose head that goes on straight takes the smaller of that and its own room) did not raise it further: 0.112 lowest and 0.209 mean in `make perf`, 0.112 and 0.210 on the short window of `make test`. The column 2 and 3 links across the middle rows stay at about 0.98 flits per cycle, and only about 2% of two-way loose heads leave their PATH axis, because both admissible outputs of the column-2 and column-3 routers lead onto saturated links. The `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
 | Uniform random write target missed (0.326 mean, 0.203 lowest on the short window against 0.40) | Two design attempts were made: the target's write data store with per-lane response queues, then the request side's write data buffer, which sent packets at half rate after a bank collision (3x3 mean 0.469 to 0.501). At 6x6 the injection link of a tile is busy in 0.89 of cycles and a write packet has gaps in 0.63 of them, because the router's local input has no credit while strict requests wait on their fixed paths, and the request side holds AW in 0.96 of tile cycles behind the packet being split. The mesh links carry at most 0.59 flits per cycle, so the limit is head-of-line blocking of strict wormhole requests, not link bandwidth. XY mode reaches 0.379 and odd-even 0.317, so the two paths of dual-path mode do not yet gain on XY for this pattern. |
-| Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables, the target's tables and the request side's outstanding tables sit in flops. The router is within its plan, at 45,522 cells, since its flit buffers moved onto register-file macros. |
+| Interface is about 2.6 times its planned cell count | The target's tables and the request side's outstanding tables sit in flops. The router is within its plan, at 45,522 cells, since its flit buffers moved onto register-file macros. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | Every flop-to-flop path of the mesh clock has at least +250 ps. The link outputs (+144 ps) leave straight from flops into the 250 ps send budget, and PSLVERR (+120 ps) is decoded from the address with no wait state. |
-| Layouts missing or failing | Every router unit (`mar_rt_in`, `mar_rt_swa`, `mar_rt_route`, `mar_rt_vca`) and the interface units `mar_ni_port`, `mar_regs` and `mar_qos` meet every layout check. `mar_rt_in` keeps only +2 ps of hold slack at the fast corner. The second attempt at `mar_cdc` had positive setup slack and no hold violation after global route, but its detailed routing did not finish in the time given (7,817 violations after the first pass, 472 after the second, 314 when it was stopped in the third). The first attempt at `mar_ni_req` missed setup by 313 ps after clock tree synthesis and stopped in global routing with 55 overflows, so the request side needs a larger die or a change to its paths before it lays out. The reorder buffer (90,420 cells) and the target (65,490) were not attempted, because the flow needs about 18 GB at 60,000 cells beside the other work on this machine. The interface is therefore not yet shown to lay out, and release 1.0 waits for it. |
+| Layouts missing or failing | Every router unit (`mar_rt_in`, `mar_rt_swa`, `mar_rt_route`, `mar_rt_vca`) and the interface units `mar_ni_port`, `mar_regs` and `mar_qos` meet every layout check. `mar_rt_in` keeps only +2 ps of hold slack at the fast corner. The second attempt at `mar_cdc` had positive setup slack and no hold violation after global route, but its detailed routing did not finish in the time given (7,817 violations after the first pass, 472 after the second, 314 when it was stopped in the third). The first attempt at `mar_ni_req` missed setup by 313 ps after clock tree synthesis and stopped in global routing with 55 overflows, so the request side needs a larger die or a change to its paths before it lays out. The reorder buffer and the target (65,490) were not attempted, because the flow needs about 18 GB at 60,000 cells beside the other work on this machine. The reorder buffer has since moved its tables onto register files (42,701 cells) but has not been laid out. The interface is therefore not yet shown to lay out, and release 1.0 waits for it. |
 | The router has no cycle bound for a waiting head | No proof shows that a waiting head in the router is allocated within a number of cycles. `vca_fair` proves that a head among the oldest requesters loses at most nine allocations of an output VC in a row, and `a_allocation_loss_bound` checks the same in simulation. A cycle bound under an assumption that output VCs free within one cycle was tried in the router harness (`formal/README.rst`, section Limits), but k-induction did not finish within 21 minutes and a bounded run cannot reach the bound, so it is left out. The per-cycle grant checks of the allocators are proved on each allocator alone, with the input assumptions proved in the whole router, because k-induction and PDR of those checks on the whole router did not finish within 13 minutes. `router_credit_order` takes 568 s on the loaded machine, so each proof keeps 2,400 s. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
