@@ -212,6 +212,10 @@ in the build folder:
   (``fakeregfile_32x46``) does not compile as shipped, so its copy also gets
   a repaired port list and read block, and its write stores the bits that
   ``wmask_in`` selects.
+* The shipped model of the reorder buffer's register file
+  (``fakeregfile_128x64``) has a single port and not the pins of its Liberty
+  file, so its model is made from the repaired 32x46 copy with the width,
+  depth and address width changed.
 
 The read data of every macro model goes to X when the macro is not enabled,
 as shipped. At time 0 the register-file copies print a warning for each
