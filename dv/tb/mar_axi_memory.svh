@@ -42,6 +42,23 @@ class mar_axi_memory;
   bit hold_awready = 0;
   bit check_map = 1;
 
+  // Hold Bs until b_gather of them are due, then send them back to back
+  int b_gather = 0;
+  int b_gather_wait = 400;
+  int b_release = 0;
+
+  // Present a B only in a cycle that also presents an R beat
+  bit b_with_r = 0;
+
+  // Check the target's memory limits and that RREADY and BREADY stay high
+  bit check_target = 0;
+  int reads_at_memory = 0;
+  int writes_at_memory = 0;
+  int most_reads = 0;
+  int most_writes = 0;
+  longint rready_low_cycles = 0;
+  longint bready_low_cycles = 0;
+
   longint cycle = 0;
   longint request_serial = 0;
   mar_mem_request_t aw_queue[$];
@@ -56,6 +73,7 @@ class mar_axi_memory;
   bit w_in_burst = 0;
   int presented_read = -1;
   int presented_b = 0;
+  bit b_presenting = 0;
   bit reset_coming = 0;
 
   function new(int tile, virtual mar_axi_if #(.ID_W(14)) vif, mar_ref_model model);
@@ -81,6 +99,9 @@ class mar_axi_memory;
     aw_accepted = 0;
     w_bursts_started = 0;
     w_in_burst = 0;
+    b_release = 0;
+    reads_at_memory = 0;
+    writes_at_memory = 0;
   endfunction
 
   function bit idle();
@@ -232,6 +253,54 @@ class mar_axi_memory;
     return eligible[$urandom_range(eligible.size() - 1)];
   endfunction
 
+  // Apply the gather and R-pairing holds to a B that is due
+  function bit b_allowed(int index);
+    int due = 0;
+    bit waited = cycle - b_queue[index].due_cycle >= b_gather_wait;
+    if (b_with_r && presented_read < 0 && !waited) return 0;
+    if (b_gather < 2 || b_release > 0 || waited) return 1;
+    foreach (b_queue[other]) if (b_queue[other].due_cycle <= cycle) due++;
+    if (due < b_gather) return 0;
+    b_release = b_gather;
+    return 1;
+  endfunction
+
+  task present_b_step();
+    if (!b_presenting && int'($urandom_range(99)) < bvalid_percent) begin
+      presented_b = pick_response();
+      if (presented_b >= 0 && (b_gather > 1 || b_with_r) && !b_allowed(presented_b)) presented_b = -1;
+      if (presented_b >= 0) begin
+        vif.bid <= b_queue[presented_b].id;
+        vif.bresp <= b_queue[presented_b].resp;
+        vif.bvalid <= 1'b1;
+        b_presenting = 1;
+        if (b_release > 0) b_release--;
+      end
+    end
+  endtask
+
+  task present_read_step();
+    if (presented_read < 0 && int'($urandom_range(99)) < rvalid_percent) begin
+      int index = pick_read();
+      if (index >= 0) present_beat(index);
+    end
+  endtask
+
+  // Count the target's reads and writes at the memory against the specification's limits
+  function void check_limits();
+    if (reads_at_memory > most_reads) most_reads = reads_at_memory;
+    if (writes_at_memory > most_writes) most_writes = writes_at_memory;
+    if (!check_target) return;
+    if (reads_at_memory > 4)
+      mar_log::error($sformatf("tile %0d m_axi: %0d read packets outstanding at the memory, limit 4", tile,
+                               reads_at_memory));
+    if (writes_at_memory > 16)
+      mar_log::error($sformatf("tile %0d m_axi: %0d writes outstanding at the memory, limit 16", tile,
+                               writes_at_memory));
+    if (vif.rvalid === 1'b1 && vif.rready !== 1'b1) rready_low_cycles++;
+    if (vif.bvalid === 1'b1 && vif.bready !== 1'b1) bready_low_cycles++;
+  endfunction
+
   task present_beat(int index);
     mar_axi_txn txn = as_txn(reads[index]);
     bit [127:0] data;
@@ -259,7 +328,7 @@ class mar_axi_memory;
   task main_loop();
     mar_mem_request_t request;
     mar_mem_beat_t beat_data;
-    bit b_presenting = 0;
+    b_presenting = 0;
     vif.awready <= 1'b0;
     vif.wready <= 1'b0;
     vif.arready <= 1'b0;
@@ -298,6 +367,7 @@ class mar_axi_memory;
         check_request(request, 1);
         aw_queue.push_back(request);
         aw_accepted++;
+        writes_at_memory++;
       end
 
       // Check that W follows a presented or accepted AW
@@ -328,21 +398,30 @@ class mar_axi_memory;
         if (request.lock) monitor[request.id] = request;
         reads.push_back(request);
         read_bursts++;
+        reads_at_memory++;
       end
+      if (b_presenting && vif.bvalid && vif.bready && presented_read >= 0 && vif.rvalid && vif.rready)
+        mar_cover::hit("cc_target_r_and_b_same_edge");
 
       // Retire the responses taken on this edge
       if (b_presenting && vif.bvalid && vif.bready) begin
         b_queue.delete(presented_b);
+        writes_at_memory--;
         b_presenting = 0;
         vif.bvalid <= 1'b0;
       end
       if (presented_read >= 0 && vif.rvalid && vif.rready) begin
         reads[presented_read].beat++;
-        if (reads[presented_read].beat == int'(reads[presented_read].len) + 1)
+        if (reads[presented_read].beat == int'(reads[presented_read].len) + 1) begin
           reads.delete(presented_read);
+          reads_at_memory--;
+        end
         presented_read = -1;
         vif.rvalid <= 1'b0;
       end
+
+      // Check the limits once this edge's requests and responses are counted
+      check_limits();
 
       // Apply writes whose data is complete
       while (aw_queue.size() > 0 && w_beats.size() >= int'(aw_queue[0].len) + 1) begin
@@ -350,19 +429,13 @@ class mar_axi_memory;
         apply_write(request);
       end
 
-      // Present responses
-      if (!b_presenting && int'($urandom_range(99)) < bvalid_percent) begin
-        presented_b = pick_response();
-        if (presented_b >= 0) begin
-          vif.bid <= b_queue[presented_b].id;
-          vif.bresp <= b_queue[presented_b].resp;
-          vif.bvalid <= 1'b1;
-          b_presenting = 1;
-        end
-      end
-      if (presented_read < 0 && int'($urandom_range(99)) < rvalid_percent) begin
-        int index = pick_read();
-        if (index >= 0) present_beat(index);
+      // Present responses, the R beat first when a B must go with one
+      if (b_with_r) begin
+        present_read_step();
+        present_b_step();
+      end else begin
+        present_b_step();
+        present_read_step();
       end
 
       vif.awready <= !hold_awready && int'($urandom_range(99)) < awready_percent;

@@ -22,6 +22,21 @@ module mar_cover_monitor (
   int entered[logic [127:0]][$];
   int node;
   bit armed = 0;
+  longint cycle_count = 0;
+
+  // Follow the packet on each ejection VC, and the last class-1 flit ejected
+  bit [15:0] eject_key[`MAR_NUM_VC];
+  bit [7:0] eject_packet[`MAR_NUM_VC];
+  bit [1:0] eject_resp[`MAR_NUM_VC];
+  bit [2:0] eject_type[`MAR_NUM_VC];
+  longint last_eject_cycle = -10;
+  bit [15:0] last_eject_key;
+  bit [7:0] last_eject_packet;
+  bit [1:0] last_eject_resp;
+  bit [2:0] last_eject_type;
+
+  // Count the write data flits still to come on each request lane of the injection link
+  int request_flits_left[2];
 
   // Register the fixed points once, so unhit ones still report
   initial begin
@@ -37,7 +52,10 @@ module mar_cover_monitor (
         "bresp_exokay", "bresp_slverr", "bresp_decerr", "burst_incr_read", "burst_incr_write",
         "burst_wrap_read", "burst_wrap_write", "burst_fixed_read", "burst_fixed_write",
         "burst_split_read", "burst_split_write", "reset_mesh_alone_first_cycle_access",
-        "reset_tile_alone_first_cycle_access"
+        "reset_tile_alone_first_cycle_access", "cc_write_responses_back_to_back",
+        "cc_write_responses_back_to_back_mixed", "cc_read_packets_back_to_back",
+        "cc_read_packets_back_to_back_mixed", "cc_target_r_and_b_same_edge", "cc_group_reopen_other_lane",
+        "cc_request_lanes_interleaved", "cc_loose_choice_at_thresh_zero"
     };
     foreach (points[index]) mar_cover::define(points[index]);
   end
@@ -123,6 +141,10 @@ module mar_cover_monitor (
         if (same_cycle) mar_probe::group_flips_same_cycle++;
       end
     end
+    // Spot a group that starts again on the other lane once all its responses landed
+    if (mar_probe::group_in_flight[group] == 0 && mar_probe::group_issued_route.exists(group) &&
+        mar_probe::group_issued_route[group][0] != head[`MAR_H_LANE])
+      mar_cover::hit("cc_group_reopen_other_lane");
     mar_probe::group_issued_route[group] = {head[`MAR_H_PATH], head[`MAR_H_LANE]};
     mar_probe::group_in_flight[group]++;
     log_group_event(group, 0, head);
@@ -172,6 +194,45 @@ module mar_cover_monitor (
     if (position > 0) mar_cover::hit("read_packet_overtook");
     if (packet.last && packet.pieces > 1 && same_burst == packet.pieces) mar_cover::hit("cc_split_last_first");
     mar_probe::read_packets[key].delete(position);
+  endfunction
+
+  // Spot a class-1 flit ejected in the cycle after a flit of another packet of its group
+  function automatic void ejected();
+    logic [`MAR_FLIT_W-1:0] flit = m_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W];
+    int vc = int'(m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]);
+    bit mixed;
+    string kind;
+    if (!m_flit_valid[`MAR_PORT_LOCAL] || !m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+`MAR_VC_CLASS]) return;
+    if (m_flit_head[`MAR_PORT_LOCAL]) begin
+      eject_key[vc] = {8'(node), flit[`MAR_H_AXI_ID]};
+      eject_packet[vc] = flit[`MAR_H_PKT_NUM];
+      eject_resp[vc] = flit[`MAR_H_RESP];
+      eject_type[vc] = flit[`MAR_H_TYPE];
+    end
+    if (last_eject_cycle == cycle_count - 1 && last_eject_key == eject_key[vc] &&
+        last_eject_type == eject_type[vc] && last_eject_packet != eject_packet[vc]) begin
+      mixed = last_eject_resp != eject_resp[vc];
+      kind = eject_type[vc] == `MAR_PKT_WR_RSP ? "cc_write_responses_back_to_back" : "cc_read_packets_back_to_back";
+      mar_cover::hit(kind);
+      if (mixed) mar_cover::hit({kind, "_mixed"});
+    end
+    last_eject_cycle = cycle_count;
+    last_eject_key = eject_key[vc];
+    last_eject_packet = eject_packet[vc];
+    last_eject_resp = eject_resp[vc];
+    last_eject_type = eject_type[vc];
+  endfunction
+
+  // Spot a request flit sent on one lane while the other lane's write packet is unfinished
+  function automatic void injected_flit();
+    logic [`MAR_FLIT_W-1:0] flit = s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W];
+    int lane = int'(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+`MAR_VC_LANE]);
+    if (!s_flit_valid[`MAR_PORT_LOCAL] || s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+`MAR_VC_CLASS]) return;
+    if (request_flits_left[1-lane] > 0) mar_cover::hit("cc_request_lanes_interleaved");
+    if (s_flit_head[`MAR_PORT_LOCAL])
+      request_flits_left[lane] = flit[`MAR_H_TYPE] == `MAR_PKT_WR_REQ ? int'(flit[`MAR_H_FLITS]) : 0;
+    else if (request_flits_left[lane] > 0)
+      request_flits_left[lane]--;
   endfunction
 
   // Classify one hop of a head
@@ -242,13 +303,18 @@ module mar_cover_monitor (
     logic [127:0] key;
     int from_port;
     node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
+    cycle_count++;
     if (!rst_n) begin
       entered.delete();
+      request_flits_left = '{0, 0};
+      last_eject_cycle = -10;
       for (int vc = 0; vc < `MAR_NUM_VC; vc++) mar_probe::injection_held[node][vc] = 0;
       for (int lane = 0; lane < 2; lane++) mar_probe::lane_stall_run[node][lane] = 0;
       armed = 1;
     end else if (armed && mar_probe::checkers_on) begin
       injection_credits();
+      injected_flit();
+      ejected();
       for (int port = 0; port < `MAR_PORTS; port++) begin
         if (!(s_flit_valid[port] && s_flit_head[port])) continue;
         head = s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W];

@@ -167,6 +167,12 @@ class mar_tests;
       "counters": counters();
       "regulator": regulator();
       "target_lane_turns": target_lane_turns();
+      "split_write_b_back_to_back": split_write_b_back_to_back();
+      "split_read_r_back_to_back": split_read_r_back_to_back();
+      "target_r_and_b_same_edge": target_r_and_b_same_edge();
+      "group_reopen_other_lane": group_reopen_other_lane();
+      "thresh_zero_no_fallback": thresh_zero_no_fallback();
+      "target_limits_under_load": target_limits_under_load();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -1507,17 +1513,18 @@ class mar_tests;
   endtask
 
   // Read the error log and compare it with one transaction
-  task check_error_log(string what, bit [1:0] resp, bit write, bit [39:0] addr, bit [7:0] id, int tile, int count);
+  task check_error_log(string what, bit [1:0] resp, bit write, bit [39:0] addr, bit [7:0] id, int tile, int count,
+                       int requester = 0);
     bit [31:0] status;
     bit [31:0] low;
     bit [31:0] high;
     bit [31:0] info;
     bit error;
     env.mesh_cycles(20);
-    env.apbs[0].read(`MAR_REG_ERR_STATUS, status, error);
-    env.apbs[0].read(`MAR_REG_ERR_ADDR_LO, low, error);
-    env.apbs[0].read(`MAR_REG_ERR_ADDR_HI, high, error);
-    env.apbs[0].read(`MAR_REG_ERR_INFO, info, error);
+    env.apbs[requester].read(`MAR_REG_ERR_STATUS, status, error);
+    env.apbs[requester].read(`MAR_REG_ERR_ADDR_LO, low, error);
+    env.apbs[requester].read(`MAR_REG_ERR_ADDR_HI, high, error);
+    env.apbs[requester].read(`MAR_REG_ERR_INFO, info, error);
     env.progress($sformatf("%s: ERR_STATUS 0x%08h ERR_ADDR 0x%02h_%08h ERR_INFO 0x%08h", what, status, high[7:0], low, info));
     if (status[0] != 1 || status[2:1] != resp || status[3] != write || int'(status[31:16]) != count)
       mar_log::error($sformatf("%s: ERR_STATUS 0x%08h, expected VALID 1 RESP %0d WRITE %0d COUNT %0d", what, status, resp,
@@ -2147,6 +2154,348 @@ class mar_tests;
     env.progress($sformatf("%0d response flits sent while both lanes of a target could send", turns));
     if (turns < 20)
       mar_log::error($sformatf("only %0d response flits met a ready flit on the other lane, so the case was not reached", turns));
+  endtask
+
+  // Mark the 256-byte windows of a 1 KB block as SLVERR, one bit of the pattern per window
+  function void error_windows(int target, bit [39:0] block, int pattern);
+    mar_range_t range;
+    for (int window = 0; window < 4; window++)
+      if (pattern[window]) begin
+        range.lowest = block + 40'(window * 256);
+        range.highest = range.lowest + 40'hFF;
+        env.model.error_ranges[target].push_back(range);
+      end
+  endfunction
+
+  // Split bursts over a 1 KB block as offset, beats of 16 bytes and packets. The last two end with
+  // short packets, which the target can send right behind the packet before.
+  int shape_offset[6] = '{'h000, 'h100, 'h080, 'h2F0, 'h0F0, 'h0E0};
+  int shape_len[6] = '{63, 31, 39, 1, 17, 3};
+  int shape_packets[6] = '{4, 2, 3, 2, 3, 2};
+
+  function bit shape_has_error(int pattern, int shape);
+    int first = shape_offset[shape] / 256;
+    bit any = 0;
+    for (int window = first; window < first + shape_packets[shape]; window++) any |= pattern[window];
+    return any;
+  endfunction
+
+  // Fail when the tile memory held RREADY or BREADY low or went over a limit
+  task check_target_ports(int target);
+    mar_axi_memory memory = env.memories[target];
+    env.progress($sformatf("tile %0d m_axi: at most %0d read packets and %0d writes at the memory, %0d cycles with R and %0d with B waiting for READY",
+                           target, memory.most_reads, memory.most_writes, memory.rready_low_cycles,
+                           memory.bready_low_cycles));
+    if (memory.rready_low_cycles != 0 || memory.bready_low_cycles != 0)
+      mar_log::error($sformatf("tile %0d m_axi: RREADY low in %0d cycles and BREADY low in %0d cycles with a response presented",
+                               target, memory.rready_low_cycles, memory.bready_low_cycles));
+  endtask
+
+  // Split writes whose packets answer SLVERR and OKAY, with the memory sending the packets' Bs back to back
+  task split_write_b_back_to_back();
+    int pairs[2][2] = '{'{0, nodes - 1}, '{env.node(0, env.mesh_y - 1), env.node(env.mesh_x - 1, 0)}};
+    longint back_before = mar_cover::count("cc_write_responses_back_to_back");
+    longint mixed_before = mar_cover::count("cc_write_responses_back_to_back_mixed");
+    longint back;
+    longint mixed;
+    int bursts = 0;
+    mar_axi_txn txn;
+
+    foreach (pairs[pair]) begin
+      int requester = pairs[pair][0];
+      int target = pairs[pair][1];
+      bit [39:0] region = mar_ref_model::tile_address(target, 40'h7_0000);
+      for (int pattern = 0; pattern < 16; pattern++) error_windows(target, region + 40'(pattern) * 40'h1000, pattern);
+      env.memories[target].check_target = 1;
+
+      // Write every shape over every error pattern, BREADY high and then 30 percent
+      for (int round = 0; round < 2; round++) begin
+        env.progress($sformatf("tile %0d writes split bursts to tile %0d, BREADY %0d%%", requester, target,
+                               round == 0 ? 100 : 30));
+        env.managers[requester].bready_percent = round == 0 ? 100 : 30;
+        for (int pattern = 0; pattern < 16; pattern++)
+          foreach (shape_offset[shape]) begin
+            txn = make(1, 8'(8'h20 + shape), region + 40'(pattern) * 40'h1000 + 40'(shape_offset[shape]),
+                       shape_len[shape], 4);
+            env.memories[target].b_gather = shape_packets[shape];
+            transfer(requester, txn);
+            bursts++;
+            if (txn.bresp != (shape_has_error(pattern, shape) ? `MAR_RESP_SLVERR : `MAR_RESP_OKAY))
+              mar_log::error($sformatf("%s: pattern %0d, BRESP %0d", txn.describe(), pattern, txn.bresp));
+            if (round == 0 && txn.bresp == `MAR_RESP_SLVERR) begin
+              check_error_log($sformatf("pattern %0d shape %0d", pattern, shape), `MAR_RESP_SLVERR, 1, txn.addr,
+                              txn.id, target, 0, requester);
+              env.write_register(requester, `MAR_REG_ERR_STATUS, 32'h1);
+            end
+          end
+      end
+      env.memories[target].b_gather = 0;
+      env.managers[requester].bready_percent = 100;
+
+      // Read every block back through the model
+      for (int pattern = 0; pattern < 16; pattern++)
+        transfer(requester, make(0, 8'h28, region + 40'(pattern) * 40'h1000, 63, 4));
+      check_target_ports(target);
+    end
+
+    back = mar_cover::count("cc_write_responses_back_to_back") - back_before;
+    mixed = mar_cover::count("cc_write_responses_back_to_back_mixed") - mixed_before;
+    env.progress($sformatf("%0d split writes, %0d B pairs of one group landed in consecutive cycles, %0d of them with different codes",
+                           bursts, back, mixed));
+    if (mixed < 20)
+      mar_log::error($sformatf("only %0d B pairs with different codes landed back to back, so the case was not reached", mixed));
+  endtask
+
+  // Split reads whose packets answer SLVERR and OKAY, one at a time and then several in one group
+  task split_read_r_back_to_back();
+    int pairs[2][2] = '{'{0, nodes - 1}, '{env.node(0, env.mesh_y - 1), env.node(env.mesh_x - 1, 0)}};
+    longint back_before = mar_cover::count("cc_read_packets_back_to_back");
+    longint mixed_before = mar_cover::count("cc_read_packets_back_to_back_mixed");
+    longint back;
+    longint mixed;
+    mar_axi_txn txn;
+    mar_axi_txn group[$];
+
+    foreach (pairs[pair]) begin
+      int requester = pairs[pair][0];
+      int target = pairs[pair][1];
+      bit [39:0] region = mar_ref_model::tile_address(target, 40'h7_0000);
+      for (int pattern = 0; pattern < 16; pattern++) error_windows(target, region + 40'(pattern) * 40'h1000, pattern);
+      env.memories[target].check_target = 1;
+
+      // Fill the blocks with known data, the error windows dropping theirs
+      env.progress($sformatf("tile %0d fills 16 blocks of tile %0d", requester, target));
+      for (int pattern = 0; pattern < 16; pattern++)
+        transfer(requester, make(1, 8'h30, region + 40'(pattern) * 40'h1000, 63, 4));
+      env.write_register(requester, `MAR_REG_ERR_STATUS, 32'h1);
+
+      // Read every shape alone and check the error log
+      env.progress("read every shape over every pattern, one burst at a time");
+      for (int pattern = 0; pattern < 16; pattern++)
+        foreach (shape_offset[shape]) begin
+          txn = make(0, 8'(8'h31 + shape), region + 40'(pattern) * 40'h1000 + 40'(shape_offset[shape]),
+                     shape_len[shape], 4);
+          transfer(requester, txn);
+          if (txn.rdata.size() != txn.beats())
+            mar_log::error($sformatf("%s: %0d of %0d beats", txn.describe(), txn.rdata.size(), txn.beats()));
+          if (shape_has_error(pattern, shape)) begin
+            check_error_log($sformatf("pattern %0d shape %0d", pattern, shape), `MAR_RESP_SLVERR, 0, txn.addr,
+                            txn.id, target, 0, requester);
+            env.write_register(requester, `MAR_REG_ERR_STATUS, 32'h1);
+          end
+        end
+
+      // Queue all shapes of a pattern in one group with RREADY at 40 percent
+      env.progress("read the shapes of each pattern back to back in one group, RREADY 40%");
+      env.managers[requester].rready_percent = 40;
+      for (int pattern = 0; pattern < 16; pattern++) begin
+        group.delete();
+        foreach (shape_offset[shape]) begin
+          txn = make(0, 8'h3A, region + 40'(pattern) * 40'h1000 + 40'(shape_offset[shape]), shape_len[shape], 4);
+          env.managers[requester].submit(txn);
+          group.push_back(txn);
+        end
+        foreach (group[index]) wait_done(group[index]);
+      end
+      env.managers[requester].rready_percent = 100;
+      env.write_register(requester, `MAR_REG_ERR_STATUS, 32'h1);
+      check_target_ports(target);
+    end
+
+    back = mar_cover::count("cc_read_packets_back_to_back") - back_before;
+    mixed = mar_cover::count("cc_read_packets_back_to_back_mixed") - mixed_before;
+    env.progress($sformatf("%0d read response flits followed a flit of another packet of their group in the cycle before, %0d with a different code",
+                           back, mixed));
+    if (mixed < 20)
+      mar_log::error($sformatf("only %0d read packets with different codes landed back to back, so the case was not reached", mixed));
+  endtask
+
+  // Every other tile reads and writes the centre tile, whose memory sends each B with an R beat
+  task target_r_and_b_same_edge();
+    int target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    longint pairs_before = mar_cover::count("cc_target_r_and_b_same_edge");
+    longint pairs;
+    int source = 0;
+    bit idle;
+
+    for (int tile = 0; tile < nodes; tile++) begin
+      mar_range_t range;
+      range.lowest = mar_ref_model::tile_address(target, 40'h10_0000 + 40'(tile) * 40'h4000 + 40'h300);
+      range.highest = range.lowest + 40'hFF;
+      env.model.error_ranges[target].push_back(range);
+    end
+    env.memories[target].b_with_r = 1;
+    env.memories[target].check_target = 1;
+
+    env.progress($sformatf("every other tile reads and writes tile %0d, whose memory pairs each B with an R beat", target));
+    feeding = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      bit [39:0] base = mar_ref_model::tile_address(target, 40'h10_0000 + 40'(tile) * 40'h4000);
+      if (tile == target) continue;
+      start_feed(tile, 0, base, 1, 3, source % 2 ? 15 : 7, 4);
+      start_feed(tile, 1, base, 4, 2, source % 3, 4);
+      source++;
+    end
+    env.mesh_cycles(5000);
+    feeding = 0;
+    env.wait_idle(idle_limit, idle);
+    env.memories[target].b_with_r = 0;
+
+    pairs = mar_cover::count("cc_target_r_and_b_same_edge") - pairs_before;
+    env.progress($sformatf("tile %0d m_axi: %0d edges took an R beat and a B together", target, pairs));
+    check_target_ports(target);
+    if (pairs < 200)
+      mar_log::error($sformatf("only %0d edges took an R beat and a B together, so the case was not reached", pairs));
+  endtask
+
+  // Reopen one group after another on the other lane, with other tiles loading the same links
+  bit [39:0] reopen_addresses[4];
+
+  task reopen_rounds(int requester, int target, bit [7:0] id, int rounds);
+    mar_axi_txn txns[$];
+    mar_axi_txn txn;
+    bit [39:0] base = mar_ref_model::tile_address(target, 40'h20_0000 + 40'(requester) * 40'h1000);
+    for (int round = 0; round < rounds; round++) begin
+      int count = 1 + $urandom_range(2);
+      bit write = round % 3 != 2;
+      txns.delete();
+
+      // Issue one to three same-ID bursts over the same four addresses, split or not
+      for (int index = 0; index < count; index++) begin
+        bit [39:0] address = base + 40'($urandom_range(3)) * 40'h100 + (index % 2 ? 40'hF0 : 40'h0);
+        txn = make(write, id, address, index % 2 ? 3 : 15, 4);
+        env.managers[requester].submit(txn);
+        txns.push_back(txn);
+      end
+      foreach (txns[index]) wait_done(txns[index]);
+
+      // Leave a gap of 0 to 5 tile cycles after the last handshake, so the group reopens
+      repeat ($urandom_range(5)) @(posedge env.managers[requester].vif.clk);
+      if (round % 10 == 9) env.progress($sformatf("tile %0d: %0d rounds done", requester, round + 1));
+    end
+  endtask
+
+  task group_reopen_other_lane();
+    int reopen_pairs[3][2] = '{'{0, nodes - 1}, '{env.node(env.mesh_x - 1, 0), env.node(0, env.mesh_y - 1)},
+                               '{env.node(1, 1), env.node(0, 0)}};
+    longint reopen_before = mar_cover::count("cc_group_reopen_other_lane");
+    longint interleaved_before = mar_cover::count("cc_request_lanes_interleaved");
+    longint reopened;
+    longint interleaved;
+    int rounds = 40;
+    void'($value$plusargs("REOPEN_ROUNDS=%d", rounds));
+
+    // Load every tile with writes and reads on both lanes toward the same targets
+    env.progress("load the mesh with writes and reads of four IDs from every tile");
+    feeding = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      int target = reopen_pairs[tile % 3][1];
+      bit requester = tile inside {reopen_pairs[0][0], reopen_pairs[1][0], reopen_pairs[2][0]};
+      if (target == tile) target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+
+      // Keep the load light enough that each round waits behind few bursts
+      env.managers[tile].max_writes = requester ? 4 : 8;
+      env.managers[tile].max_reads = requester ? 4 : 8;
+      start_feed(tile, 1, mar_ref_model::tile_address(target, 40'h30_0000 + 40'(tile) * 40'h2000), 8, 4, 7, 1);
+      start_feed(tile, 0, mar_ref_model::tile_address(target, 40'h30_0000 + 40'(tile) * 40'h2000), 12, 2, 7, 1);
+    end
+    env.mesh_cycles(400);
+
+    // Run the reopening sequences from three tiles at once
+    env.progress($sformatf("three tiles reopen one group at a time, %0d rounds each", rounds));
+    fork
+      reopen_rounds(reopen_pairs[0][0], reopen_pairs[0][1], 8'h3, rounds);
+      reopen_rounds(reopen_pairs[1][0], reopen_pairs[1][1], 8'h3, rounds);
+      reopen_rounds(reopen_pairs[2][0], reopen_pairs[2][1], 8'h5, rounds);
+    join
+    feeding = 0;
+
+    reopened = mar_cover::count("cc_group_reopen_other_lane") - reopen_before;
+    interleaved = mar_cover::count("cc_request_lanes_interleaved") - interleaved_before;
+    env.progress($sformatf("%0d groups reopened on the other lane, %0d request flits interleaved with the other lane's write packet",
+                           reopened, interleaved));
+    if (reopened < 40)
+      mar_log::error($sformatf("only %0d groups reopened on the other lane, so the case was not reached", reopened));
+    if (interleaved < 100)
+      mar_log::error($sformatf("only %0d request flits interleaved on an injection link, so the case was not reached", interleaved));
+  endtask
+
+  // Write THRESH on every node and let the writes take effect
+  task set_threshold_all(int threshold);
+    for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_THRESH, 32'(threshold));
+    env.mesh_cycles(10);
+  endtask
+
+  // Load the mesh with reads across it and count the loose choices over a window
+  task threshold_phase(int threshold, int cycles, output longint taken, output longint refused);
+    longint taken_before;
+    longint refused_before;
+    bit idle;
+    set_threshold_all(threshold);
+    taken_before = mar_cover::count("fallback_taken");
+    refused_before = mar_cover::count("fallback_refused");
+    feeding = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      int opposite = nodes - 1 - tile;
+      if (opposite == tile) opposite = 0;
+      start_feed(tile, 0, mar_ref_model::tile_address(opposite, 40'h40_0000 + 40'(tile) * 40'h2000), 1, 4, 15, 8);
+      start_feed(tile, 1, mar_ref_model::tile_address(opposite, 40'h48_0000 + 40'(tile) * 40'h2000), 6, 2, 15, 2);
+    end
+    env.mesh_cycles(cycles);
+    feeding = 0;
+
+    // Drain before the next THRESH, so no choice made under this one is counted there
+    env.wait_idle(idle_limit, idle);
+    taken = mar_cover::count("fallback_taken") - taken_before;
+    refused = mar_cover::count("fallback_refused") - refused_before;
+    env.progress($sformatf("THRESH %0d: loose dual-path hops with two outputs, %0d on the PATH axis, %0d off it",
+                           threshold, refused, taken));
+  endtask
+
+  task thresh_zero_no_fallback();
+    int thresholds[3] = '{0, 12, 0};
+    longint taken;
+    longint refused;
+    foreach (thresholds[phase]) begin
+      threshold_phase(thresholds[phase], 3000, taken, refused);
+      if (thresholds[phase] == 0) begin
+        mar_cover::hit("cc_loose_choice_at_thresh_zero", refused + taken);
+        if (taken != 0)
+          mar_log::error($sformatf("THRESH 0 on every node: %0d loose heads left their PATH axis", taken));
+        if (refused < 300)
+          mar_log::error($sformatf("THRESH 0: only %0d loose heads had two outputs, so the case was not reached", refused));
+      end else if (taken == 0) begin
+        mar_log::error($sformatf("THRESH %0d: no loose head left its PATH axis under the load, so the case was not reached",
+                                 thresholds[phase]));
+      end
+    end
+  endtask
+
+  // Every tile reads and writes one target with many IDs, checking its memory port against the limits
+  task target_limits_under_load();
+    int target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    mar_axi_memory memory = env.memories[target];
+    bit idle;
+    memory.check_target = 1;
+    foreach (env.managers[tile]) begin
+      env.managers[tile].max_reads = 32;
+      env.managers[tile].max_writes = 32;
+    end
+
+    env.progress($sformatf("every tile reads and writes tile %0d over eight IDs each", target));
+    feeding = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      bit [39:0] base = mar_ref_model::tile_address(target, 40'h50_0000 + 40'(tile) * 40'h4000);
+      start_feed(tile, 0, base, 1, 4, tile % 2 ? 15 : 1, 8);
+      start_feed(tile, 1, base, 5, 4, tile % 3, 8);
+    end
+    env.mesh_cycles(4000);
+    feeding = 0;
+    env.wait_idle(idle_limit, idle);
+    check_target_ports(target);
+    if (memory.most_reads < 4 || memory.most_writes < 8)
+      mar_log::error($sformatf("tile %0d memory held at most %0d reads and %0d writes, so the limits were not approached",
+                               target, memory.most_reads, memory.most_writes));
   endtask
 
 endclass

@@ -66,6 +66,12 @@ quick_tests=(
   "counters 3 counters"
   "regulator 3 regulator"
   "target_lane_turns 3 target_lane_turns"
+  "split_write_b_back_to_back 3 split_write_b_back_to_back"
+  "split_read_r_back_to_back 3 split_read_r_back_to_back"
+  "target_r_and_b_same_edge 3 target_r_and_b_same_edge"
+  "group_reopen_other_lane 3 group_reopen_other_lane"
+  "thresh_zero_no_fallback 3 thresh_zero_no_fallback"
+  "target_limits_under_load 3 target_limits_under_load"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
