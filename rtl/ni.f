@@ -5,6 +5,8 @@ rtl/common/mar_sync_cell.v
 rtl/common/mar_rst_sync.v
 rtl/common/mar_ram_sp_model.v
 rtl/common/mar_ram_sp.v
+rtl/common/mar_ram_tp_model.v
+rtl/common/mar_ram_tp.v
 rtl/common/mar_route_set.v
 rtl/cdc/mar_cdc_side.v
 rtl/cdc/mar_cdc_fifo.v
@@ -27,6 +29,7 @@ rtl/ni/mar_ni_rob_unpack.v
 rtl/ni/mar_ni_rob_order.v
 rtl/ni/mar_ni_rob_alloc.v
 rtl/ni/mar_ni_rob.v
+rtl/ni/mar_ni_tgt_eject.v
 rtl/ni/mar_ni_tgt_wstore.v
 rtl/ni/mar_ni_tgt_wtab.v
 rtl/ni/mar_ni_tgt_rtab.v

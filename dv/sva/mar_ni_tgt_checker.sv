@@ -78,7 +78,18 @@ module mar_ni_tgt_checker (
     input logic rtab_read,
     input logic rtab_read_bank,
     input logic [1:0] rtab_out_push,
-    input logic [1:0] rtab_out_ready
+    input logic [1:0] rtab_out_ready,
+    input logic [1:0] eject_front_push,
+    input logic [1:0] eject_front_ready,
+    input logic [1:0] eject_front_level0,
+    input logic [1:0] eject_front_level1,
+    input logic [3:0] eject_stored0,
+    input logic [3:0] eject_stored1,
+    input logic [1:0] eject_fetching,
+    input logic eject_write,
+    input logic [4:0] eject_write_row,
+    input logic eject_read,
+    input logic [4:0] eject_read_row
 );
 
   // Start checking after the first reset, because the reset synchronizer
@@ -98,6 +109,7 @@ module mar_ni_tgt_checker (
 
   // Count flits held per ejection lane
   int held[2];
+  int lane_flits[2];
   logic [1:0] in_packet;
   int data_left[2];
   logic [`MAR_RESP_W-1:0] head_resp;
@@ -110,11 +122,14 @@ module mar_ni_tgt_checker (
     if (!rst_n) begin
       held[0] <= 0;
       held[1] <= 0;
+      lane_flits[0] <= 0;
+      lane_flits[1] <= 0;
       in_packet <= 2'b00;
       data_left[0] <= 0;
       data_left[1] <= 0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
+        lane_flits[lane] <= lane_flits[lane] + int'(lane_push[lane]) - int'(lane_pop[lane]);
         held[lane] <= held[lane] + int'(s_flit_valid && s_flit_lane == lane[0]) -
             int'(s_credit_valid && s_credit_lane == lane[0]);
       end
@@ -138,6 +153,24 @@ module mar_ni_tgt_checker (
   a_lane_no_underflow :
   assert property (@(posedge clk) disable iff (!checking) (lane_pop & ~lane_valid) == 2'b00)
   else $error("ejection lane popped while empty");
+
+  // Ejection lanes on the register file
+  a_eject_front :
+  assert property (@(posedge clk) disable iff (!checking) (eject_front_push & ~eject_front_ready) == 2'b00)
+  else $error("ejection front pushed while full");
+
+  a_eject_row :
+  assert property (@(posedge clk) disable iff (!checking)
+      eject_write && eject_read |-> eject_write_row != eject_read_row)
+  else $error("ejection row %0d written and read in one cycle", eject_write_row);
+
+  a_eject_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      int'(eject_stored0) + int'(eject_front_level0) + int'(eject_fetching[0]) == lane_flits[0] &&
+      int'(eject_stored1) + int'(eject_front_level1) + int'(eject_fetching[1]) == lane_flits[1])
+  else $error("ejection lanes hold %0d and %0d flits, %0d and %0d were pushed and not popped",
+              int'(eject_stored0) + int'(eject_front_level0) + int'(eject_fetching[0]),
+              int'(eject_stored1) + int'(eject_front_level1) + int'(eject_fetching[1]), lane_flits[0], lane_flits[1]);
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!checking)
@@ -374,8 +407,8 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rready(m_axi_rready),
-    .lane_push(lane_push),
-    .lane_ready(lane_ready),
+    .lane_push({s_flit_valid && s_flit_lane, s_flit_valid && !s_flit_lane}),
+    .lane_ready(lane_room),
     .lane_valid(lane_valid),
     .lane_pop(lane_pop),
     .lane_owed(lane_owed),
@@ -408,5 +441,16 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .rtab_read(u_rtab.read_issue),
     .rtab_read_bank(u_rtab.read_index[0]),
     .rtab_out_push(u_rtab.out_push),
-    .rtab_out_ready(u_rtab.out_ready)
+    .rtab_out_ready(u_rtab.out_ready),
+    .eject_front_push(u_eject.front_push),
+    .eject_front_ready(u_eject.front_ready),
+    .eject_front_level0(u_eject.front_level[0]),
+    .eject_front_level1(u_eject.front_level[1]),
+    .eject_stored0(u_eject.stored_reg[0]),
+    .eject_stored1(u_eject.stored_reg[1]),
+    .eject_fetching(u_eject.fetching),
+    .eject_write(u_eject.store_write),
+    .eject_write_row({1'b0, s_flit_lane, u_eject.write_ptr_reg[s_flit_lane]}),
+    .eject_read(u_eject.fetch_issue),
+    .eject_read_row({1'b0, u_eject.fetch_lane, u_eject.read_ptr_reg[u_eject.fetch_lane]})
 );

@@ -75,39 +75,32 @@ module mar_ni_tgt #(
       `MAR_CACHE_W + `MAR_PROT_W + `MAR_QOS_W + `MAR_REGION_W;
 
   // Ejection buffers
-  wire [1:0] lane_push;
   wire [1:0] lane_valid;
   wire [1:0] lane_pop;
   wire [LANE_W-1:0] lane_out[0:1];
   wire [1:0] lane_head;
   wire [1:0] lane_tail;
-  // Status outputs of the FIFOs are read only by the bound checkers
+  // Room is granted by the credits, so it is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] lane_ready;
-  wire [2:0] lane_level[0:1];
+  wire [1:0] lane_room;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  mar_ni_tgt_eject u_eject (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_flit_valid),
+      .s_lane(s_flit_lane),
+      .s_data({s_flit_head, s_flit_tail, s_flit_data}),
+      .s_room(lane_room),
+      .m_valid(lane_valid),
+      .m0_data(lane_out[0]),
+      .m1_data(lane_out[1]),
+      .m_ready(lane_pop)
+  );
 
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-      assign lane_push[lane] = s_flit_valid && (s_flit_lane == lane);
-
-      mar_fifo #(
-          .WIDTH  (LANE_W),
-          .DEPTH  (`MAR_VC_DEPTH),
-          .COUNT_W(3)
-      ) u_buffer (
-          .clk(clk),
-          .rst_n(rst_n),
-          .s_valid(lane_push[lane]),
-          .s_ready(lane_ready[lane]),
-          .s_data({s_flit_head, s_flit_tail, s_flit_data}),
-          .m_valid(lane_valid[lane]),
-          .m_ready(lane_pop[lane]),
-          .m_data(lane_out[lane]),
-          .level(lane_level[lane])
-      );
-
       assign lane_head[lane] = lane_out[lane][LANE_W-1];
       assign lane_tail[lane] = lane_out[lane][LANE_W-2];
     end
@@ -462,10 +455,10 @@ module mar_ni_tgt #(
   end
 
   assign m_flit_valid = |lane_eligible;
-  assign m_flit_lane = out_lane;
-  assign m_flit_head = choose_read[out_lane] ? read_head[out_lane] : 1'b1;
-  assign m_flit_tail = choose_read[out_lane] ? read_tail[out_lane] : 1'b1;
-  assign m_flit_data = choose_read[out_lane] ? read_data[out_lane] : write_data[out_lane];
+  assign m_flit_lane  = out_lane;
+  assign m_flit_head  = choose_read[out_lane] ? read_head[out_lane] : 1'b1;
+  assign m_flit_tail  = choose_read[out_lane] ? read_tail[out_lane] : 1'b1;
+  assign m_flit_data  = choose_read[out_lane] ? read_data[out_lane] : write_data[out_lane];
 
   // Flag the memory clear of old work
   // Requests answered with SLVERR keep arriving under load, so only work for the memory counts.
