@@ -89,7 +89,14 @@ module mar_ni_tgt_checker (
     input logic eject_write,
     input logic [4:0] eject_write_row,
     input logic eject_read,
-    input logic [4:0] eject_read_row
+    input logic [4:0] eject_read_row,
+    input logic wtab_alloc,
+    input logic [3:0] wtab_alloc_slot,
+    input logic wtab_fetch,
+    input logic [3:0] wtab_fetch_slot,
+    input logic wtab_fetch_queued,
+    input logic [1:0] wtab_fetching,
+    input logic [1:0] wtab_out_ready
 );
 
   // Start checking after the first reset, because the reset synchronizer
@@ -247,6 +254,19 @@ module mar_ni_tgt_checker (
   a_write_queue :
   assert property (@(posedge clk) disable iff (!checking) wtab_queue_push |-> wtab_queue_ready[wtab_queue_lane])
   else $error("write response queue overflow");
+
+  a_write_fetch :
+  assert property (@(posedge clk) disable iff (!checking) wtab_fetch |-> wtab_fetch_queued)
+  else $error("write response head %0d read from an entry not released", wtab_fetch_slot);
+
+  a_write_out :
+  assert property (@(posedge clk) disable iff (!checking) (wtab_fetching & ~wtab_out_ready) == 2'b00)
+  else $error("write response lane queue overflow");
+
+  a_write_head_row :
+  assert property (@(posedge clk) disable iff (!checking)
+      wtab_alloc && wtab_fetch |-> wtab_alloc_slot != wtab_fetch_slot)
+  else $error("write response head %0d written and read in one cycle", wtab_alloc_slot);
 
   // Write data store
   a_store_bound :
@@ -426,7 +446,7 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .wtab_reserved1(u_wtab.reserved_reg[1]),
     .wtab_queue_push(u_wtab.release_valid),
     .wtab_queue_lane(u_wtab.release_lane),
-    .wtab_queue_ready(u_wtab.queue_ready),
+    .wtab_queue_ready(u_wtab.order_ready),
     .lane_out_valid(lane_out_valid),
     .store_used(u_wstore.used_reg),
     .store_write(u_wstore.move_write),
@@ -452,5 +472,12 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .eject_write(u_eject.store_write),
     .eject_write_row({1'b0, s_flit_lane, u_eject.write_ptr_reg[s_flit_lane]}),
     .eject_read(u_eject.fetch_issue),
-    .eject_read_row({1'b0, u_eject.fetch_lane, u_eject.read_ptr_reg[u_eject.fetch_lane]})
+    .eject_read_row({1'b0, u_eject.fetch_lane, u_eject.read_ptr_reg[u_eject.fetch_lane]}),
+    .wtab_alloc(u_wtab.alloc_valid),
+    .wtab_alloc_slot(u_wtab.alloc_slot),
+    .wtab_fetch(u_wtab.fetch_issue),
+    .wtab_fetch_slot(u_wtab.fetch_slot),
+    .wtab_fetch_queued(u_wtab.queued_reg[u_wtab.fetch_slot]),
+    .wtab_fetching(u_wtab.fetching),
+    .wtab_out_ready(u_wtab.queue_ready)
 );

@@ -38,14 +38,17 @@ module mar_ni_tgt_wtab (
 
   // A write response head has no field at or above the burst address
   localparam HEAD_W = 64;
+  localparam ROW_W = 5;
+  localparam [2:0] OUT_DEPTH = 3'd3;
 
   // Entry state
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] memory_reg;
   reg [ENTRIES-1:0] done_reg;
+  reg [ENTRIES-1:0] queued_reg;
+  reg [ENTRIES-1:0] lane_reg;
   reg [`MAR_RESP_W-1:0] resp_reg[0:ENTRIES-1];
   reg [`MAR_M_ID_W-1:0] id_reg[0:ENTRIES-1];
-  reg [HEAD_W-1:0] head_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] older_reg[0:ENTRIES-1];
   reg [COUNT_W-1:0] reserved_reg[0:1];
   reg [COUNT_W-1:0] reserved_next[0:1];
@@ -62,25 +65,18 @@ module mar_ni_tgt_wtab (
   wire [ENTRIES-1:0] release_grant;
   reg [SLOT_W-1:0] release_slot;
   wire release_valid;
-  reg [HEAD_W-1:0] release_head;
   wire release_lane;
   wire alloc_lane;
-  wire [1:0] queue_valid;
-  wire [HEAD_W-1:0] queue_head[0:1];
-  // Status outputs of the FIFOs are read only by the bound checkers
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] queue_ready;
-  wire [COUNT_W-1:0] queue_level[0:1];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ENTRIES-1:0] held;
   wire [1:0] queue_pop;
 
   assign m_axi_bready = 1'b1;
 
   // Reserve a place in the lane's queue for every accepted write
   assign alloc_lane = alloc_head[`MAR_H_LANE];
-  assign alloc_ready[0] = !(&valid_reg) && (reserved_reg[0] != RESERVE_LIMIT);
-  assign alloc_ready[1] = !(&valid_reg) && (reserved_reg[1] != RESERVE_LIMIT);
-  assign queue_pop = queue_valid & m_flit_ready;
+  assign held = valid_reg | queued_reg;
+  assign alloc_ready[0] = !(&held) && (reserved_reg[0] != RESERVE_LIMIT);
+  assign alloc_ready[1] = !(&held) && (reserved_reg[1] != RESERVE_LIMIT);
 
   always @(*) begin : reserve_count
     integer lane;
@@ -102,7 +98,7 @@ module mar_ni_tgt_wtab (
 
     alloc_slot = {SLOT_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!valid_reg[i]) begin
+      if (!held[i]) begin
         alloc_slot = i[SLOT_W-1:0];
       end
     end
@@ -175,28 +171,121 @@ module mar_ni_tgt_wtab (
   end
 
   assign release_valid = |releasable;
+  assign release_lane  = lane_reg[release_slot];
+
+  // Keep the response heads in a register file, read by entry
+  wire [1:0] order_valid;
+  wire [SLOT_W-1:0] order_slot[0:1];
+  wire [1:0] order_pop;
+  // Status outputs of the FIFOs are read only by the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] order_ready;
+  wire [COUNT_W-1:0] order_level[0:1];
+  wire [1:0] queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] queue_valid;
+  wire [HEAD_W-1:0] queue_head[0:1];
+  wire [1:0] queue_level[0:1];
+  wire [HEAD_W-1:0] stored_head;
+  reg fetch_reg;
+  reg fetch_lane_reg;
+  reg fetch_prefer_reg;
+  reg [`MAR_RESP_W-1:0] fetch_resp_reg;
+  wire [1:0] fetching;
+  wire [1:0] fetch_want;
+  wire fetch_issue;
+  wire fetch_lane;
+  wire [SLOT_W-1:0] fetch_slot;
+  reg [HEAD_W-1:0] fetched_head;
+
+  mar_ram_tp #(
+      .DEPTH (32),
+      .WIDTH (HEAD_W),
+      .ADDR_W(ROW_W)
+  ) u_heads (
+      .clk(clk),
+      .write(alloc_valid),
+      .write_addr({1'b0, alloc_slot}),
+      .write_data(alloc_head[HEAD_W-1:0]),
+      .read(fetch_issue),
+      .read_addr({1'b0, fetch_slot}),
+      .read_data(stored_head)
+  );
+
+  // Queue released entries per lane in release order
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_order
+      mar_fifo #(
+          .WIDTH  (SLOT_W),
+          .DEPTH  (QUEUE_DEPTH),
+          .COUNT_W(COUNT_W)
+      ) u_order (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(release_valid && (release_lane == lane)),
+          .s_ready(order_ready[lane]),
+          .s_data(release_slot),
+          .m_valid(order_valid[lane]),
+          .m_ready(order_pop[lane]),
+          .m_data(order_slot[lane]),
+          .level(order_level[lane])
+      );
+
+      assign fetching[lane] = fetch_reg && (fetch_lane_reg == lane);
+      assign fetch_want[lane] = order_valid[lane] &&
+          (({1'b0, queue_level[lane]} + {2'b00, fetching[lane]}) < OUT_DEPTH);
+      assign order_pop[lane] = fetch_issue && (fetch_lane == lane);
+    end
+  endgenerate
+
+  // Read one head per cycle for the two lanes
+  assign fetch_lane  = fetch_want[1] && (!fetch_want[0] || fetch_prefer_reg);
+  assign fetch_issue = |fetch_want;
+  assign fetch_slot  = order_slot[fetch_lane];
 
   always @(*) begin
-    release_head = head_reg[release_slot];
-    release_head[`MAR_H_RESP] = resp_reg[release_slot];
+    fetched_head = stored_head;
+    fetched_head[`MAR_H_RESP] = fetch_resp_reg;
   end
 
-  assign release_lane = release_head[`MAR_H_LANE];
+  // Track the read in flight
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_reg <= 1'b0;
+      fetch_lane_reg <= 1'b0;
+      fetch_prefer_reg <= 1'b0;
+    end else begin
+      fetch_reg <= fetch_issue;
+      if (fetch_issue) begin
+        fetch_lane_reg <= fetch_lane;
+      end
+      if (&fetch_want) begin
+        fetch_prefer_reg <= !fetch_lane;
+      end
+    end
+  end
 
-  // Queue responses per lane in release order
-  genvar lane;
+  // Take the entry's response with the read, because the read frees the entry
+  always @(posedge clk) begin
+    if (fetch_issue) begin
+      fetch_resp_reg <= resp_reg[fetch_slot];
+    end
+  end
+
+  // Hold the heads ready to send per lane
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_queue
       mar_fifo #(
           .WIDTH  (HEAD_W),
-          .DEPTH  (QUEUE_DEPTH),
-          .COUNT_W(COUNT_W)
+          .DEPTH  (OUT_DEPTH),
+          .COUNT_W(2)
       ) u_queue (
           .clk(clk),
           .rst_n(rst_n),
-          .s_valid(release_valid && (release_lane == lane)),
+          .s_valid(fetching[lane]),
           .s_ready(queue_ready[lane]),
-          .s_data(release_head),
+          .s_data(fetched_head),
           .m_valid(queue_valid[lane]),
           .m_ready(m_flit_ready[lane]),
           .m_data(queue_head[lane]),
@@ -205,6 +294,7 @@ module mar_ni_tgt_wtab (
     end
   endgenerate
 
+  assign queue_pop = queue_valid & m_flit_ready;
   assign m_flit_valid = queue_valid;
   assign m_flit0_data = {{(`MAR_FLIT_W - HEAD_W) {1'b0}}, queue_head[0]};
   assign m_flit1_data = {{(`MAR_FLIT_W - HEAD_W) {1'b0}}, queue_head[1]};
@@ -218,6 +308,7 @@ module mar_ni_tgt_wtab (
       valid_reg <= {ENTRIES{1'b0}};
       memory_reg <= {ENTRIES{1'b0}};
       done_reg <= {ENTRIES{1'b0}};
+      queued_reg <= {ENTRIES{1'b0}};
       reserved_reg[0] <= {COUNT_W{1'b0}};
       reserved_reg[1] <= {COUNT_W{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -235,8 +326,13 @@ module mar_ni_tgt_wtab (
         end
 
         if (release_grant[i]) begin
-          valid_reg[i] <= 1'b0;
-          done_reg[i]  <= 1'b0;
+          valid_reg[i]  <= 1'b0;
+          done_reg[i]   <= 1'b0;
+          queued_reg[i] <= 1'b1;
+        end
+
+        if (fetch_issue && (fetch_slot == i[SLOT_W-1:0])) begin
+          queued_reg[i] <= 1'b0;
         end
 
         // Answer transactions left at a reset memory with SLVERR. They still
@@ -270,7 +366,7 @@ module mar_ni_tgt_wtab (
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (alloc_valid && alloc_slot == i[SLOT_W-1:0]) begin
         id_reg[i]   <= alloc_id;
-        head_reg[i] <= alloc_head[HEAD_W-1:0];
+        lane_reg[i] <= alloc_lane;
       end
     end
   end
