@@ -96,7 +96,11 @@ module mar_ni_tgt_checker (
     input logic [3:0] wtab_fetch_slot,
     input logic wtab_fetch_queued,
     input logic [1:0] wtab_fetching,
-    input logic [1:0] wtab_out_ready
+    input logic [1:0] wtab_out_ready,
+    input logic rtab_alloc,
+    input logic [1:0] rtab_alloc_slot,
+    input logic rtab_release,
+    input logic [1:0] rtab_release_slot
 );
 
   // Start checking after the first reset, because the reset synchronizer
@@ -267,6 +271,11 @@ module mar_ni_tgt_checker (
   assert property (@(posedge clk) disable iff (!checking)
       wtab_alloc && wtab_fetch |-> wtab_alloc_slot != wtab_fetch_slot)
   else $error("write response head %0d written and read in one cycle", wtab_alloc_slot);
+
+  a_read_head_row :
+  assert property (@(posedge clk) disable iff (!checking)
+      rtab_alloc && rtab_release |-> rtab_alloc_slot != rtab_release_slot)
+  else $error("read response head %0d written and read in one cycle", rtab_alloc_slot);
 
   // Write data store
   a_store_bound :
@@ -479,5 +488,9 @@ bind mar_ni_tgt mar_ni_tgt_checker u_checker (
     .wtab_fetch_slot(u_wtab.fetch_slot),
     .wtab_fetch_queued(u_wtab.queued_reg[u_wtab.fetch_slot]),
     .wtab_fetching(u_wtab.fetching),
-    .wtab_out_ready(u_wtab.queue_ready)
+    .wtab_out_ready(u_wtab.queue_ready),
+    .rtab_alloc(u_rtab.alloc_valid),
+    .rtab_alloc_slot(u_rtab.alloc_slot),
+    .rtab_release(u_rtab.release_take),
+    .rtab_release_slot(u_rtab.release_slot)
 );

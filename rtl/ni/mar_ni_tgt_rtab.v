@@ -40,6 +40,7 @@ module mar_ni_tgt_rtab (
   localparam INDEX_W = 3;
   localparam BANK_ROWS = 64;
   localparam ROW_W = 6;
+  localparam HEAD_ROW_W = 5;
   localparam HALF_W = `MAR_AXI_DATA_W;
   localparam OUT_W = 2 + `MAR_FLIT_W;
   localparam [2:0] OUT_DEPTH = 3;
@@ -52,7 +53,8 @@ module mar_ni_tgt_rtab (
   reg [ENTRIES-1:0] sending_entry_reg;
   reg [`MAR_RESP_W-1:0] resp_reg[0:ENTRIES-1];
   reg [`MAR_M_ID_W-1:0] id_reg[0:ENTRIES-1];
-  reg [`MAR_H_USED_W-1:0] head_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] lane_reg;
+  reg [`MAR_FLITS_W-1:0] flits_reg[0:ENTRIES-1];
   reg [7:0] start_reg[0:ENTRIES-1];
   reg [7:0] last_reg[0:ENTRIES-1];
   reg [`MAR_SIZE_W-1:0] size_reg[0:ENTRIES-1];
@@ -117,11 +119,7 @@ module mar_ni_tgt_rtab (
 
   // Leave one entry to each lane, so a stalled lane cannot hold the other
   genvar slot;
-  generate
-    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_lane
-      assign entry_lane[slot] = head_reg[slot][`MAR_H_LANE];
-    end
-  endgenerate
+  assign entry_lane = lane_reg;
 
   always @(*) begin : lane_use
     integer i;
@@ -270,7 +268,6 @@ module mar_ni_tgt_rtab (
   wire release_lane;
   wire release_take;
   wire [`MAR_FLITS_W-1:0] release_flits;
-  reg [`MAR_H_USED_W-1:0] release_head;
 
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_release
@@ -301,15 +298,53 @@ module mar_ni_tgt_rtab (
     end
   end
 
-  always @(*) begin
-    release_head = head_reg[release_slot];
-    release_head[`MAR_H_RESP] = resp_reg[release_slot];
-  end
-
   assign release_take = |releasable;
   assign release_lane = entry_lane[release_slot];
-  assign release_flits = resp_reg[release_slot][1] ? {`MAR_FLITS_W{1'b0}} :
-      head_reg[release_slot][`MAR_H_FLITS];
+  assign release_flits = resp_reg[release_slot][1] ? {`MAR_FLITS_W{1'b0}} : flits_reg[release_slot];
+
+  // Keep the response heads in a register file, read as the entry is released
+  wire [`MAR_H_USED_W-1:0] stored_head;
+  reg [`MAR_H_USED_W-1:0] release_head;
+  reg head_pending_reg;
+  reg head_lane_reg;
+  reg head_tail_reg;
+  reg [`MAR_RESP_W-1:0] head_resp_reg;
+
+  mar_ram_tp #(
+      .DEPTH (32),
+      .WIDTH (`MAR_H_USED_W),
+      .ADDR_W(HEAD_ROW_W)
+  ) u_heads (
+      .clk(clk),
+      .write(alloc_valid),
+      .write_addr({{(HEAD_ROW_W - SLOT_W) {1'b0}}, alloc_slot}),
+      .write_data(alloc_head),
+      .read(release_take),
+      .read_addr({{(HEAD_ROW_W - SLOT_W) {1'b0}}, release_slot}),
+      .read_data(stored_head)
+  );
+
+  // Push the head a cycle after the release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_pending_reg <= 1'b0;
+    end else begin
+      head_pending_reg <= release_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (release_take) begin
+      head_lane_reg <= release_lane;
+      head_tail_reg <= release_flits == {`MAR_FLITS_W{1'b0}};
+      head_resp_reg <= resp_reg[release_slot];
+    end
+  end
+
+  always @(*) begin
+    release_head = stored_head;
+    release_head[`MAR_H_RESP] = head_resp_reg;
+  end
 
   // Read one data flit per cycle, never from the bank an R word is written to
   wire [1:0] read_request;
@@ -333,7 +368,7 @@ module mar_ni_tgt_rtab (
   assign read_issue = |read_request;
   assign read_slot = send_slot_reg[read_pick];
   assign read_index = send_index_reg[read_pick];
-  assign read_last_index = head_reg[read_slot][`MAR_H_FLITS] - 1'b1;
+  assign read_last_index = flits_reg[read_slot] - 1'b1;
   assign read_tail = {1'b0, read_index} == read_last_index;
   assign read_word = start_reg[read_slot][7:5] + read_index;
 
@@ -387,13 +422,13 @@ module mar_ni_tgt_rtab (
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_out
       assign out_room[lane] = {1'b0, out_level[lane]} +
-          {2'b00, pending_reg && (pending_lane_reg == lane)} < OUT_DEPTH;
+          {2'b00, pending_reg && (pending_lane_reg == lane)} +
+          {2'b00, head_pending_reg && (head_lane_reg == lane)} < OUT_DEPTH;
       assign out_push[lane] = (pending_reg && (pending_lane_reg == lane)) ||
-          (release_take && (release_lane == lane));
+          (head_pending_reg && (head_lane_reg == lane));
       assign out_in[lane] = (pending_reg && (pending_lane_reg == lane)) ?
           {1'b0, pending_tail_reg, pending_strobe_reg, bank_data[pending_bank_reg]} :
-          {1'b1, release_flits == {`MAR_FLITS_W{1'b0}},
-           {(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, release_head};
+          {1'b1, head_tail_reg, {(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, release_head};
 
       mar_fifo #(
           .WIDTH  (OUT_W),
@@ -575,7 +610,8 @@ module mar_ni_tgt_rtab (
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (alloc_valid && alloc_slot == i[SLOT_W-1:0]) begin
         id_reg[i] <= alloc_id;
-        head_reg[i] <= alloc_head;
+        lane_reg[i] <= alloc_head[`MAR_H_LANE];
+        flits_reg[i] <= alloc_head[`MAR_H_FLITS];
         start_reg[i] <= alloc_addr;
         last_reg[i] <= burst_end[7:0];
         size_reg[i] <= alloc_size;
