@@ -192,7 +192,10 @@ module mar_axi_checker #(
       writes_open[port.awid].push_back(entry);
       aw_counted = 0;
     end
-    if (port.wvalid === 1'b1 && MANAGER_PORT && w_lengths.size() == 0)
+    // The reset input clears the AW record, but the interface keeps presenting the W beats of
+    // accepted bursts until its own synchronized reset, three tile cycles later
+    if (port.wvalid === 1'b1 && MANAGER_PORT && w_lengths.size() == 0 &&
+        !(tile_reset_coming || design_reset || design_reset_before))
       fail("W presented before its AW");
     if (port.wvalid === 1'b1 && port.wready === 1'b1) begin
       mar_probe::axi_handshakes++;
