@@ -65,12 +65,13 @@ module mar_ni_reqrob_tb;
   logic rvalid;
   logic rready = 1'b1;
 
-  logic m_flit_valid;
-  logic m_flit_lane;
-  logic m_flit_head;
-  logic m_flit_tail;
-  flit_t m_flit_data;
-  logic m_flit_ready = 1'b1;
+  logic [1:0] m_flit_valid;
+  logic [1:0] m_flit_head;
+  logic [1:0] m_flit_tail;
+  logic [2*`MAR_FLIT_W-1:0] m_flit_data;
+  logic [1:0] m_flit_ready = 2'b11;
+  logic [2*`MAR_CREDIT_W-1:0] m_flit_credit;
+  int link_credits[2];
   logic s_flit_valid = 1'b0;
   logic s_flit_lane = 1'b0;
   logic s_flit_head = 1'b0;
@@ -176,11 +177,11 @@ module mar_ni_reqrob_tb;
       .qos_rd_allow(qos_rd_allow),
       .qos_wr_allow(qos_wr_allow),
       .m_flit_valid(m_flit_valid),
-      .m_flit_lane(m_flit_lane),
       .m_flit_head(m_flit_head),
       .m_flit_tail(m_flit_tail),
       .m_flit_data(m_flit_data),
       .m_flit_ready(m_flit_ready),
+      .m_flit_credit(m_flit_credit),
       .err_valid(err_valid),
       .err_write(err_write),
       .err_resp(err_resp),
@@ -264,7 +265,6 @@ module mar_ni_reqrob_tb;
 
   // Target model state
   byte unsigned memory[longint];
-  packet_t incoming;
   packet_t write_queue[256][$];
   packet_t read_pool[$];
   packet_t request_queue[256][$];
@@ -273,10 +273,15 @@ module mar_ni_reqrob_tb;
   packet_t lane_packet[2];
   int lane_position[2];
   int credits[2];
-  int expected_pkt_num[64];
+  int last_pkt_num[64][2];
+  bit number_seen[64][2];
+  int recent_pkt_num[64][$];
   int write_hold;
   bit request_hold;
   int request_ready_percent;
+  int lane_hold[2];
+  int lane_flits[2];
+  flit_t incoming_lane[2][$];
   int rready_percent;
   int bready_percent;
   int read_charge;
@@ -499,18 +504,23 @@ module mar_ni_reqrob_tb;
         int'(head[`MAR_H_LANE]);
   endfunction
 
-  // Check packet numbering in injection order
+  // Check packet numbering: one count per destination in head issue order, so the numbers rise
+  // within a lane and never repeat, while the two lanes interleave on the link
   function automatic void injected(flit_t head);
     int dst = 6 * head[`MAR_H_DST_Y] + head[`MAR_H_DST_X];
-    if (head[`MAR_H_PKT_NUM] != 8'(expected_pkt_num[dst])) begin
-      report_error($sformatf(
-                   "packet number %0d toward node %0d, expected %0d",
-                   head[`MAR_H_PKT_NUM],
-                   dst,
-                   expected_pkt_num[dst]
-                   ));
-    end
-    expected_pkt_num[dst]++;
+    int lane = int'(head[`MAR_H_LANE]);
+    int number = int'(head[`MAR_H_PKT_NUM]);
+    int step = (number - last_pkt_num[dst][lane] + 256) % 256;
+    if (number_seen[dst][lane] && (step == 0 || step > 64))
+      report_error($sformatf("packet number %0d on lane %0d toward node %0d after %0d", number, lane, dst,
+                             last_pkt_num[dst][lane]));
+    foreach (recent_pkt_num[dst][index])
+      if (recent_pkt_num[dst][index] == number)
+        report_error($sformatf("packet number %0d toward node %0d used twice", number, dst));
+    recent_pkt_num[dst].push_back(number);
+    if (recent_pkt_num[dst].size() > 64) void'(recent_pkt_num[dst].pop_front());
+    last_pkt_num[dst][lane] = number;
+    number_seen[dst][lane] = 1;
     if (tile_isolated) isolated_requests++;
   endfunction
 
@@ -535,27 +545,57 @@ module mar_ni_reqrob_tb;
     end
   end
 
-  // Take request flits
-  always @(negedge clk) m_flit_ready = ($urandom % 100) < request_ready_percent;
+  function automatic int lane_percent(int lane);
+    return lane_hold[lane] ? 0 : request_ready_percent;
+  endfunction
+
+  // Take request flits, one a cycle over both lanes, each against the lane's link credits
+  always @(negedge clk) begin
+    int first;
+    m_flit_ready = 2'b00;
+    first = int'($urandom % 2);
+    for (int k = 0; k < 2; k++) begin
+      int lane;
+      lane = (first + k) % 2;
+      if (m_flit_ready == 2'b00 && m_flit_valid[lane] && link_credits[lane] > 0 &&
+          ($urandom % 100) < lane_percent(lane))
+        m_flit_ready[lane] = 1'b1;
+    end
+    for (int lane = 0; lane < 2; lane++) m_flit_credit[lane*`MAR_CREDIT_W+:`MAR_CREDIT_W] = link_credits[lane];
+  end
 
   always @(posedge clk) begin
-    if (rst_n && m_flit_valid && m_flit_ready) begin
-      incoming.push_back(m_flit_data);
-      if (m_flit_head != (incoming.size() == 1)) report_error("head flag out of place");
-      if (m_flit_head) begin
-        injected(m_flit_data);
-        head_cycles[m_flit_data[`MAR_H_TYPE]==`MAR_PKT_WR_REQ][m_flit_data[`MAR_H_AXI_ID]].push_back(
-            cycle);
-      end
-      if (m_flit_tail) begin
-        request_queue[queue_index(incoming[0])].push_back(incoming);
-        request_arrival[queue_index(incoming[0])].push_back(cycle);
-        incoming.delete();
+    for (int lane = 0; lane < 2; lane++) begin
+      flit_t data;
+      data = m_flit_data[lane*`MAR_FLIT_W+:`MAR_FLIT_W];
+      if (!rst_n) begin
+        link_credits[lane] = `MAR_VC_DEPTH;
+      end else begin
+        // Return a credit now and then, as a router input draining at random
+        if (link_credits[lane] < `MAR_VC_DEPTH && ($urandom % 100) < lane_percent(lane))
+          link_credits[lane]++;
+        if (m_flit_valid[lane] && m_flit_ready[lane]) begin
+          link_credits[lane]--;
+          lane_flits[lane]++;
+          incoming_lane[lane].push_back(data);
+          if (m_flit_head[lane] != (incoming_lane[lane].size() == 1))
+            report_error($sformatf("head flag out of place on lane %0d", lane));
+          if (m_flit_head[lane]) begin
+            if (data[`MAR_H_LANE] != lane) report_error("head on the wrong lane");
+            injected(data);
+            head_cycles[data[`MAR_H_TYPE]==`MAR_PKT_WR_REQ][data[`MAR_H_AXI_ID]].push_back(cycle);
+          end
+          if (m_flit_tail[lane]) begin
+            request_queue[queue_index(incoming_lane[lane][0])].push_back(incoming_lane[lane]);
+            request_arrival[queue_index(incoming_lane[lane][0])].push_back(cycle);
+            incoming_lane[lane].delete();
+          end
+        end
+        if (m_flit_valid[lane] && m_flit_head[lane] && !data[`MAR_H_TYPE] && !qos_rd_allow)
+          report_error("read issued while the regulator holds it");
       end
     end
     if (rst_n && qos_rd_charge_valid) read_charge += qos_rd_charge_flits;
-    if (rst_n && m_flit_valid && m_flit_head && !m_flit_data[`MAR_H_TYPE] && !qos_rd_allow)
-      report_error("read issued while the regulator holds it");
   end
 
   // Return responses: writes in order per destination, path and lane, everything else in any order
@@ -972,7 +1012,10 @@ module mar_ni_reqrob_tb;
     lane_packet[0].delete();
     lane_packet[1].delete();
     read_pool.delete();
-    incoming.delete();
+    incoming_lane[0].delete();
+    incoming_lane[1].delete();
+    lane_hold[0] = 0;
+    lane_hold[1] = 0;
     for (int i = 0; i < 256; i++) begin
       write_queue[i].delete();
       request_queue[i].delete();
@@ -981,7 +1024,10 @@ module mar_ni_reqrob_tb;
     end
     newest_first = 0;
     w_count = aw_count;
-    for (int i = 0; i < 64; i++) expected_pkt_num[i] = 0;
+    for (int i = 0; i < 64; i++) begin
+      number_seen[i] = '{0, 0};
+      recent_pkt_num[i].delete();
+    end
     for (int i = 0; i < 256; i++) begin
       expected_r[i].delete();
       expected_b[i].delete();
@@ -1297,6 +1343,28 @@ module mar_ni_reqrob_tb;
     if (w_cycles.size() != 64 || w_cycles[63] - w_cycles[0] != 63)
       report_error("W beats of back-to-back 256-byte writes were stalled");
     end_test("back_to_back_accept");
+
+    // Hold lane 0 at the link: the groups opened after it take lane 1 and pass it
+    start_test("lane_stall_passing");
+    request_ready_percent = 100;
+    lane_hold[0] = 1;
+    repeat (20) @(negedge clk);
+    for (int t = 0; t < 3; t++) write(8, 64'h00_5000_0000 + 256 * t, 4, 15, 1);
+    repeat (20) @(negedge clk);
+    lane_flits[0] = 0;
+    lane_flits[1] = 0;
+    for (int t = 0; t < 3; t++) write(9 + t, 64'h00_5000_1000 + 256 * t, 4, 15, 1);
+    repeat (300) @(negedge clk);
+    $display("  flits taken while lane 0 was held: lane 0 %0d, lane 1 %0d", lane_flits[0], lane_flits[1]);
+    if (lane_flits[0] != 0) report_error("held lane sent flits");
+    if (lane_flits[1] != 27)
+      report_error($sformatf("%0d flits passed on lane 1, expected three packets of 9", lane_flits[1]));
+    lane_hold[0] = 0;
+    wait_idle(20000);
+    for (int t = 0; t < 3; t++) read(8, 64'h00_5000_0000 + 256 * t, 4, 15, 1);
+    for (int t = 0; t < 3; t++) read(9 + t, 64'h00_5000_1000 + 256 * t, 4, 15, 1);
+    wait_idle(20000);
+    end_test("lane_stall_passing");
 
     // The error log takes the most severe response of a split burst, once.
     // SLVERR windows land before DECERR windows, so a log of the first failure would differ.

@@ -16,12 +16,12 @@ module mar_ni_port_checker (
     input logic [`MAR_VC_W-1:0] s_flit_vc,
     input logic s_credit_valid,
     input logic [`MAR_VC_W-1:0] s_credit_vc,
-    input logic s_req_flit_valid,
-    input logic s_req_flit_lane,
-    input logic s_req_flit_head,
-    input logic s_req_flit_tail,
-    input logic [`MAR_FLIT_W-1:0] s_req_flit_data,
-    input logic s_req_flit_ready,
+    input logic [`MAR_LANES-1:0] s_req_flit_valid,
+    input logic [`MAR_LANES-1:0] s_req_flit_head,
+    input logic [`MAR_LANES-1:0] s_req_flit_tail,
+    input logic [`MAR_LANES*`MAR_FLIT_W-1:0] s_req_flit_data,
+    input logic [`MAR_LANES-1:0] s_req_flit_ready,
+    input logic [`MAR_LANES*`MAR_CREDIT_W-1:0] s_req_flit_credit,
     input logic s_rsp_flit_valid,
     input logic s_rsp_flit_lane,
     input logic s_rsp_flit_head,
@@ -108,6 +108,20 @@ module mar_ni_port_checker (
       int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_RSP, 1'b1}) > 0))
   else $error("response lane credits shown as %b", s_rsp_flit_credit);
 
+  // Check the request lane credits shown to the request side, which count the flit on the link
+  a_request_credit_shown :
+  assert property (@(posedge clk) disable iff (!checking)
+      int'(s_req_flit_credit[0+:`MAR_CREDIT_W]) == credit[{`MAR_CLASS_REQ, 1'b0}] -
+      int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_REQ, 1'b0}) &&
+      int'(s_req_flit_credit[`MAR_CREDIT_W+:`MAR_CREDIT_W]) == credit[{`MAR_CLASS_REQ, 1'b1}] -
+      int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_REQ, 1'b1}))
+  else
+    $error(
+        "request lane credits shown as %0d and %0d",
+        s_req_flit_credit[0+:`MAR_CREDIT_W],
+        s_req_flit_credit[`MAR_CREDIT_W+:`MAR_CREDIT_W]
+    );
+
   // Check wormhole order on the injection link
   a_packet_order :
   assert property (@(posedge clk) disable iff (!checking)
@@ -115,19 +129,53 @@ module mar_ni_port_checker (
   else $error("head flag out of order on VC %0d", m_flit_vc);
 
   // Check the zero-load path
-  a_request_next_cycle :
+  for (genvar lane = 0; lane < `MAR_LANES; lane++) begin : g_lane
+    a_request_next_cycle :
+    assert property (@(posedge clk) disable iff (!checking)
+        s_req_flit_valid[lane] && s_req_flit_ready[lane] |=> m_flit_valid &&
+        m_flit_vc == {`MAR_CLASS_REQ, lane[0]} && m_flit_head == $past(
+        s_req_flit_head[lane]
+    ) && m_flit_tail == $past(
+        s_req_flit_tail[lane]
+    ) && m_flit_data == $past(
+        s_req_flit_data[lane*`MAR_FLIT_W+:`MAR_FLIT_W]
+    ))
+    else $error("accepted request flit of lane %0d not on the link the next cycle", lane);
+
+    // A lane with a flit and a credit is never passed over for nothing
+    a_request_lane_served :
+    assert property (@(posedge clk) disable iff (!checking)
+        s_req_flit_valid[lane] && (credit[{`MAR_CLASS_REQ, lane[0]}] -
+        int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_REQ, lane[0]}) > 0) |->
+        s_req_flit_ready != '0 || s_rsp_flit_ready)
+    else $error("request lane %0d had a flit and a credit but the link took nothing", lane);
+  end
+
+  // Two request lanes that both can go take turns
+  logic [`MAR_LANES-1:0] request_able;
+  logic request_both_reg;
+  logic request_last_reg;
+
+  for (genvar lane = 0; lane < `MAR_LANES; lane++) begin : g_able
+    assign request_able[lane] = s_req_flit_valid[lane] && (credit[{`MAR_CLASS_REQ, lane[0]}] -
+        int'(m_flit_valid && m_flit_vc == {`MAR_CLASS_REQ, lane[0]}) > 0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_both_reg <= 1'b0;
+      request_last_reg <= 1'b0;
+    end else if ((s_req_flit_ready != '0) && (request_able == '1)) begin
+      request_both_reg <= 1'b1;
+      request_last_reg <= s_req_flit_ready[1];
+    end
+  end
+
+  a_request_lanes_turn :
   assert property (@(posedge clk) disable iff (!checking)
-      s_req_flit_valid && s_req_flit_ready |=> m_flit_valid &&
-      m_flit_vc == {`MAR_CLASS_REQ, $past(
-      s_req_flit_lane
-  )} && m_flit_head == $past(
-      s_req_flit_head
-  ) && m_flit_tail == $past(
-      s_req_flit_tail
-  ) && m_flit_data == $past(
-      s_req_flit_data
-  ))
-  else $error("accepted request flit not on the link the next cycle");
+      request_both_reg && (s_req_flit_ready != '0) && (request_able == '1) |->
+      s_req_flit_ready[1] != request_last_reg)
+  else $error("request lane %0d sent twice in a row while both lanes could send", request_last_reg);
 
   a_response_next_cycle :
   assert property (@(posedge clk) disable iff (!checking)
@@ -144,12 +192,14 @@ module mar_ni_port_checker (
   else $error("accepted response flit not on the link the next cycle");
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!checking) !(s_req_flit_ready && s_rsp_flit_ready))
-  else $error("both flit sources granted in one cycle");
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      {s_req_flit_ready, s_rsp_flit_ready}
+  ))
+  else $error("two flit sources granted in one cycle");
 
   a_link_from_grant :
   assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> $past(
-      s_req_flit_valid && s_req_flit_ready || s_rsp_flit_valid && s_rsp_flit_ready
+      (s_req_flit_valid & s_req_flit_ready) != '0 || s_rsp_flit_valid && s_rsp_flit_ready
   ))
   else $error("flit on the link without an accepted source flit");
 

@@ -13,18 +13,24 @@ module mar_ni_req_checker (
     input logic s_axi_wready,
     input logic s_axi_wlast,
     input logic pack_last_beat,
-    input logic m_flit_valid,
-    input logic m_flit_ready,
-    input logic m_flit_lane,
-    input logic m_flit_head,
-    input logic m_flit_tail,
-    input logic [`MAR_FLIT_W-1:0] m_flit_data,
+    input logic [`MAR_LANES-1:0] m_flit_valid,
+    input logic [`MAR_LANES-1:0] m_flit_ready,
+    input logic [`MAR_LANES-1:0] m_flit_head,
+    input logic [`MAR_LANES-1:0] m_flit_tail,
+    input logic [`MAR_LANES*`MAR_FLIT_W-1:0] m_flit_data,
+    input logic [`MAR_LANES*`MAR_CREDIT_W-1:0] m_flit_credit,
     input logic m_b_valid,
     input logic m_b_ready,
     input logic [`MAR_AXI_ID_W-1:0] m_b_id,
     input logic [`MAR_RESP_W-1:0] m_b_resp,
     input logic rd_send,
     input logic wr_send,
+    input logic wr_drop,
+    input logic rd_head_lane,
+    input logic wr_lane,
+    input logic wr_record_lane,
+    input logic [`MAR_LANES-1:0] lane_boundary,
+    input logic [`MAR_LANES-1:0] lane_drain,
     input logic rd_admit,
     input logic rd_admit_allowed,
     input logic wr_admit,
@@ -38,16 +44,18 @@ module mar_ni_req_checker (
     input logic data_room,
     input logic packet_push,
     input logic packet_room,
-    input logic data_pop,
-    input logic data_valid,
-    input logic ahead_push,
-    input logic ahead_room,
+    input logic [`MAR_LANES-1:0] data_pop,
+    input logic [`MAR_LANES-1:0] data_valid,
+    input logic [`MAR_LANES-1:0] ahead_push,
+    input logic [`MAR_LANES-1:0] ahead_room,
     input logic bank_write,
     input logic bank_read,
     input logic bank_write_odd,
     input logic bank_read_odd,
-    input logic [5:0] buffer_stored,
-    input logic [5:0] buffer_level,
+    input logic [5:0] buffer_stored0,
+    input logic [5:0] buffer_level0,
+    input logic [5:0] buffer_stored1,
+    input logic [5:0] buffer_level1,
     input logic rd_free_now,
     input logic rd_free_active,
     input logic wr_free_now,
@@ -65,52 +73,80 @@ module mar_ni_req_checker (
 
   default disable iff (!rst_n);
 
-  logic open_reg;
-  logic open_lane_reg;
+  logic [`MAR_LANES-1:0] open_reg;
+  logic [`MAR_LANES-1:0] credit_seen;
 
-  // Track the packet open on the injection link
+  // Track the packet open on each lane of the injection link
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= 1'b0;
-      open_lane_reg <= 1'b0;
-    end else if (m_flit_valid && m_flit_ready) begin
-      open_reg <= !m_flit_tail;
-      open_lane_reg <= m_flit_lane;
+      open_reg <= '0;
+    end else begin
+      for (int lane = 0; lane < `MAR_LANES; lane++) begin
+        if (m_flit_valid[lane] && m_flit_ready[lane]) open_reg[lane] <= !m_flit_tail[lane];
+      end
     end
   end
 
-  // Injection handshake and wormhole order
-  a_flit_hold :
-  assert property (m_flit_valid && !m_flit_ready |=> m_flit_valid && $stable(
-      m_flit_data
-  ) && $stable(
-      m_flit_head
-  ) && $stable(
-      m_flit_tail
-  ) && $stable(
-      m_flit_lane
-  ))
-  else $error("request flit changed before it was taken");
+  for (genvar lane = 0; lane < `MAR_LANES; lane++) begin : g_lane
+    wire [`MAR_FLIT_W-1:0] data = m_flit_data[lane*`MAR_FLIT_W+:`MAR_FLIT_W];
 
-  a_head_after_tail :
-  assert property (m_flit_valid && !open_reg |-> m_flit_head)
-  else $error("data flit outside a packet");
+    assign credit_seen[lane] = m_flit_credit[lane*`MAR_CREDIT_W+:`MAR_CREDIT_W] != '0;
 
-  a_packet_contiguous :
-  assert property (m_flit_valid && open_reg |-> !m_flit_head && (m_flit_lane == open_lane_reg))
-  else $error("packet interrupted on the injection link");
+    // Injection handshake and wormhole order, per lane
+    a_flit_hold :
+    assert property (m_flit_valid[lane] && !m_flit_ready[lane] |=> m_flit_valid[lane] && $stable(
+        m_flit_data[lane*`MAR_FLIT_W+:`MAR_FLIT_W]
+    ) && $stable(
+        m_flit_head[lane]
+    ) && $stable(
+        m_flit_tail[lane]
+    ))
+    else $error("request flit on lane %0d changed before it was taken", lane);
 
-  a_head_upper_zero :
-  assert property (m_flit_valid && m_flit_head |-> m_flit_data[`MAR_FLIT_W-1:`MAR_H_USED_W] == '0)
-  else $error("head bits above the used fields are set");
+    a_head_after_tail :
+    assert property (m_flit_valid[lane] && !open_reg[lane] |-> m_flit_head[lane])
+    else $error("data flit outside a packet on lane %0d", lane);
 
-  a_head_strict :
-  assert property (m_flit_valid && m_flit_head |-> m_flit_data[`MAR_H_STRICT])
-  else $error("request head not strict");
+    a_packet_contiguous :
+    assert property (m_flit_valid[lane] && open_reg[lane] |-> !m_flit_head[lane])
+    else $error("packet on lane %0d interrupted by a head", lane);
+
+    a_head_lane :
+    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_H_LANE] == lane)
+    else $error("head with LANE %0d offered on lane %0d", data[`MAR_H_LANE], lane);
+
+    a_head_upper_zero :
+    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_FLIT_W-1:`MAR_H_USED_W] == '0)
+    else $error("head bits above the used fields are set");
+
+    a_head_strict :
+    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_H_STRICT])
+    else $error("request head not strict");
+
+    // A flit is taken only with a credit
+    a_taken_with_credit :
+    assert property (m_flit_valid[lane] && m_flit_ready[lane] |-> credit_seen[lane])
+    else $error("request flit on lane %0d taken without a credit", lane);
+
+    // A lane inside a packet offers its next buffered flit whatever the other lane does
+    a_lane_independent :
+    assert property (!lane_boundary[lane] && !lane_drain[lane] && data_valid[lane] &&
+        (!m_flit_valid[lane] || m_flit_ready[lane]) |=> m_flit_valid[lane] && !m_flit_head[lane])
+    else $error("lane %0d held a buffered data flit back", lane);
+
+    // Heads wait for the lane's packet to end
+    a_head_at_boundary :
+    assert property ((rd_send && rd_head_lane == lane || wr_send && wr_lane == lane) |-> lane_boundary[lane])
+    else $error("head sent on lane %0d inside a packet", lane);
+  end
 
   a_one_packet :
-  assert property (!(rd_send && wr_send))
+  assert property (!(rd_send && wr_send) && !(wr_send && wr_drop))
   else $error("two packets issued in one cycle");
+
+  a_write_lane :
+  assert property (wr_send || wr_drop |-> wr_record_lane == wr_lane)
+  else $error("write record taken from the queue of the other lane");
 
   // B holds until taken
   a_b_hold :
@@ -178,11 +214,11 @@ module mar_ni_req_checker (
   else $error("write packet queue overflow");
 
   a_data_underflow :
-  assert property (data_pop |-> data_valid)
+  assert property ((data_pop & ~data_valid) == '0)
   else $error("write data buffer underflow");
 
   a_ahead_overflow :
-  assert property (ahead_push |-> ahead_room)
+  assert property ((ahead_push & ~ahead_room) == '0)
   else $error("write data read ahead without room");
 
   a_buffer_bank_conflict :
@@ -190,7 +226,8 @@ module mar_ni_req_checker (
   else $error("write data bank written and read in one cycle");
 
   a_buffer_level :
-  assert property ((buffer_stored <= buffer_level) && (buffer_level <= 32))
+  assert property ((buffer_stored0 <= buffer_level0) && (buffer_level0 <= 32) &&
+      (buffer_stored1 <= buffer_level1) && (buffer_level1 <= 32))
   else $error("write data buffer count out of range");
 
 endmodule
@@ -208,16 +245,22 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .pack_last_beat(u_wr.u_pack.last_beat && u_wr.u_pack.record_reg[u_wr.R_LAST]),
     .m_flit_valid(m_flit_valid),
     .m_flit_ready(m_flit_ready),
-    .m_flit_lane(m_flit_lane),
     .m_flit_head(m_flit_head),
     .m_flit_tail(m_flit_tail),
     .m_flit_data(m_flit_data),
+    .m_flit_credit(m_flit_credit),
     .m_b_valid(m_b_valid),
     .m_b_ready(m_b_ready),
     .m_b_id(m_b_id),
     .m_b_resp(m_b_resp),
     .rd_send(rd_send),
     .wr_send(wr_send),
+    .wr_drop(wr_drop),
+    .rd_head_lane(rd_head_lane),
+    .wr_lane(wr_lane),
+    .wr_record_lane(pkt_lane),
+    .lane_boundary(boundary),
+    .lane_drain(drain_reg),
     .rd_admit(u_rd.rd_admit),
     .rd_admit_allowed(u_rd.rd_admit_allowed),
     .wr_admit(u_wr.wr_admit),
@@ -230,17 +273,19 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .data_push(u_wr.u_pack.flit_push),
     .data_room(u_wr.u_pack.data_ready),
     .packet_push(u_wr.u_pack.pkt_push),
-    .packet_room(u_wr.u_pack.pkt_ready),
+    .packet_room(u_wr.u_pack.pkt_ready[u_wr.u_pack.lane_reg]),
     .data_pop(data_ready),
     .data_valid(data_valid),
-    .ahead_push(u_wr.u_pack.u_buffer.fetch_reg || u_wr.u_pack.u_buffer.bypass),
+    .ahead_push(u_wr.u_pack.u_buffer.fetching | u_wr.u_pack.u_buffer.bypass),
     .ahead_room(u_wr.u_pack.u_buffer.ahead_ready),
     .bank_write(u_wr.u_pack.u_buffer.ram_write),
     .bank_read(u_wr.u_pack.u_buffer.ram_read),
     .bank_write_odd(u_wr.u_pack.u_buffer.write_bank),
-    .bank_read_odd(u_wr.u_pack.u_buffer.read_ptr_reg[0]),
-    .buffer_stored(6'(u_wr.u_pack.u_buffer.stored_reg)),
-    .buffer_level(u_wr.u_pack.u_buffer.level_reg),
+    .bank_read_odd(u_wr.u_pack.u_buffer.read_bank),
+    .buffer_stored0(6'(u_wr.u_pack.u_buffer.stored_reg[0])),
+    .buffer_level0(u_wr.u_pack.u_buffer.level_reg[0]),
+    .buffer_stored1(6'(u_wr.u_pack.u_buffer.stored_reg[1])),
+    .buffer_level1(u_wr.u_pack.u_buffer.level_reg[1]),
     .rd_free_now(u_rd.u_rd_table.free_now),
     .rd_free_active(u_rd.u_rd_table.active_reg[u_rd.u_rd_table.free_index]),
     .wr_free_now(u_wr.u_wr_table.free_now),

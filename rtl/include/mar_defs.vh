@@ -37,6 +37,7 @@
 `define MAR_NUM_VC 4
 `define MAR_VC_CLASS 1
 `define MAR_VC_LANE 0
+`define MAR_LANES 2
 `define MAR_CLASS_REQ 1'b0
 `define MAR_CLASS_RSP 1'b1
 `define MAR_VC_DEPTH 6

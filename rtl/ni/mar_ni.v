@@ -243,12 +243,12 @@ module mar_ni #(
   wire qos_wr_allow;
 
   // Flits between the units and the local link
-  wire inj_req_valid;
-  wire inj_req_lane;
-  wire inj_req_head;
-  wire inj_req_tail;
-  wire [`MAR_FLIT_W-1:0] inj_req_data;
-  wire inj_req_ready;
+  wire [`MAR_LANES-1:0] inj_req_valid;
+  wire [`MAR_LANES-1:0] inj_req_head;
+  wire [`MAR_LANES-1:0] inj_req_tail;
+  wire [`MAR_LANES*`MAR_FLIT_W-1:0] inj_req_data;
+  wire [`MAR_LANES-1:0] inj_req_ready;
+  wire [`MAR_LANES*`MAR_CREDIT_W-1:0] inj_req_credit;
   wire inj_rsp_valid;
   wire inj_rsp_lane;
   wire inj_rsp_head;
@@ -601,11 +601,11 @@ module mar_ni #(
       .qos_rd_allow(qos_rd_allow),
       .qos_wr_allow(qos_wr_allow),
       .m_flit_valid(inj_req_valid),
-      .m_flit_lane(inj_req_lane),
       .m_flit_head(inj_req_head),
       .m_flit_tail(inj_req_tail),
       .m_flit_data(inj_req_data),
       .m_flit_ready(inj_req_ready),
+      .m_flit_credit(inj_req_credit),
       .err_valid(err_valid),
       .err_write(err_write),
       .err_resp(err_resp),
@@ -770,11 +770,11 @@ module mar_ni #(
       .s_credit_valid(s_credit_valid),
       .s_credit_vc(s_credit_vc),
       .s_req_flit_valid(inj_req_valid),
-      .s_req_flit_lane(inj_req_lane),
       .s_req_flit_head(inj_req_head),
       .s_req_flit_tail(inj_req_tail),
       .s_req_flit_data(inj_req_data),
       .s_req_flit_ready(inj_req_ready),
+      .s_req_flit_credit(inj_req_credit),
       .s_rsp_flit_valid(inj_rsp_valid),
       .s_rsp_flit_lane(inj_rsp_lane),
       .s_rsp_flit_head(inj_rsp_head),

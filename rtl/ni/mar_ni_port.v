@@ -22,12 +22,12 @@ module mar_ni_port (
     output wire s_credit_valid,
     output wire [`MAR_VC_W-1:0] s_credit_vc,
 
-    input wire s_req_flit_valid,
-    input wire s_req_flit_lane,
-    input wire s_req_flit_head,
-    input wire s_req_flit_tail,
-    input wire [`MAR_FLIT_W-1:0] s_req_flit_data,
-    output wire s_req_flit_ready,
+    input wire [`MAR_LANES-1:0] s_req_flit_valid,
+    input wire [`MAR_LANES-1:0] s_req_flit_head,
+    input wire [`MAR_LANES-1:0] s_req_flit_tail,
+    input wire [`MAR_LANES*`MAR_FLIT_W-1:0] s_req_flit_data,
+    output wire [`MAR_LANES-1:0] s_req_flit_ready,
+    output wire [`MAR_LANES*`MAR_CREDIT_W-1:0] s_req_flit_credit,
 
     input wire s_rsp_flit_valid,
     input wire s_rsp_flit_lane,
@@ -61,6 +61,7 @@ module mar_ni_port (
   reg [`MAR_CREDIT_W-1:0] credit_next[0:`MAR_NUM_VC-1];
   reg prefer_response_reg;
   reg prefer_response_next;
+  reg request_turn_reg;
   reg flit_valid_reg;
   reg [`MAR_VC_W-1:0] flit_vc_reg;
   reg flit_head_reg;
@@ -74,6 +75,8 @@ module mar_ni_port (
   reg credit_valid_reg;
   reg [`MAR_VC_W-1:0] credit_vc_reg;
 
+  wire [`MAR_LANES-1:0] lane_eligible;
+  wire request_lane;
   wire [`MAR_VC_W-1:0] request_vc;
   wire [`MAR_VC_W-1:0] response_vc;
   wire request_eligible;
@@ -86,15 +89,26 @@ module mar_ni_port (
   wire [`MAR_NUM_VC-1:0] return_grant;
   reg [`MAR_VC_W-1:0] return_vc;
 
+  // Choose a request lane with a flit and a credit, in turn when both have one
+  assign lane_eligible[0] = s_req_flit_valid[0] && (credit_reg[{`MAR_CLASS_REQ, 1'b0}] != {`MAR_CREDIT_W{1'b0}});
+  assign lane_eligible[1] = s_req_flit_valid[1] && (credit_reg[{`MAR_CLASS_REQ, 1'b1}] != {`MAR_CREDIT_W{1'b0}});
+  assign request_lane = lane_eligible[1] && (!lane_eligible[0] || request_turn_reg);
+
   // Choose a flit for the injection link
-  assign request_vc = {`MAR_CLASS_REQ, s_req_flit_lane};
+  assign request_vc = {`MAR_CLASS_REQ, request_lane};
   assign response_vc = {`MAR_CLASS_RSP, s_rsp_flit_lane};
-  assign request_eligible = s_req_flit_valid && (credit_reg[request_vc] != {`MAR_CREDIT_W{1'b0}});
+  assign request_eligible = |lane_eligible;
   assign response_eligible = s_rsp_flit_valid && (credit_reg[response_vc] != {`MAR_CREDIT_W{1'b0}});
   assign request_grant = request_eligible && (!response_eligible || !prefer_response_reg);
   assign response_grant = response_eligible && !request_grant;
-  assign s_req_flit_ready = request_grant;
+  assign s_req_flit_ready[0] = request_grant && !request_lane;
+  assign s_req_flit_ready[1] = request_grant && request_lane;
   assign s_rsp_flit_ready = response_grant;
+
+  // Show the request lanes' credits
+  assign s_req_flit_credit = {
+    credit_reg[{`MAR_CLASS_REQ, 1'b1}], credit_reg[{`MAR_CLASS_REQ, 1'b0}]
+  };
 
   // Show the response lanes that hold a credit
   assign s_rsp_flit_credit[0] = credit_reg[{`MAR_CLASS_RSP, 1'b0}] != {`MAR_CREDIT_W{1'b0}};
@@ -131,6 +145,7 @@ module mar_ni_port (
         credit_reg[vc] <= FULL_CREDITS;
       end
       prefer_response_reg <= 1'b0;
+      request_turn_reg <= 1'b0;
       flit_valid_reg <= 1'b0;
       flit_vc_reg <= {`MAR_VC_W{1'b0}};
       flit_head_reg <= 1'b0;
@@ -140,17 +155,20 @@ module mar_ni_port (
         credit_reg[vc] <= credit_next[vc];
       end
       prefer_response_reg <= prefer_response_next;
+      if (request_grant && (&lane_eligible)) begin
+        request_turn_reg <= !request_lane;
+      end
       flit_valid_reg <= request_grant || response_grant;
       flit_vc_reg <= response_grant ? response_vc : request_vc;
-      flit_head_reg <= response_grant ? s_rsp_flit_head : s_req_flit_head;
-      flit_tail_reg <= response_grant ? s_rsp_flit_tail : s_req_flit_tail;
+      flit_head_reg <= response_grant ? s_rsp_flit_head : s_req_flit_head[request_lane];
+      flit_tail_reg <= response_grant ? s_rsp_flit_tail : s_req_flit_tail[request_lane];
     end
   end
 
   // Register the flit payload
   always @(posedge clk) begin
     if (request_grant || response_grant) begin
-      flit_data_reg <= response_grant ? s_rsp_flit_data : s_req_flit_data;
+      flit_data_reg <= response_grant ? s_rsp_flit_data : s_req_flit_data[request_lane*`MAR_FLIT_W+:`MAR_FLIT_W];
     end
   end
 

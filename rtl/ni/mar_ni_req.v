@@ -61,12 +61,12 @@ module mar_ni_req #(
     output wire [`MAR_FLITS_W-1:0] qos_wr_charge_flits,
     input wire qos_rd_allow,
     input wire qos_wr_allow,
-    output wire m_flit_valid,
-    output wire m_flit_lane,
-    output wire m_flit_head,
-    output wire m_flit_tail,
-    output wire [`MAR_FLIT_W-1:0] m_flit_data,
-    input wire m_flit_ready,
+    output wire [`MAR_LANES-1:0] m_flit_valid,
+    output wire [`MAR_LANES-1:0] m_flit_head,
+    output wire [`MAR_LANES-1:0] m_flit_tail,
+    output wire [`MAR_LANES*`MAR_FLIT_W-1:0] m_flit_data,
+    input wire [`MAR_LANES-1:0] m_flit_ready,
+    input wire [`MAR_LANES*`MAR_CREDIT_W-1:0] m_flit_credit,
     output wire err_valid,
     output wire err_write,
     output wire [`MAR_RESP_W-1:0] err_resp,
@@ -101,17 +101,21 @@ module mar_ni_req #(
 
   localparam SHIFT_W = 6;
   localparam NODES = MESH_X * MESH_Y;
+  localparam LEVEL_W = 6;
+  localparam BACKLOG_W = LEVEL_W + 1;
+  localparam [BACKLOG_W-1:0] HEAVY_MARGIN = 4;
+  localparam [BACKLOG_W-1:0] VC_DEPTH = `MAR_VC_DEPTH;
 
-  // Injection
-  reg out_valid_reg;
-  reg out_lane_reg;
-  reg out_head_reg;
-  reg out_tail_reg;
-  reg [`MAR_FLIT_W-1:0] out_data_reg;
-  reg [`MAR_FLITS_W-1:0] data_left_reg;
-  reg drain_reg;
-  reg data_lane_reg;
+  // Injection, one packet in progress per lane
+  reg [`MAR_LANES-1:0] out_valid_reg;
+  reg [`MAR_LANES-1:0] out_head_reg;
+  reg [`MAR_LANES-1:0] out_tail_reg;
+  reg [`MAR_FLIT_W-1:0] out_data_reg[0:`MAR_LANES-1];
+  reg [`MAR_FLITS_W-1:0] data_left_reg[0:`MAR_LANES-1];
+  reg [`MAR_LANES-1:0] drain_reg;
   reg last_write_reg;
+  reg write_turn_reg;
+  reg [`MAR_LANES-1:0] lane_heavy_reg;
   reg [`MAR_PKT_NUM_W-1:0] pkt_num_reg[0:NODES-1];
 
   wire [NODES-1:0] pkt_parity;
@@ -122,26 +126,37 @@ module mar_ni_req #(
   wire [`MAR_COORD_W-1:0] rd_dst_y;
   wire [`MAR_NODE_W-1:0] rd_node;
   wire rd_busy;
-  wire pkt_valid;
-  wire pkt_dropped;
-  wire wr_ready;
+  wire [`MAR_LANES-1:0] pkt_valid;
+  wire [`MAR_LANES-1:0] pkt_dropped;
+  wire [`MAR_LANES-1:0] wr_ready;
   wire [`MAR_FLIT_W-1:0] wr_head;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire pkt_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`MAR_COORD_W-1:0] pkt_dst_x;
   wire [`MAR_COORD_W-1:0] pkt_dst_y;
   wire [`MAR_NODE_W-1:0] pkt_node;
   wire [`MAR_FLITS_W-1:0] pkt_flits;
-  wire data_valid;
-  wire data_ready;
-  wire [`MAR_FLIT_W-1:0] data_flit;
+  wire [`MAR_LANES-1:0] data_valid;
+  wire [`MAR_LANES-1:0] data_ready;
+  wire [`MAR_LANES*`MAR_FLIT_W-1:0] data_flit;
+  wire [`MAR_LANES*LEVEL_W-1:0] data_level;
   wire wr_busy;
-  wire out_free;
-  wire boundary;
+  wire [`MAR_LANES-1:0] out_free;
+  wire [`MAR_LANES-1:0] boundary;
+  wire [`MAR_LANES-1:0] wr_open;
+  wire [`MAR_LANES-1:0] wr_able;
+  wire [`MAR_LANES-1:0] wr_choice;
+  wire wr_lane;
+  wire rd_go;
+  wire wr_go;
   wire wr_drop;
   wire rd_send;
   wire wr_send;
-  wire data_send;
-  wire drain_pop;
+  wire [`MAR_LANES-1:0] data_send;
+  wire [`MAR_LANES-1:0] drain_pop;
+  wire [BACKLOG_W-1:0] backlog[0:`MAR_LANES-1];
   wire [`MAR_COORD_W-1:0] head_dst_x;
   wire [`MAR_COORD_W-1:0] head_dst_y;
   wire [`MAR_NODE_W-1:0] head_node;
@@ -198,6 +213,7 @@ module mar_ni_req #(
       .qos_ar_qos(qos_ar_qos),
       .qos_ar_prio(qos_ar_prio),
       .qos_rd_allow(qos_rd_allow),
+      .lane_heavy(lane_heavy_reg),
       .rd_ready(rd_ready),
       .rd_send(rd_send),
       .rd_head(rd_head),
@@ -237,7 +253,8 @@ module mar_ni_req #(
   mar_ni_req_wr #(
       .MESH_X (MESH_X),
       .MESH_Y (MESH_Y),
-      .SHIFT_W(SHIFT_W)
+      .SHIFT_W(SHIFT_W),
+      .LEVEL_W(LEVEL_W)
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
@@ -275,6 +292,8 @@ module mar_ni_req #(
       .qos_aw_qos(qos_aw_qos),
       .qos_aw_prio(qos_aw_prio),
       .qos_wr_allow(qos_wr_allow),
+      .lane_heavy(lane_heavy_reg),
+      .pkt_select(wr_lane),
       .pkt_valid(pkt_valid),
       .pkt_dropped(pkt_dropped),
       .wr_ready(wr_ready),
@@ -291,6 +310,7 @@ module mar_ni_req #(
       .data_valid(data_valid),
       .data_ready(data_ready),
       .data_flit(data_flit),
+      .data_level(data_level),
       .land_valid(rsp_land_valid && rsp_land_write),
       .land_entry(rsp_land_entry),
       .land_resp(rsp_land_resp),
@@ -306,17 +326,39 @@ module mar_ni_req #(
       .busy(wr_busy)
   );
 
-  // Choose what leaves at a packet boundary
-  assign out_free = !out_valid_reg || m_flit_ready;
-  assign boundary = data_left_reg == {`MAR_FLITS_W{1'b0}};
-  assign wr_drop = boundary && pkt_valid && (pkt_dropped || tile_isolated);
-  assign rd_send = boundary && out_free && rd_ready && (!wr_ready || last_write_reg);
-  assign wr_send = boundary && out_free && wr_ready && (!rd_ready || !last_write_reg);
+  genvar lane;
+  generate
+    for (lane = 0; lane < `MAR_LANES; lane = lane + 1) begin : g_lane
+      assign out_free[lane] = !out_valid_reg[lane] || m_flit_ready[lane];
+      assign boundary[lane] = data_left_reg[lane] == {`MAR_FLITS_W{1'b0}};
+      assign wr_open[lane] = boundary[lane] && pkt_valid[lane];
 
-  // Follow a write head with its buffered data, or drain a dropped packet
-  assign data_send = !boundary && !drain_reg && out_free && data_valid;
-  assign drain_pop = !boundary && drain_reg && data_valid;
-  assign data_ready = data_send || drain_pop;
+      // Follow a write head with its buffered data, or drain a dropped packet
+      assign data_send[lane] = !boundary[lane] && !drain_reg[lane] && out_free[lane] && data_valid[lane];
+      assign drain_pop[lane] = !boundary[lane] && drain_reg[lane] && data_valid[lane];
+      assign data_ready[lane] = data_send[lane] || drain_pop[lane];
+
+      // Count what waits on each lane, here and in the router's local input
+      assign backlog[lane] = {1'b0, data_level[lane*LEVEL_W+:LEVEL_W]} + (VC_DEPTH -
+          {{(BACKLOG_W - `MAR_CREDIT_W) {1'b0}}, m_flit_credit[lane*`MAR_CREDIT_W+:`MAR_CREDIT_W]});
+
+      // Prefer a lane whose waiting flit, if any, has a credit
+      assign wr_able[lane] = wr_open[lane] && (!out_valid_reg[lane] ||
+          (m_flit_credit[lane*`MAR_CREDIT_W+:`MAR_CREDIT_W] != {`MAR_CREDIT_W{1'b0}}));
+    end
+  endgenerate
+
+  // Pick the write lane for the next head, in turn when both have a packet
+  assign wr_choice = (|wr_able) ? wr_able : wr_open;
+  assign wr_lane = wr_choice[1] && (!wr_choice[0] || write_turn_reg);
+
+  // Send one head per cycle, on any lane that is between packets.
+  // A read and a write take turns when both can go.
+  assign wr_drop = wr_open[wr_lane] && (pkt_dropped[wr_lane] || tile_isolated);
+  assign rd_go = rd_ready && boundary[rd_head_lane] && out_free[rd_head_lane];
+  assign wr_go = wr_open[wr_lane] && wr_ready[wr_lane] && out_free[wr_lane];
+  assign rd_send = rd_go && (!wr_go || last_write_reg);
+  assign wr_send = wr_go && !rd_send;
 
   // Number the head and route it from this node
   assign head_dst_x = rd_send ? rd_dst_x : pkt_dst_x;
@@ -334,60 +376,71 @@ module mar_ni_req #(
       .route_set(head_set)
   );
 
-  // Inject one flit per cycle
+  // Step each lane's packet
+  integer l;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg  <= 1'b0;
-      data_left_reg  <= {`MAR_FLITS_W{1'b0}};
-      drain_reg      <= 1'b0;
+      for (l = 0; l < `MAR_LANES; l = l + 1) begin
+        data_left_reg[l] <= {`MAR_FLITS_W{1'b0}};
+      end
+      out_valid_reg  <= {`MAR_LANES{1'b0}};
+      drain_reg      <= {`MAR_LANES{1'b0}};
       last_write_reg <= 1'b0;
+      write_turn_reg <= 1'b0;
+      lane_heavy_reg <= {`MAR_LANES{1'b0}};
     end else begin
-      if (rd_send || wr_send || data_send) begin
-        out_valid_reg <= 1'b1;
-      end else if (m_flit_ready) begin
-        out_valid_reg <= 1'b0;
+      for (l = 0; l < `MAR_LANES; l = l + 1) begin
+        if ((rd_send && (rd_head_lane == l[0])) || (wr_send && (wr_lane == l[0])) || data_send[l]) begin
+          out_valid_reg[l] <= 1'b1;
+        end else if (m_flit_ready[l]) begin
+          out_valid_reg[l] <= 1'b0;
+        end
+        if (wr_send && (wr_lane == l[0])) begin
+          data_left_reg[l] <= pkt_flits;
+          drain_reg[l] <= 1'b0;
+        end else if (wr_drop && (wr_lane == l[0])) begin
+          data_left_reg[l] <= pkt_flits;
+          drain_reg[l] <= 1'b1;
+        end else if (data_ready[l]) begin
+          data_left_reg[l] <= data_left_reg[l] - 1'b1;
+        end
       end
       if (wr_send) begin
-        data_left_reg <= pkt_flits;
-        drain_reg <= 1'b0;
         last_write_reg <= 1'b1;
-      end else if (wr_drop) begin
-        data_left_reg <= pkt_flits;
-        drain_reg <= 1'b1;
-      end else if (data_ready) begin
-        data_left_reg <= data_left_reg - 1'b1;
-      end
-      if (rd_send) begin
+      end else if (rd_send) begin
         last_write_reg <= 1'b0;
       end
+      if ((wr_send || wr_drop) && (&wr_choice)) begin
+        write_turn_reg <= !wr_lane;
+      end
+      lane_heavy_reg[0] <= backlog[0] >= backlog[1] + HEAVY_MARGIN;
+      lane_heavy_reg[1] <= backlog[1] >= backlog[0] + HEAVY_MARGIN;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_send) begin
-      out_lane_reg <= rd_head_lane;
-      out_head_reg <= 1'b1;
-      out_tail_reg <= 1'b1;
-      out_data_reg <= rd_head;
-    end else if (wr_send) begin
-      out_lane_reg  <= pkt_lane;
-      data_lane_reg <= pkt_lane;
-      out_head_reg  <= 1'b1;
-      out_tail_reg  <= pkt_flits == {`MAR_FLITS_W{1'b0}};
-      out_data_reg  <= wr_head;
-    end else if (data_send) begin
-      out_lane_reg <= data_lane_reg;
-      out_head_reg <= 1'b0;
-      out_tail_reg <= data_left_reg == {{(`MAR_FLITS_W - 1) {1'b0}}, 1'b1};
-      out_data_reg <= data_flit;
+    for (l = 0; l < `MAR_LANES; l = l + 1) begin
+      if (rd_send && (rd_head_lane == l[0])) begin
+        out_head_reg[l] <= 1'b1;
+        out_tail_reg[l] <= 1'b1;
+        out_data_reg[l] <= rd_head;
+      end else if (wr_send && (wr_lane == l[0])) begin
+        out_head_reg[l] <= 1'b1;
+        out_tail_reg[l] <= pkt_flits == {`MAR_FLITS_W{1'b0}};
+        out_data_reg[l] <= wr_head;
+      end else if (data_send[l]) begin
+        out_head_reg[l] <= 1'b0;
+        out_tail_reg[l] <= data_left_reg[l] == {{(`MAR_FLITS_W - 1) {1'b0}}, 1'b1};
+        out_data_reg[l] <= data_flit[l*`MAR_FLIT_W+:`MAR_FLIT_W];
+      end
     end
   end
 
   assign m_flit_valid = out_valid_reg;
-  assign m_flit_lane = out_lane_reg;
   assign m_flit_head = out_head_reg;
   assign m_flit_tail = out_tail_reg;
-  assign m_flit_data = out_data_reg;
+  assign m_flit_data = {out_data_reg[1], out_data_reg[0]};
 
   // Number packets per destination.
   // Both next numbers are formed from registers, so the send decision only selects one.
@@ -431,6 +484,6 @@ module mar_ni_req #(
   assign err_id = wr_err_valid ? wr_err_id : rd_err_id;
   assign err_node = wr_err_valid ? wr_err_node : rd_err_node;
 
-  assign req_idle = !rd_busy && !wr_busy && boundary && !out_valid_reg;
+  assign req_idle = !rd_busy && !wr_busy && (&boundary) && !(|out_valid_reg);
 
 endmodule

@@ -4,6 +4,7 @@
 
 module mar_ni_req_pack #(
     parameter REC_W = 64,
+    parameter LEVEL_W = 6,
     parameter WINDOW_W = $clog2(`MAR_PKT_BYTES)
 ) (
     input wire clk,
@@ -16,6 +17,7 @@ module mar_ni_req_pack #(
     input wire [`MAR_SIZE_W-1:0] piece_size,
     input wire piece_fixed,
     input wire piece_drop_data,
+    input wire piece_lane,
     input wire [REC_W-1:0] piece_record,
     input wire [`MAR_AXI_DATA_W-1:0] s_axi_wdata,
     input wire [`MAR_AXI_STRB_W-1:0] s_axi_wstrb,
@@ -25,14 +27,16 @@ module mar_ni_req_pack #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire s_axi_wvalid,
     output wire s_axi_wready,
-    output wire m_pkt_valid,
+    input wire m_pkt_lane,
+    output wire [`MAR_LANES-1:0] m_pkt_valid,
+    output wire [`MAR_LANES-1:0] m_pkt_dropped,
     input wire m_pkt_ready,
     output wire [REC_W-1:0] m_pkt_record,
     output wire [`MAR_FLITS_W-1:0] m_pkt_flits,
-    output wire m_pkt_dropped,
-    output wire m_flit_valid,
-    input wire m_flit_ready,
-    output wire [`MAR_FLIT_W-1:0] m_flit_data,
+    output wire [`MAR_LANES-1:0] m_flit_valid,
+    input wire [`MAR_LANES-1:0] m_flit_ready,
+    output wire [`MAR_LANES*`MAR_FLIT_W-1:0] m_flit_data,
+    output wire [`MAR_LANES*LEVEL_W-1:0] m_flit_level,
     output wire busy
 );
 
@@ -40,7 +44,7 @@ module mar_ni_req_pack #(
   localparam HALF_BIT = 4;
   localparam LANE_W = 4;
   localparam BUFFER_FLITS = 32;
-  localparam BUFFER_COUNT_W = 6;
+  localparam BUFFER_COUNT_W = LEVEL_W;
   localparam PKT_DEPTH = 4;
   localparam PKT_COUNT_W = 3;
   localparam PKT_W = REC_W + `MAR_FLITS_W + 1;
@@ -52,6 +56,7 @@ module mar_ni_req_pack #(
   reg [`MAR_SIZE_W-1:0] size_reg;
   reg fixed_reg;
   reg drop_data_reg;
+  reg lane_reg;
   reg [REC_W-1:0] record_reg;
   reg [`MAR_FLITS_W-1:0] pushed_reg;
 
@@ -80,17 +85,23 @@ module mar_ni_req_pack #(
   wire flit_push;
   wire pkt_push;
   wire [`MAR_FLITS_W-1:0] pkt_flits;
-  wire [PKT_W-1:0] pkt_head;
-  wire [BUFFER_COUNT_W-1:0] flit_level;
-  wire [PKT_COUNT_W-1:0] pkt_level;
+  wire [`MAR_LANES*PKT_W-1:0] pkt_head;
+  wire [PKT_W-2:0] pkt_chosen;
+  wire [`MAR_LANES*BUFFER_COUNT_W-1:0] flit_level;
+  wire [`MAR_LANES*PKT_COUNT_W-1:0] pkt_level;
+  wire [BUFFER_COUNT_W-1:0] lane_flit_level;
+  wire [PKT_COUNT_W-1:0] lane_pkt_level;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire data_ready;
-  wire pkt_ready;
+  wire [`MAR_LANES-1:0] pkt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign flit_room = flit_level < BUFFER_FLITS;
-  assign pkt_room = pkt_level < PKT_DEPTH;
+  // Gate W on the room of the piece's own lane
+  assign lane_flit_level = flit_level[lane_reg*BUFFER_COUNT_W+:BUFFER_COUNT_W];
+  assign lane_pkt_level = pkt_level[lane_reg*PKT_COUNT_W+:PKT_COUNT_W];
+  assign flit_room = lane_flit_level < BUFFER_FLITS;
+  assign pkt_room = lane_pkt_level < PKT_DEPTH;
   assign s_axi_wready = active_reg && !tile_isolated && flit_room && pkt_room;
   assign beat = s_axi_wvalid && s_axi_wready;
   assign last_beat = left_reg == {{`MAR_LEN_W{1'b0}}, 1'b1};
@@ -152,6 +163,7 @@ module mar_ni_req_pack #(
       size_reg      <= piece_size;
       fixed_reg     <= piece_fixed;
       drop_data_reg <= piece_drop_data;
+      lane_reg      <= piece_lane;
       record_reg    <= piece_record;
     end else if (beat) begin
       addr_reg <= next_addr;
@@ -166,8 +178,8 @@ module mar_ni_req_pack #(
     end
   end
 
-  // Packed data flits, in RAM banks behind a short register queue
-  assign data_ready = flit_level != BUFFER_FLITS[BUFFER_COUNT_W-1:0];
+  // Packed data flits per lane, in RAM banks behind short register queues
+  assign data_ready = lane_flit_level != BUFFER_FLITS[BUFFER_COUNT_W-1:0];
 
   mar_ni_req_buffer #(
       .FLITS  (BUFFER_FLITS),
@@ -176,6 +188,7 @@ module mar_ni_req_pack #(
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(flit_push),
+      .s_lane(lane_reg),
       .s_data(merged_data),
       .s_strb(merged_strb),
       .m_valid(m_flit_valid),
@@ -184,26 +197,35 @@ module mar_ni_req_pack #(
       .level(flit_level)
   );
 
-  // Packets whose data is all buffered
-  mar_fifo #(
-      .WIDTH  (PKT_W),
-      .DEPTH  (PKT_DEPTH),
-      .COUNT_W(PKT_COUNT_W)
-  ) u_packets (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(pkt_push),
-      .s_ready(pkt_ready),
-      .s_data({drop_piece, pkt_flits, record_reg}),
-      .m_valid(m_pkt_valid),
-      .m_ready(m_pkt_ready),
-      .m_data(pkt_head),
-      .level(pkt_level)
-  );
+  // Packets whose data is all buffered, per lane
+  genvar lane;
+  generate
+    for (lane = 0; lane < `MAR_LANES; lane = lane + 1) begin : g_packets
+      mar_fifo #(
+          .WIDTH  (PKT_W),
+          .DEPTH  (PKT_DEPTH),
+          .COUNT_W(PKT_COUNT_W)
+      ) u_packets (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(pkt_push && (lane_reg == lane)),
+          .s_ready(pkt_ready[lane]),
+          .s_data({drop_piece, pkt_flits, record_reg}),
+          .m_valid(m_pkt_valid[lane]),
+          .m_ready(m_pkt_ready && (m_pkt_lane == lane)),
+          .m_data(pkt_head[lane*PKT_W+:PKT_W]),
+          .level(pkt_level[lane*PKT_COUNT_W+:PKT_COUNT_W])
+      );
 
-  assign m_pkt_dropped = pkt_head[PKT_W-1];
-  assign m_pkt_flits = pkt_head[REC_W+`MAR_FLITS_W-1:REC_W];
-  assign m_pkt_record = pkt_head[REC_W-1:0];
-  assign busy = active_reg || m_pkt_valid || m_flit_valid;
+      assign m_pkt_dropped[lane] = pkt_head[lane*PKT_W+PKT_W-1];
+    end
+  endgenerate
+
+  // Show the record of the lane chosen for the next head
+  assign pkt_chosen = pkt_head[m_pkt_lane*PKT_W+:PKT_W-1];
+  assign m_pkt_flits = pkt_chosen[REC_W+`MAR_FLITS_W-1:REC_W];
+  assign m_pkt_record = pkt_chosen[REC_W-1:0];
+  assign m_flit_level = flit_level;
+  assign busy = active_reg || (|m_pkt_valid) || (|m_flit_valid);
 
 endmodule

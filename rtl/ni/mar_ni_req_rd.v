@@ -38,6 +38,7 @@ module mar_ni_req_rd #(
     output wire [`MAR_QOS_W-1:0] qos_ar_qos,
     input wire qos_ar_prio,
     input wire qos_rd_allow,
+    input wire [`MAR_LANES-1:0] lane_heavy,
     output wire rd_ready,
     input wire rd_send,
     output reg [`MAR_FLIT_W-1:0] rd_head,
@@ -107,6 +108,7 @@ module mar_ni_req_rd #(
 
   // Lane for the next new group
   reg rd_lane_next_reg;
+  wire rd_new_lane;
 
   wire ar_valid;
   wire [`MAR_AXI_ID_W-1:0] ar_id;
@@ -216,6 +218,9 @@ module mar_ni_req_rd #(
   // Start a new group on the parity of the packet number toward its destination
   assign rd_new_path = (cfg_mode == `MAR_MODE_DP) && pkt_parity[ar_node];
 
+  // Open a group on the lane with the shorter queue
+  assign rd_new_lane = lane_heavy[0] ? 1'b1 : (lane_heavy[1] ? 1'b0 : rd_lane_next_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_lane_next_reg <= 1'b0;
@@ -239,7 +244,7 @@ module mar_ni_req_rd #(
       .admit_node(ar_node),
       .admit_decerr(ar_decerr),
       .admit_new_path(rd_new_path),
-      .admit_new_lane(rd_lane_next_reg),
+      .admit_new_lane(rd_new_lane),
       .admit_allowed(rd_admit_allowed),
       .admit_new_group(rd_new_group),
       .admit_entry(rd_admit_entry),

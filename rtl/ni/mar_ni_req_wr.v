@@ -5,7 +5,8 @@
 module mar_ni_req_wr #(
     parameter MESH_X  = 6,
     parameter MESH_Y  = 6,
-    parameter SHIFT_W = 6
+    parameter SHIFT_W = 6,
+    parameter LEVEL_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,9 +44,11 @@ module mar_ni_req_wr #(
     output wire [`MAR_QOS_W-1:0] qos_aw_qos,
     input wire qos_aw_prio,
     input wire qos_wr_allow,
-    output wire pkt_valid,
-    output wire pkt_dropped,
-    output wire wr_ready,
+    input wire [`MAR_LANES-1:0] lane_heavy,
+    input wire pkt_select,
+    output wire [`MAR_LANES-1:0] pkt_valid,
+    output wire [`MAR_LANES-1:0] pkt_dropped,
+    output wire [`MAR_LANES-1:0] wr_ready,
     input wire wr_send,
     input wire wr_drop,
     output reg [`MAR_FLIT_W-1:0] wr_head,
@@ -56,9 +59,10 @@ module mar_ni_req_wr #(
     output wire [`MAR_COORD_W-1:0] pkt_dst_y,
     output wire [`MAR_NODE_W-1:0] pkt_node,
     output wire [`MAR_FLITS_W-1:0] pkt_flits,
-    output wire data_valid,
-    input wire data_ready,
-    output wire [`MAR_FLIT_W-1:0] data_flit,
+    output wire [`MAR_LANES-1:0] data_valid,
+    input wire [`MAR_LANES-1:0] data_ready,
+    output wire [`MAR_LANES*`MAR_FLIT_W-1:0] data_flit,
+    output wire [`MAR_LANES*LEVEL_W-1:0] data_level,
     input wire land_valid,
     input wire [`MAR_OST_W-1:0] land_entry,
     input wire [`MAR_RESP_W-1:0] land_resp,
@@ -120,8 +124,9 @@ module mar_ni_req_wr #(
   reg wr_path_reg;
   reg wr_lane_reg;
 
-  // Lane for the next new group
+  // Lane for the next new group, when neither lane is loaded more
   reg wr_lane_next_reg;
+  wire wr_new_lane;
 
   wire aw_valid;
   wire [`MAR_AXI_ID_W-1:0] aw_id;
@@ -229,6 +234,9 @@ module mar_ni_req_wr #(
     end
   end
 
+  // Open a group on the lane with the shorter queue
+  assign wr_new_lane = lane_heavy[0] ? 1'b1 : (lane_heavy[1] ? 1'b0 : wr_lane_next_reg);
+
   // Admit a staged request once an entry and a group allow it
   assign wr_admit = aw_valid && !tile_isolated && wr_admit_allowed && (!wr_active_reg || (piece_ready && wr_last));
 
@@ -244,7 +252,7 @@ module mar_ni_req_wr #(
       .admit_node(aw_node),
       .admit_decerr(aw_decerr),
       .admit_new_path(wr_new_path),
-      .admit_new_lane(wr_lane_next_reg),
+      .admit_new_lane(wr_new_lane),
       .admit_allowed(wr_admit_allowed),
       .admit_new_group(wr_new_group),
       .admit_entry(wr_admit_entry),
@@ -354,6 +362,7 @@ module mar_ni_req_wr #(
 
   mar_ni_req_pack #(
       .REC_W(REC_W),
+      .LEVEL_W(LEVEL_W),
       .WINDOW_W(WINDOW_W)
   ) u_pack (
       .clk(clk),
@@ -366,12 +375,14 @@ module mar_ni_req_wr #(
       .piece_size(wr_size_reg),
       .piece_fixed(wr_burst_reg == `MAR_BURST_FIXED),
       .piece_drop_data(wr_decerr_reg),
+      .piece_lane(wr_lane_reg),
       .piece_record(piece_record),
       .s_axi_wdata(s_axi_wdata),
       .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
       .s_axi_wvalid(s_axi_wvalid),
       .s_axi_wready(s_axi_wready),
+      .m_pkt_lane(pkt_select),
       .m_pkt_valid(pkt_valid),
       .m_pkt_ready(pkt_ready),
       .m_pkt_record(pkt_record),
@@ -380,6 +391,7 @@ module mar_ni_req_wr #(
       .m_flit_valid(data_valid),
       .m_flit_ready(data_ready),
       .m_flit_data(data_flit),
+      .m_flit_level(data_level),
       .busy(pack_busy)
   );
 
@@ -394,7 +406,7 @@ module mar_ni_req_wr #(
   assign qos_aw_qos = pkt_record[R_QOS+:`MAR_QOS_W];
 
   // Offer a packet once all its data is buffered and the regulator allows it
-  assign wr_ready = pkt_valid && !pkt_dropped && !tile_isolated && qos_wr_allow;
+  assign wr_ready = pkt_valid & ~pkt_dropped & {`MAR_LANES{!tile_isolated && qos_wr_allow}};
   assign pkt_ready = wr_send || wr_drop;
 
   // Build the head flit
