@@ -47,6 +47,16 @@ class mar_perf;
   } write_count_e;
   static longint write_count[64][WRITE_COUNTS];
 
+  // Count allocation losses per router, in input or head cycles
+  typedef enum int {
+    INPUT_READY,
+    INPUT_MISSED,
+    STRICT_WAIT,
+    STRICT_OTHER_FREE,
+    ALLOC_COUNTS
+  } alloc_count_e;
+  static longint alloc_count[64][ALLOC_COUNTS];
+
   // Clear what a measurement window reads, but keep packets already timed
   static function void clear();
     foreach (two_way[node]) begin
@@ -57,6 +67,7 @@ class mar_perf;
       eject_full_cycles[node][1] = 0;
     end
     foreach (write_count[node, index]) write_count[node][index] = 0;
+    foreach (alloc_count[node, index]) alloc_count[node][index] = 0;
     foreach (wait_cycles[node, port, class_index]) begin
       wait_cycles[node][port][class_index] = 0;
       waited_flits[node][port][class_index] = 0;

@@ -419,6 +419,20 @@ class mar_perf_report;
                    share(total[mar_perf::DATA_GAP], window * nodes), share(total[mar_perf::DATA_EMPTY], window * nodes),
                    share(total[mar_perf::PORT_NO_CREDIT], window * nodes), share(total[mar_perf::PORT_RESPONSE], window * nodes),
                    share(total[mar_perf::TABLE_SUM], window * nodes)));
+    alloc_lines();
+  endfunction
+
+  // Print the switch allocator's missed matches and the cost of pinning a group to one lane
+  function void alloc_lines();
+    longint total[mar_perf::ALLOC_COUNTS];
+    for (int tile = 0; tile < nodes; tile++)
+      foreach (total[index]) total[index] += mar_perf::alloc_count[tile][index];
+    line($sformatf("switch allocation, all routers: an input had a VC with a flit, a credit and its VC in %0.3f of input cycles, and sent nothing although that VC's output was idle in %0.3f of input cycles (%0.3f of those ready)",
+                   share(total[mar_perf::INPUT_READY], window * nodes * 5), share(total[mar_perf::INPUT_MISSED], window * nodes * 5),
+                   share(total[mar_perf::INPUT_MISSED], total[mar_perf::INPUT_READY])));
+    line($sformatf("lane pinning, all routers: strict request heads waiting for a VC %0.3f per router cycle, of which waiting for their own lane while the other request VC at that output was free %0.3f per router cycle (%0.3f of the waits)",
+                   share(total[mar_perf::STRICT_WAIT], window * nodes), share(total[mar_perf::STRICT_OTHER_FREE], window * nodes),
+                   share(total[mar_perf::STRICT_OTHER_FREE], total[mar_perf::STRICT_WAIT])));
   endfunction
 
   // Print how long write packets stay in the network, by hop count

@@ -20,16 +20,17 @@ module mar_write_probe (
     input logic piece_active,
     input logic flit_room,
     input logic pkt_room,
-    input logic pkt_valid,
-    input logic pkt_dropped,
-    input logic boundary,
+    input logic [`MAR_LANES-1:0] pkt_valid,
+    input logic [`MAR_LANES-1:0] pkt_dropped,
+    input logic [`MAR_LANES-1:0] boundary,
     input logic wr_send,
+    input logic wr_lane,
     input logic regulator_allow,
-    input logic out_held,
-    input logic drain,
-    input logic data_valid,
-    input logic data_send,
-    input logic port_req_valid,
+    input logic [`MAR_LANES-1:0] out_held,
+    input logic [`MAR_LANES-1:0] drain,
+    input logic [`MAR_LANES-1:0] data_valid,
+    input logic [`MAR_LANES-1:0] data_send,
+    input logic [`MAR_LANES-1:0] port_req_valid,
     input logic port_req_eligible,
     input logic port_req_grant,
     input logic [`MAR_OUTSTANDING-1:0] table_active
@@ -59,22 +60,24 @@ module mar_write_probe (
         else if (!pkt_room) mar_perf::write_count[node][mar_perf::W_RECORDS_FULL]++;
       end
 
-      // Count why a complete packet waits for its head to go
-      if (pkt_valid && !pkt_dropped && !wr_send) begin
-        mar_perf::write_count[node][mar_perf::PKT_WAIT]++;
-        if (!boundary) mar_perf::write_count[node][mar_perf::PKT_LINK_BUSY]++;
-        else if (!regulator_allow) mar_perf::write_count[node][mar_perf::PKT_REGULATOR]++;
-        else if (out_held) mar_perf::write_count[node][mar_perf::PKT_LINK_HELD]++;
-      end
+      // Count, per lane, why a complete packet waits for its head to go
+      for (int lane = 0; lane < `MAR_LANES; lane++) begin
+        if (pkt_valid[lane] && !pkt_dropped[lane] && !(wr_send && wr_lane == lane)) begin
+          mar_perf::write_count[node][mar_perf::PKT_WAIT]++;
+          if (!boundary[lane]) mar_perf::write_count[node][mar_perf::PKT_LINK_BUSY]++;
+          else if (!regulator_allow) mar_perf::write_count[node][mar_perf::PKT_REGULATOR]++;
+          else if (out_held[lane]) mar_perf::write_count[node][mar_perf::PKT_LINK_HELD]++;
+        end
 
-      // Count gaps inside a packet being sent
-      if (!boundary && !drain && !data_send) begin
-        mar_perf::write_count[node][mar_perf::DATA_GAP]++;
-        if (!data_valid) mar_perf::write_count[node][mar_perf::DATA_EMPTY]++;
+        // Count gaps inside a packet being sent on the lane
+        if (!boundary[lane] && !drain[lane] && !data_send[lane]) begin
+          mar_perf::write_count[node][mar_perf::DATA_GAP]++;
+          if (!data_valid[lane]) mar_perf::write_count[node][mar_perf::DATA_EMPTY]++;
+        end
       end
 
       // Count why the local link refuses a request flit
-      if (port_req_valid && !port_req_grant) begin
+      if (port_req_valid != '0 && !port_req_grant) begin
         if (!port_req_eligible) mar_perf::write_count[node][mar_perf::PORT_NO_CREDIT]++;
         else mar_perf::write_count[node][mar_perf::PORT_RESPONSE]++;
       end
@@ -108,8 +111,9 @@ bind mar_ni mar_write_probe u_write_probe (
     .pkt_dropped(u_req.u_wr.pkt_dropped),
     .boundary(u_req.boundary),
     .wr_send(u_req.wr_send),
+    .wr_lane(u_req.wr_lane),
     .regulator_allow(u_req.u_wr.qos_wr_allow),
-    .out_held(!u_req.out_free),
+    .out_held(~u_req.out_free),
     .drain(u_req.drain_reg),
     .data_valid(u_req.data_valid),
     .data_send(u_req.data_send),

@@ -104,7 +104,7 @@ rtl_sources() {
 # Probes bound inside the interface, which a gate-level build leaves out
 internal_probes() {
   [ -n "${TB_SOURCES:-}" ] && return
-  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv"
+  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_alloc_probe.sv"
 }
 
 # Unit checkers carry their own bind statements. A gate-level build leaves them
