@@ -16,7 +16,11 @@ module mar_alloc_probe (
     input logic [`MAR_PORTS*`MAR_NUM_VC-1:0] vc_routing,
     input logic [`MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
     input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
-    input logic [`MAR_PORTS*`MAR_NUM_VC-1:0] busy
+    input logic [`MAR_PORTS*`MAR_NUM_VC-1:0] busy,
+    input logic inject_valid,
+    input logic inject_head,
+    input logic [`MAR_VC_W-1:0] inject_vc,
+    input logic [`MAR_FLIT_W-1:0] inject_data
 );
   import mar_tb_pkg::*;
 
@@ -25,6 +29,17 @@ module mar_alloc_probe (
   always @(posedge clk) begin
     node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
     if (rst_n) begin
+
+      // Note the lane of each write head injected here, per AXI ID
+      if (inject_valid && inject_head && inject_data[`MAR_H_TYPE] == `MAR_PKT_WR_REQ) begin
+        int id = int'(inject_data[`MAR_H_AXI_ID]);
+        int lane = int'(inject_vc[`MAR_VC_LANE]);
+        if (mar_perf::write_heads[node][id][0] + mar_perf::write_heads[node][id][1] != 0 &&
+            mar_perf::last_lane[node][id] != lane)
+          mar_perf::lane_changes[node][id]++;
+        mar_perf::write_heads[node][id][lane]++;
+        mar_perf::last_lane[node][id] = lane;
+      end
       for (int p = 0; p < `MAR_PORTS; p++) begin
         bit ready = 0;
         bit missed = 0;
@@ -71,5 +86,9 @@ bind mar_router mar_alloc_probe u_alloc_probe (
     .vc_routing(vc_routing),
     .front_strict(front_strict),
     .route_port(route_port),
-    .busy(u_vca.busy_reg)
+    .busy(u_vca.busy_reg),
+    .inject_valid(s_flit_valid[`MAR_PORT_LOCAL]),
+    .inject_head(s_flit_head[`MAR_PORT_LOCAL]),
+    .inject_vc(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
+    .inject_data(s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W])
 );

@@ -57,6 +57,11 @@ class mar_perf;
   } alloc_count_e;
   static longint alloc_count[64][ALLOC_COUNTS];
 
+  // Count write heads per source tile, AXI ID and request lane, and the lane changes of each ID
+  static longint write_heads[64][256][2];
+  static longint lane_changes[64][256];
+  static int last_lane[64][256];
+
   // Clear what a measurement window reads, but keep packets already timed
   static function void clear();
     foreach (two_way[node]) begin

@@ -167,6 +167,7 @@ class mar_tests;
       "counters": counters();
       "regulator": regulator();
       "target_lane_turns": target_lane_turns();
+      "group_lane_reopen": group_lane_reopen();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -1069,6 +1070,45 @@ class mar_tests;
         mar_log::error($sformatf("lane %0d sent %0.4f heads per cycle while lane %0d stalled, under half of %0.4f otherwise",
                                  1 - stalled, rate_during, stalled, rate_outside));
     end
+  endtask
+
+  // Empty and reopen one write group under load, so it changes lane between openings
+  task group_lane_reopen();
+    int source = env.node(0, 0);
+    int target = env.node(env.mesh_x - 1, env.mesh_y - 1);
+    int changes;
+    longint heads[2];
+    longint changes_before = mar_perf::lane_changes[source][8'h21];
+    longint heads_before[2];
+    mar_axi_txn first;
+    mar_axi_txn second;
+    for (int lane = 0; lane < 2; lane++) heads_before[lane] = mar_perf::write_heads[source][8'h21][lane];
+
+    // Load the source's injection link and the target with other write groups
+    env.progress("load both request lanes of the source, then write one ID in pairs that empty its group");
+    feeding = 1;
+    start_feed(source, 1, mar_ref_model::tile_address(target, 40'h7_0000), 1, 4, 15, 6);
+    start_feed(env.node(1, 0), 1, mar_ref_model::tile_address(target, 40'h7_8000), 1, 2, 15);
+    env.mesh_cycles(400);
+
+    // Overlap two bursts of the group, wait for both, and start again after a varying gap
+    for (int round = 0; round < 24; round++) begin
+      first = make(1, 8'h21, mar_ref_model::tile_address(target, 40'h8_0000 + 40'(round * 512)), 15, 4);
+      second = make(1, 8'h21, mar_ref_model::tile_address(target, 40'h8_0100 + 40'(round * 512)), 15, 4);
+      env.managers[source].submit(first);
+      env.managers[source].submit(second);
+      wait_done(first);
+      wait_done(second);
+      env.mesh_cycles(round % 5);
+    end
+    feeding = 0;
+
+    for (int lane = 0; lane < 2; lane++) heads[lane] = mar_perf::write_heads[source][8'h21][lane] - heads_before[lane];
+    changes = int'(mar_perf::lane_changes[source][8'h21] - changes_before);
+    env.progress($sformatf("ID 0x21 of tile %0d: %0d write heads on lane 0, %0d on lane 1, %0d lane changes", source,
+                           heads[0], heads[1], changes));
+    if (heads[0] == 0 || heads[1] == 0 || changes == 0)
+      mar_log::error("the group never reopened on the other lane, so the case was not reached");
   endtask
 
   // Count cycles in which a tile's memory waits on BREADY or RREADY

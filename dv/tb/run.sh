@@ -66,6 +66,7 @@ quick_tests=(
   "counters 3 counters"
   "regulator 3 regulator"
   "target_lane_turns 3 target_lane_turns"
+  "group_lane_reopen 3 group_lane_reopen"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
