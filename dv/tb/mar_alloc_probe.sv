@@ -24,16 +24,22 @@ module mar_alloc_probe (
 );
   import mar_tb_pkg::*;
 
+  // Module variables, assigned before each use, since they keep no value between cycles
   int node;
+  int id;
+  int lane;
+  int index;
+  bit ready;
+  bit missed;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : count
     node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
     if (rst_n) begin
 
       // Note the lane of each write head injected here, per AXI ID
       if (inject_valid && inject_head && inject_data[`MAR_H_TYPE] == `MAR_PKT_WR_REQ) begin
-        int id = int'(inject_data[`MAR_H_AXI_ID]);
-        int lane = int'(inject_vc[`MAR_VC_LANE]);
+        id   = int'(inject_data[`MAR_H_AXI_ID]);
+        lane = int'(inject_vc[`MAR_VC_LANE]);
         if (mar_perf::write_heads[node][id][0] + mar_perf::write_heads[node][id][1] != 0 &&
             mar_perf::last_lane[node][id] != lane)
           mar_perf::lane_changes[node][id]++;
@@ -41,16 +47,17 @@ module mar_alloc_probe (
         mar_perf::last_lane[node][id] = lane;
       end
       for (int p = 0; p < `MAR_PORTS; p++) begin
-        bit ready = 0;
-        bit missed = 0;
+        ready  = 0;
+        missed = 0;
 
         // Count inputs that send nothing while a VC could have gone to an idle output
         for (int v = 0; v < `MAR_NUM_VC; v++) begin
-          int index = p * `MAR_NUM_VC + v;
+          index = p * `MAR_NUM_VC + v;
           if (sa_request[index] && (vc_active[index] || vca_grant[index])) begin
             ready = 1;
             for (int o = 0; o < `MAR_PORTS; o++)
-            if (sa_port[index*`MAR_PORTS+o] && o != p && !out_fire[o]) missed = 1;
+            if (sa_port[index*`MAR_PORTS+o] && (o != p || o == `MAR_PORT_LOCAL) && !out_fire[o])
+              missed = 1;
           end
         end
         if (ready) mar_perf::alloc_count[node][mar_perf::INPUT_READY]++;
@@ -58,7 +65,7 @@ module mar_alloc_probe (
 
         // Count strict request heads that wait for their own lane while the other lane is free
         for (int v = 0; v < 2; v++) begin
-          int index = p * `MAR_NUM_VC + v;
+          index = p * `MAR_NUM_VC + v;
           if (vc_routing[index] && front_strict[index] && !vca_grant[index]) begin
             mar_perf::alloc_count[node][mar_perf::STRICT_WAIT]++;
             for (int o = 0; o < `MAR_PORTS; o++)
