@@ -5,6 +5,9 @@ class mar_link_driver;
   mar_scoreboard scoreboard;
   int port;
   int idle_percent;
+  bit alternate;
+  int last_vc;
+  int flit_vcs[$];
   mar_packet pending[`MAR_NUM_VC][$];
   int credits[`MAR_NUM_VC];
   int flits_sent[`MAR_NUM_VC];
@@ -30,6 +33,9 @@ class mar_link_driver;
     end
     flit_cycles.delete();
     credit_cycles.delete();
+    flit_vcs.delete();
+    alternate = 0;
+    last_vc = -1;
   endfunction
 
   function void enqueue(mar_packet packet);
@@ -77,6 +83,11 @@ class mar_link_driver;
 
     if (choices.size() > 0 && $urandom_range(99) >= idle_percent) begin
       v = choices[$urandom_range(choices.size() - 1)];
+
+      // Take turns between VCs when asked, as the interface does with its two request lanes
+      if (alternate && choices.size() > 1 && v == last_vc) v = choices[0] == last_vc ? choices[1] : choices[0];
+      last_vc = v;
+      flit_vcs.push_back(v);
       packet = pending[v][0];
       index = packet.flits_sent;
 

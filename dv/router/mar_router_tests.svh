@@ -409,6 +409,68 @@ class mar_router_tests;
     env.drain("local_injection");
   endtask
 
+  // Two request lanes interleave flit by flit at the local input, and a lane blocked downstream
+  // lets the other lane's packet pass it
+  task local_lanes();
+    int out_port;
+    int pairs;
+    int switches;
+    mar_packet packet;
+    mar_packet blocked[$];
+    mar_packet passing[$];
+    mar_link_driver driver;
+
+    out_port = -1;
+    for (int o = 1; o < `MAR_PORTS && out_port < 0; o++)
+      if (route_between(`MAR_PORT_LOCAL, o, `MAR_CLASS_REQ, 0, `MAR_PKT_FLITS) != null) out_port = o;
+    if (out_port < 0) begin
+      mar_log::error("local_lanes: no strict route from the local input");
+      return;
+    end
+    driver = env.drivers[`MAR_PORT_LOCAL];
+
+    // Send four full packets on each request lane, one flit of each lane in turn
+    driver.alternate = 1;
+    driver.idle_percent = 0;
+    driver.flit_vcs.delete();
+    for (int k = 0; k < 4; k++)
+      for (int lane = 0; lane < 2; lane++)
+        env.send(route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_REQ, lane, `MAR_PKT_FLITS));
+    env.drain("local_lanes interleaved");
+    pairs = 0;
+    switches = 0;
+    for (int f = 1; f < driver.flit_vcs.size() - `MAR_PKT_FLITS; f++) begin
+      pairs++;
+      if (driver.flit_vcs[f] != driver.flit_vcs[f-1]) switches++;
+    end
+    mar_log::info($sformatf("local_lanes: %0d of %0d flit pairs switched lanes at the local input to port %0d",
+                            switches, pairs, out_port));
+    if (switches * 10 < pairs * 9)
+      mar_log::error("local_lanes: the lanes did not interleave flit by flit, so the case was not reached");
+
+    // Hold lane 0's credits at the output, then send a lane 1 packet behind the blocked lane 0 packets
+    env.sinks[out_port].hold[{`MAR_CLASS_REQ, 1'b0}] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      packet = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_REQ, 0, `MAR_PKT_FLITS);
+      blocked.push_back(packet);
+      env.send(packet);
+    end
+    env.run(60);
+    for (int k = 0; k < 2; k++) begin
+      packet = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_REQ, 1, `MAR_PKT_FLITS);
+      passing.push_back(packet);
+      env.send(packet);
+    end
+    env.wait_flits(passing[1], passing[1].length(), "local_lanes passing");
+    mar_log::info($sformatf("local_lanes: lane 1 packets left while lane 0 held %0d of %0d flits", blocked[0].flits_seen +
+                            blocked[1].flits_seen + blocked[2].flits_seen, 3 * blocked[0].length()));
+    if (blocked[2].flits_seen != 0 || blocked[0].flits_seen == blocked[0].length())
+      mar_log::error("local_lanes: lane 0 was not blocked while lane 1 passed, so the case was not reached");
+    env.sinks[out_port].hold[{`MAR_CLASS_REQ, 1'b0}] = 1'b0;
+    driver.alternate = 0;
+    env.drain("local_lanes released");
+  endtask
+
   // A loose head falls back from an output that two streams keep busy, a strict head stays
   task fallback_saturated();
     int descriptor;
@@ -1273,6 +1335,7 @@ class mar_router_tests;
       "aging_long": aging(`MAR_PKT_FLITS);
       "merge_fairness": merge_fairness();
       "local_injection": local_injection();
+      "local_lanes": local_lanes();
       "fallback_saturated": fallback_saturated();
       "fallback_dp": fallback_dp();
       "fallback_oe": fallback_oe();

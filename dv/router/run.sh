@@ -58,6 +58,8 @@ run merge_fairness_centre +TEST=merge_fairness +X=2 +Y=2 +SEED=25 +verilator+see
 run merge_fairness_odd +TEST=merge_fairness +X=3 +Y=1 +SEED=26 +verilator+seed+26
 run local_injection_centre +TEST=local_injection +X=2 +Y=3 +SEED=27 +verilator+seed+27
 run local_injection_edge +TEST=local_injection +X=0 +Y=2 +SEED=28 +verilator+seed+28
+run local_lanes_centre +TEST=local_lanes +X=2 +Y=3 +SEED=41 +verilator+seed+41
+run local_lanes_corner +TEST=local_lanes +X=0 +Y=0 +SEED=42 +verilator+seed+42
 run fallback_saturated_even +TEST=fallback_saturated +X=2 +Y=1 +SEED=29 +verilator+seed+29
 run fallback_saturated_odd +TEST=fallback_saturated +X=3 +Y=2 +SEED=30 +verilator+seed+30
 run fallback_dp_odd +TEST=fallback_dp +X=3 +Y=2 +SEED=6 +verilator+seed+6
