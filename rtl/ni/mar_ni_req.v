@@ -377,12 +377,13 @@ module mar_ni_req #(
   );
 
   // Step each lane's packet
-  integer l;
+  integer step_lane;
+  integer load_lane;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (l = 0; l < `MAR_LANES; l = l + 1) begin
-        data_left_reg[l] <= {`MAR_FLITS_W{1'b0}};
+      for (step_lane = 0; step_lane < `MAR_LANES; step_lane = step_lane + 1) begin
+        data_left_reg[step_lane] <= {`MAR_FLITS_W{1'b0}};
       end
       out_valid_reg  <= {`MAR_LANES{1'b0}};
       drain_reg      <= {`MAR_LANES{1'b0}};
@@ -390,20 +391,20 @@ module mar_ni_req #(
       write_turn_reg <= 1'b0;
       lane_heavy_reg <= {`MAR_LANES{1'b0}};
     end else begin
-      for (l = 0; l < `MAR_LANES; l = l + 1) begin
-        if ((rd_send && (rd_head_lane == l[0])) || (wr_send && (wr_lane == l[0])) || data_send[l]) begin
-          out_valid_reg[l] <= 1'b1;
-        end else if (m_flit_ready[l]) begin
-          out_valid_reg[l] <= 1'b0;
+      for (step_lane = 0; step_lane < `MAR_LANES; step_lane = step_lane + 1) begin
+        if ((rd_send && (rd_head_lane == step_lane[0])) || (wr_send && (wr_lane == step_lane[0])) || data_send[step_lane]) begin
+          out_valid_reg[step_lane] <= 1'b1;
+        end else if (m_flit_ready[step_lane]) begin
+          out_valid_reg[step_lane] <= 1'b0;
         end
-        if (wr_send && (wr_lane == l[0])) begin
-          data_left_reg[l] <= pkt_flits;
-          drain_reg[l] <= 1'b0;
-        end else if (wr_drop && (wr_lane == l[0])) begin
-          data_left_reg[l] <= pkt_flits;
-          drain_reg[l] <= 1'b1;
-        end else if (data_ready[l]) begin
-          data_left_reg[l] <= data_left_reg[l] - 1'b1;
+        if (wr_send && (wr_lane == step_lane[0])) begin
+          data_left_reg[step_lane] <= pkt_flits;
+          drain_reg[step_lane] <= 1'b0;
+        end else if (wr_drop && (wr_lane == step_lane[0])) begin
+          data_left_reg[step_lane] <= pkt_flits;
+          drain_reg[step_lane] <= 1'b1;
+        end else if (data_ready[step_lane]) begin
+          data_left_reg[step_lane] <= data_left_reg[step_lane] - 1'b1;
         end
       end
       if (wr_send) begin
@@ -420,19 +421,19 @@ module mar_ni_req #(
   end
 
   always @(posedge clk) begin
-    for (l = 0; l < `MAR_LANES; l = l + 1) begin
-      if (rd_send && (rd_head_lane == l[0])) begin
-        out_head_reg[l] <= 1'b1;
-        out_tail_reg[l] <= 1'b1;
-        out_data_reg[l] <= rd_head;
-      end else if (wr_send && (wr_lane == l[0])) begin
-        out_head_reg[l] <= 1'b1;
-        out_tail_reg[l] <= pkt_flits == {`MAR_FLITS_W{1'b0}};
-        out_data_reg[l] <= wr_head;
-      end else if (data_send[l]) begin
-        out_head_reg[l] <= 1'b0;
-        out_tail_reg[l] <= data_left_reg[l] == {{(`MAR_FLITS_W - 1) {1'b0}}, 1'b1};
-        out_data_reg[l] <= data_flit[l*`MAR_FLIT_W+:`MAR_FLIT_W];
+    for (load_lane = 0; load_lane < `MAR_LANES; load_lane = load_lane + 1) begin
+      if (rd_send && (rd_head_lane == load_lane[0])) begin
+        out_head_reg[load_lane] <= 1'b1;
+        out_tail_reg[load_lane] <= 1'b1;
+        out_data_reg[load_lane] <= rd_head;
+      end else if (wr_send && (wr_lane == load_lane[0])) begin
+        out_head_reg[load_lane] <= 1'b1;
+        out_tail_reg[load_lane] <= pkt_flits == {`MAR_FLITS_W{1'b0}};
+        out_data_reg[load_lane] <= wr_head;
+      end else if (data_send[load_lane]) begin
+        out_head_reg[load_lane] <= 1'b0;
+        out_tail_reg[load_lane] <= data_left_reg[load_lane] == {{(`MAR_FLITS_W - 1) {1'b0}}, 1'b1};
+        out_data_reg[load_lane] <= data_flit[load_lane*`MAR_FLIT_W+:`MAR_FLIT_W];
       end
     end
   end
