@@ -267,6 +267,13 @@ on a link flit by flit, but within one VC the flits of a packet are
 contiguous. A single-flit packet has both ``flit_head`` and ``flit_tail``
 set.
 
+The injection link is interleaved in the same way. The requester keeps one
+request packet in progress on each request lane, and each cycle the link
+takes a flit of a lane that has one and a credit, so a packet whose lane has
+no credit never holds the link while the other lane can send. When both
+request lanes can send, they take turns flit by flit. Request and response
+flits take turns as before.
+
 Packets
 -------
 
@@ -343,9 +350,12 @@ decode-error request (see `Errors`_). In a response, RESP is the AXI response
 of the packet. For a read the most severe response of its beats is used,
 which is the largest encoding (DECERR above SLVERR above OKAY).
 
-PKT_NUM is the requester's count of request packets sent toward the
-destination node, modulo 256. Reads and writes share one count per
-destination.
+PKT_NUM is the requester's count of request packets toward the
+destination node, modulo 256, taken when the request side issues the head.
+Reads and writes share one count per destination. The two request lanes
+interleave on the injection link, so the numbers toward one destination
+rise within each lane but can appear out of order between the lanes. A
+number is never used twice among the last 64 packets toward a destination.
 
 Data flits
 ----------
@@ -851,11 +861,14 @@ Path and lane
 The requester chooses PATH and LANE when a group starts, and it keeps them
 for all packets of the group while the group is in flight.
 
-* In dual-path mode PATH is bit 0 of PKT_NUM of the group's first packet,
-  and LANE alternates from one group start to the next.
-* In odd-even mode PATH is 0, and LANE alternates as in dual-path mode.
-* In XY mode the route has no choice. PATH is 0, and LANE alternates as in
-  dual-path mode.
+* In dual-path mode PATH is bit 0 of PKT_NUM of the group's first packet.
+* In odd-even and XY mode PATH is 0.
+* In every mode the group takes the request lane with the shorter queue.
+  The queue of a lane counts the write data flits buffered for it and the
+  flits sent on it that the router has not yet returned as credits. A lane
+  is taken as longer when its count exceeds the other's by 4 or more.
+  Otherwise LANE alternates from one group start to the next, with reads
+  and writes alternating separately.
 
 A checker can rely on the packets of one group in flight sharing PATH and
 LANE, and on both lanes being used.
