@@ -24,7 +24,7 @@ The design is hand-written Verilog-2005. The specification of everything seen at
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), MESH_X and MESH_Y parameters, coordinates as ports | built |
 | Router: lookahead routing, odd-even admissible set, XY, strict and loose selection with congestion fallback at every hop on a measure of free credits downstream, the smaller of the local room and the class-1 room the next router reports for the link beyond when the packet goes on straight there, separable VC allocator and speculative switch allocator both ranked by packet age (injection time carried in the head) and QoS, two stages plus one link cycle per hop | built, own testbench passes |
-| Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks, path and lane per ordering group | built, own loopback testbench passes |
+| Request side: address map with tile and 4 KB interleaved windows, ID remap, 32 + 32 outstanding entries, same-ID stall, AW and AR accepted every cycle, burst split, 128-to-256-bit packing, write data in two 64x256 banks with a ring per request lane, path per ordering group and lane by queue length, the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
 | Reorder buffer: 4 KB in two 64x256 single-port banks, slots taken one by one from a free list per bank at issue and given back at read-out, decode-error reads without slots, per-ID release, split-burst merging, B merging, most severe response logged | built, own testbench passes |
 | Target side: 4 KB write data store on macros taking a flit per cycle, per-lane response queues with the B slot reserved at accept, read buffer on macros, AXI4 manager, SLVERR and DECERR | built, tested at the top level |
 | Clock crossings: ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake reset at power-on, a stated reset window, W taken only after its AW, tile isolation, mesh-reset record | built, own testbenches pass (backpressure on every output, one- and two-cycle resets, window sweeps, power-on from X in Icarus) |
@@ -70,10 +70,11 @@ Every figure below names the make target that measured it. Simulation figures ar
 | The same on the short window of `make test` | at least 0.22 | 0.112 lowest (tile 19), 0.210 mean, missed; 2.0% of two-way loose heads left their PATH axis, busiest link 0.981 flits per cycle | `make test` (`target_transpose_6x6`) |
 | Transpose with age arbitration only, before the room report (commit ea56df4) | at least 0.22 | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose in odd-even and XY mode, before age arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
-| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed; injection link busy in 0.89 of cycles, gaps inside a packet in 0.63 (measured on commit 8ba8c67, the same figures) | `make perf` (`perf_uniform`) |
-| The same on the short window of `make test` | at least 0.40 | 0.326 mean, 0.203 lowest (tile 22), missed; busiest link 0.592 flits per cycle | `make test` (`target_uniform_6x6`) |
-| Uniform random writes in odd-even and XY mode | | odd-even 0.317 mean, 0.137 lowest (tile 10); XY 0.379 mean, 0.306 lowest (tile 9) | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`) |
-| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0), against 0.469 and 0.432 before the write data buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
+| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, with the two request lanes interleaved on the injection link | at least 0.40 | 0.315 mean, 0.211 lowest (tile 28), missed; before the interleaving 0.331 and 0.244 (tile 16). Both request lanes of a tile sit inside a stalled packet most of the time (gaps 1.41 lane cycles per cycle), the link refuses a request flit for lack of credit in 0.64 of cycles, class 0 flits wait 17.2 cycles per hop beyond the three-cycle hop, busiest link 0.589 flits per cycle. The drain and memory compare after the window did not finish within the 900 s test limit on the loaded machine, so the run has no verdict | `bash dv/tb/run.sh perf_uniform` |
+| The same on the short window of `make test` | at least 0.40 | 0.316 mean, 0.161 lowest (tile 28), missed; before the interleaving 0.326 and 0.203 (tile 22); busiest link 0.633 flits per cycle | `bash dv/tb/run.sh target_uniform_6x6` |
+| Uniform random writes in odd-even and XY mode, with the request lanes interleaved | | odd-even 0.314 mean, 0.139 lowest (tile 10); XY 0.391 mean, 0.334 lowest (tile 14); before the interleaving odd-even 0.317 and 0.137 (tile 10), XY 0.379 and 0.306 (tile 9). Neither run finished its drain within the 900 s test limit | `bash dv/tb/run.sh perf_uniform_oe perf_uniform_xy` |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.498 mean, 0.479 lowest (tile 6) with the request lanes interleaved; 0.499 and 0.469 (tile 4) on the tree before, and 0.469 and 0.432 before the write data buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
+| Switch matching and lane pinning under uniform writes on the 3x3 mesh | | an input with a VC holding a flit, a credit and its output VC sent nothing while that output was idle in 0.009 of input cycles (0.023 of the ready ones); strict request heads waited for a VC 0.563 times per router cycle, and in 0.296 of them (0.526 of the waits) the other request VC at their output was unallocated | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Router testbench | | 69 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 28 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed (FIFO 86, crossing 37, power-on from random state at eight seeds 16, power-on from X in Icarus 1) | `make test` |
@@ -124,7 +125,7 @@ Cells per unit from `make synth` on commit 86586dc (slow ASAP7 corner, before pl
 | item | reason |
 | --- | --- |
 | Transpose target missed (0.112 lowest, 0.210 mean on the short window against 0.22) | Two design attempts were made. Age arbitration (injection time in the head, a 5-bit age key in switch and VC allocation) raised the lowest tile from 0.071 to 0.127. The room report (each router tells its upstream neighbor the class-1 room of the output straight ahead, and a loose head that goes on straight takes the smaller of that and its own room) did not raise it further: 0.112 lowest and 0.209 mean in `make perf`, 0.112 and 0.210 on the short window of `make test`. The column 2 and 3 links across the middle rows stay at about 0.98 flits per cycle, and only about 2% of two-way loose heads leave their PATH axis, because both admissible outputs of the column-2 and column-3 routers lead onto saturated links. The `THRESH` reset value (6) was not chosen from a sweep of the new measure. |
-| Uniform random write target missed (0.326 mean, 0.203 lowest on the short window against 0.40) | Two design attempts were made: the target's write data store with per-lane response queues, then the request side's write data buffer, which sent packets at half rate after a bank collision (3x3 mean 0.469 to 0.501). At 6x6 the injection link of a tile is busy in 0.89 of cycles and a write packet has gaps in 0.63 of them, because the router's local input has no credit while strict requests wait on their fixed paths, and the request side holds AW in 0.96 of tile cycles behind the packet being split. The mesh links carry at most 0.59 flits per cycle, so the limit is head-of-line blocking of strict wormhole requests, not link bandwidth. XY mode reaches 0.379 and odd-even 0.317, so the two paths of dual-path mode do not yet gain on XY for this pattern. |
+| Uniform random write target missed (0.316 mean, 0.161 lowest on the short window against 0.40) | Three design attempts were made: the target's write data store with per-lane response queues, then the request side's write data buffer, which sent packets at half rate after a bank collision (3x3 mean 0.469 to 0.501), then the interleaving of the two request lanes on the injection link, with the lane of a new group chosen by queue length. The interleaving raised XY mode from 0.379 to 0.391 but lowered dual-path mode from 0.331 to 0.315 in `perf_uniform`. A tile now keeps a packet in progress on both lanes, and both stall for lack of credit at the router's local input, because the strict requests ahead of them wait on their fixed paths: class 0 flits wait about 17 cycles per hop beyond the three-cycle hop, while no mesh link carries more than 0.59 flits per cycle. The limit is head-of-line blocking of strict wormhole requests inside the mesh, and more packets in flight per tile deepen it. The column-4 tiles stay lowest. |
 | Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables, the target's tables and the request side's outstanding tables sit in flops. The router is within its plan, at 45,522 cells, since its flit buffers moved onto register-file macros. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | Every flop-to-flop path of the mesh clock has at least +250 ps. The link outputs (+144 ps) leave straight from flops into the 250 ps send budget, and PSLVERR (+120 ps) is decoded from the address with no wait state. |
 | Layouts missing or failing | Every router unit (`mar_rt_in`, `mar_rt_swa`, `mar_rt_route`, `mar_rt_vca`) and the interface units `mar_ni_port`, `mar_regs` and `mar_qos` meet every layout check. `mar_rt_in` keeps only +2 ps of hold slack at the fast corner. The second attempt at `mar_cdc` had positive setup slack and no hold violation after global route, but its detailed routing did not finish in the time given (7,817 violations after the first pass, 472 after the second, 314 when it was stopped in the third). The first attempt at `mar_ni_req` missed setup by 313 ps after clock tree synthesis and stopped in global routing with 55 overflows, so the request side needs a larger die or a change to its paths before it lays out. The reorder buffer (90,420 cells) and the target (65,490) were not attempted, because the flow needs about 18 GB at 60,000 cells beside the other work on this machine. The interface is therefore not yet shown to lay out, and release 1.0 waits for it. |
