@@ -72,7 +72,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Transpose in odd-even and XY mode, before age arbitration | | odd-even 0.054 lowest, 0.174 mean; XY 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, with the two request lanes interleaved on the injection link | at least 0.40 | 0.315 mean, 0.211 lowest (tile 28), missed; before the interleaving 0.331 and 0.244 (tile 16). Both request lanes of a tile sit inside a stalled packet most of the time (gaps 1.41 lane cycles per cycle), the link refuses a request flit for lack of credit in 0.64 of cycles, class 0 flits wait 17.2 cycles per hop beyond the three-cycle hop, busiest link 0.589 flits per cycle. The drain and memory compare after the window did not finish within the 900 s test limit on the loaded machine, so the run has no verdict | `bash dv/tb/run.sh perf_uniform` |
 | The same on the short window of `make test` | at least 0.40 | 0.316 mean, 0.161 lowest (tile 28), missed; before the interleaving 0.326 and 0.203 (tile 22); busiest link 0.633 flits per cycle | `bash dv/tb/run.sh target_uniform_6x6` |
-| Uniform random writes in odd-even and XY mode, with the request lanes interleaved | | odd-even 0.314 mean, 0.139 lowest (tile 10); XY 0.391 mean, 0.334 lowest (tile 14); before the interleaving odd-even 0.317 and 0.137 (tile 10), XY 0.379 and 0.306 (tile 9). Neither run finished its drain within the 900 s test limit | `bash dv/tb/run.sh perf_uniform_oe perf_uniform_xy` |
+| Uniform random writes in odd-even and XY mode, with the request lanes interleaved | | odd-even 0.314 mean, 0.139 lowest (tile 10); XY 0.391 mean, 0.334 lowest (tile 14); before the interleaving odd-even 0.317 and 0.137 (tile 10), XY 0.379 and 0.306 (tile 9). The odd-even run passed its end checks (drain, memory compare); the XY run did not finish its drain within the 900 s test limit on the loaded machine | `bash dv/tb/run.sh perf_uniform_oe perf_uniform_xy` |
 | Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.498 mean, 0.479 lowest (tile 6) with the request lanes interleaved; 0.499 and 0.469 (tile 4) on the tree before, and 0.469 and 0.432 before the write data buffer fix | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Switch matching and lane pinning under uniform writes on the 3x3 mesh | | an input with a VC holding a flit, a credit and its output VC sent nothing while that output was idle in 0.009 of input cycles (0.023 of the ready ones); strict request heads waited for a VC 0.563 times per router cycle, and in 0.296 of them (0.526 of the waits) the other request VC at their output was unallocated | `bash dv/tb/run.sh perf_uniform_3x3` |
 | Router testbench | | 69 passed, 0 failed | `make test` |
