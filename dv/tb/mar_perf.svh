@@ -50,6 +50,21 @@ class mar_perf;
   } write_count_e;
   static longint write_count[64][WRITE_COUNTS];
 
+  // Count allocation losses per router, in input or head cycles
+  typedef enum int {
+    INPUT_READY,
+    INPUT_MISSED,
+    STRICT_WAIT,
+    STRICT_OTHER_FREE,
+    ALLOC_COUNTS
+  } alloc_count_e;
+  static longint alloc_count[64][ALLOC_COUNTS];
+
+  // Count write heads per source tile, AXI ID and request lane, and the lane changes of each ID
+  static longint write_heads[64][256][2];
+  static longint lane_changes[64][256];
+  static int last_lane[64][256];
+
   // Clear what a measurement window reads, but keep packets already timed
   static function void clear();
     foreach (two_way[node]) begin
@@ -60,6 +75,7 @@ class mar_perf;
       eject_full_cycles[node][1] = 0;
     end
     foreach (write_count[node, index]) write_count[node][index] = 0;
+    foreach (alloc_count[node, index]) alloc_count[node][index] = 0;
     foreach (wait_cycles[node, port, class_index]) begin
       wait_cycles[node][port][class_index] = 0;
       waited_flits[node][port][class_index] = 0;

@@ -72,6 +72,7 @@ quick_tests=(
   "group_reopen_other_lane 3 group_reopen_other_lane"
   "thresh_zero_no_fallback 3 thresh_zero_no_fallback"
   "target_limits_under_load 3 target_limits_under_load"
+  "group_lane_reopen 3 group_lane_reopen"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
@@ -128,7 +129,7 @@ rtl_sources() {
 # Probes bound inside the interface, which a gate-level build leaves out
 internal_probes() {
   [ -n "${TB_SOURCES:-}" ] && return
-  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_rob_probe.sv"
+  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_rob_probe.sv dv/tb/mar_alloc_probe.sv"
 }
 
 # Unit checkers carry their own bind statements. A gate-level build leaves them
