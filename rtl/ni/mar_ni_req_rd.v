@@ -137,22 +137,15 @@ module mar_ni_req_rd #(
   wire [`MAR_LEN_W:0] rd_beats;
   wire [`MAR_LEN_W-1:0] rd_len;
   wire [`MAR_FLITS_W-1:0] rd_flits;
-  // Only the offset in the window is taken from the split
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`MAR_ADDR_W-1:0] rd_next_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rd_last;
-  wire [`MAR_ADDR_W-1:0] rd_step_addr;
   wire [WINDOW_W-1:0] ar_wrap;
   wire [`MAR_LEN_W:0] ar_left;
   wire [`MAR_LEN_W:0] ar_beats;
   wire [`MAR_LEN_W-1:0] ar_piece_len;
   wire [`MAR_FLITS_W-1:0] ar_flits;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`MAR_ADDR_W-1:0] ar_next_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire ar_last;
-  wire [`MAR_ADDR_W-1:0] ar_step_addr;
   wire rd_advance;
   wire [`MAR_BURST_W-1:0] rd_piece_burst;
   wire rd_drop;
@@ -313,31 +306,13 @@ module mar_ni_req_rd #(
       .last(rd_last)
   );
 
-  // Step the window from the burst type alone
-  // A piece that is not the last of an INCR burst always ends on the window boundary, and a
-  // legal WRAP or a FIXED piece stays in its window. Selecting the upper bits on the burst type
-  // keeps the piece size out of the window carry chain.
-  function [`MAR_ADDR_W-1:0] step_window;
-    input [`MAR_ADDR_W-WINDOW_W-1:0] window;
-    input [WINDOW_W-1:0] offset;
-    input [`MAR_BURST_W-1:0] burst;
-    begin
-      step_window = {(burst == `MAR_BURST_INCR) ? window + 1'b1 : window, offset};
-    end
-  endfunction
-
-  assign ar_step_addr = step_window(ar_addr[`MAR_ADDR_W-1:WINDOW_W], ar_next_addr[WINDOW_W-1:0], ar_burst);
-  assign rd_step_addr = step_window(
-      rd_after_addr_reg[`MAR_ADDR_W-1:WINDOW_W], rd_next_addr[WINDOW_W-1:0], rd_burst_reg
-  );
-
   // Load the transaction and its first piece, or move to the next piece
   assign rd_advance = rd_send || rd_drop;
 
   always @(posedge clk) begin
     if (rd_admit) begin
       rd_addr_reg <= ar_addr;
-      rd_after_addr_reg <= ar_step_addr;
+      rd_after_addr_reg <= ar_next_addr;
       rd_after_left_reg <= ar_left - ar_beats;
       rd_len_reg <= ar_piece_len;
       rd_flits_reg <= ar_flits;
@@ -362,7 +337,7 @@ module mar_ni_req_rd #(
       rd_lane_reg <= rd_lane;
     end else if (rd_advance) begin
       rd_addr_reg <= rd_after_addr_reg;
-      rd_after_addr_reg <= rd_step_addr;
+      rd_after_addr_reg <= rd_next_addr;
       rd_after_left_reg <= rd_after_left_reg - rd_beats;
       rd_len_reg <= rd_len;
       rd_flits_reg <= rd_flits;

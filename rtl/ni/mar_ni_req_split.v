@@ -34,12 +34,9 @@ module mar_ni_req_split #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SPAN_W-1:0] last_byte;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SPAN_W-1:0] end_offset;
   wire [`MAR_FLITS_W-1:0] word_flits;
-  wire wrapped;
   wire [`MAR_ADDR_W-WINDOW_W-1:0] window;
   wire [`MAR_ADDR_W-WINDOW_W-1:0] window_after;
-  wire [`MAR_ADDR_W-1:0] step_addr;
 
   assign fixed = burst == `MAR_BURST_FIXED;
   assign wrap = burst == `MAR_BURST_WRAP;
@@ -62,14 +59,11 @@ module mar_ni_req_split #(
   assign flits = fixed ? beats[`MAR_FLITS_W-1:0] : word_flits;
 
   // Address of the next piece
-  assign end_offset = last_start + {1'b0, size_mask} + 1'b1;
-  assign wrapped = (end_offset[WINDOW_W-1:0] & wrap_mask) == {WINDOW_W{1'b0}};
-  // Step into the next window by selecting a precomputed increment, so the piece size
-  // only drives the select of the upper address bits
+  // The next piece exists only when this one is not the last, and then it starts at the next
+  // window (INCR), at the wrap base (WRAP) or at the same address (FIXED). Taking it from the
+  // burst type keeps the piece size off the address recurrence.
   assign window = addr[`MAR_ADDR_W-1:WINDOW_W];
   assign window_after = window + 1'b1;
-  assign step_addr = {end_offset[WINDOW_W] ? window_after : window, end_offset[WINDOW_W-1:0]};
-  assign next_addr = fixed ? addr :
-      (wrap && wrapped) ? {window, low & ~wrap_mask} : step_addr;
+  assign next_addr = fixed ? addr : wrap ? {window, low & ~wrap_mask} : {window_after, {WINDOW_W{1'b0}}};
 
 endmodule
