@@ -40,6 +40,7 @@ module mar_ni_req_accept #(
     output wire [`MAR_LEN_W-1:0] m_len,
     output wire [`MAR_SIZE_W-1:0] m_size,
     output wire [`MAR_BURST_W-1:0] m_burst,
+    output wire [$clog2(`MAR_PKT_BYTES)-1:0] m_wrap,
     output wire m_lock,
     output wire [`MAR_CACHE_W-1:0] m_cache,
     output wire [`MAR_PROT_W-1:0] m_prot,
@@ -52,8 +53,11 @@ module mar_ni_req_accept #(
     output wire busy
 );
 
+  localparam WINDOW_W = $clog2(`MAR_PKT_BYTES);
+
   // Staged request fields, low to high
-  localparam S_DECERR = 0;
+  localparam S_WRAP = 0;
+  localparam S_DECERR = S_WRAP + WINDOW_W;
   localparam S_NODE = S_DECERR + 1;
   localparam S_DST_Y = S_NODE + `MAR_NODE_W;
   localparam S_DST_X = S_DST_Y + `MAR_COORD_W;
@@ -75,6 +79,7 @@ module mar_ni_req_accept #(
   wire [`MAR_COORD_W-1:0] decode_y;
   wire [`MAR_NODE_W-1:0] decode_node;
   wire decode_error;
+  wire [WINDOW_W-1:0] wrap_mask;
   wire stage_ready;
   wire stage_valid;
   wire [STAGE_W-1:0] stage_data;
@@ -106,6 +111,9 @@ module mar_ni_req_accept #(
       .decode_error(decode_error)
   );
 
+  // Take the wrap mask ahead of the stage, off the split at admission
+  assign wrap_mask = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, s_axi_axlen} + 1'b1) << s_axi_axsize) - 1'b1;
+
   // Stage two requests so that one can be accepted while the other is admitted.
   // READY comes from the registered count only, to keep it off the admission path.
   assign s_axi_axready = stage_ready && !cfg_pending && !tile_isolated;
@@ -133,7 +141,8 @@ module mar_ni_req_accept #(
         decode_x,
         decode_y,
         decode_node,
-        decode_error
+        decode_error,
+        wrap_mask
       }),
       .m_valid(stage_valid),
       .m_ready(m_ready || tile_isolated),
@@ -148,6 +157,7 @@ module mar_ni_req_accept #(
   assign m_len = stage_data[S_LEN+:`MAR_LEN_W];
   assign m_size = stage_data[S_SIZE+:`MAR_SIZE_W];
   assign m_burst = stage_data[S_BURST+:`MAR_BURST_W];
+  assign m_wrap = stage_data[S_WRAP+:WINDOW_W];
   assign m_lock = stage_data[S_LOCK];
   assign m_cache = stage_data[S_CACHE+:`MAR_CACHE_W];
   assign m_prot = stage_data[S_PROT+:`MAR_PROT_W];

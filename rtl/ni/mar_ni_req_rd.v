@@ -194,6 +194,7 @@ module mar_ni_req_rd #(
       .m_len(ar_len),
       .m_size(ar_size),
       .m_burst(ar_burst),
+      .m_wrap(ar_wrap),
       .m_lock(ar_lock),
       .m_cache(ar_cache),
       .m_prot(ar_prot),
@@ -272,7 +273,6 @@ module mar_ni_req_rd #(
   end
 
   // Cut the first piece straight from the request
-  assign ar_wrap = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, ar_len} + 1'b1) << ar_size) - 1'b1;
   assign ar_left = {1'b0, ar_len} + 1'b1;
 
   mar_ni_req_split #(

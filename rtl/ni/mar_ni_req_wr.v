@@ -129,6 +129,7 @@ module mar_ni_req_wr #(
   wire [`MAR_LEN_W-1:0] aw_len;
   wire [`MAR_SIZE_W-1:0] aw_size;
   wire [`MAR_BURST_W-1:0] aw_burst;
+  wire [WINDOW_W-1:0] aw_wrap;
   wire aw_lock;
   wire [`MAR_CACHE_W-1:0] aw_cache;
   wire [`MAR_PROT_W-1:0] aw_prot;
@@ -206,6 +207,7 @@ module mar_ni_req_wr #(
       .m_len(aw_len),
       .m_size(aw_size),
       .m_burst(aw_burst),
+      .m_wrap(aw_wrap),
       .m_lock(aw_lock),
       .m_cache(aw_cache),
       .m_prot(aw_prot),
@@ -289,7 +291,7 @@ module mar_ni_req_wr #(
       wr_left_reg <= {1'b0, aw_len} + 1'b1;
       wr_size_reg <= aw_size;
       wr_burst_reg <= aw_burst;
-      wr_wrap_reg <= (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, aw_len} + 1'b1) << aw_size) - 1'b1;
+      wr_wrap_reg <= aw_wrap;
       wr_lock_reg <= aw_lock;
       wr_cache_reg <= aw_cache;
       wr_prot_reg <= aw_prot;
