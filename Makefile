@@ -138,7 +138,7 @@ mutants-draw:
 # Synthesis and timing of the router, the interface and the whole mesh
 synth:
 	@SYN_OUT=$(BUILD)/syn/mar_router SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeregfile_32x46" bash syn/synth.sh mar_router rtl/router.f syn/mar_router.sdc
-	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeram7_64x256 fakeram7_256x32" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
+	@SYN_OUT=$(BUILD)/syn/mar_ni SYN_DEFINES="-D MAR_ASAP7_MACROS" SYN_MACROS="fakeram7_64x256 fakeram7_256x32 fakeregfile_32x46" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
 	@SYN_OUT=$(BUILD)/syn/mar_mesh bash syn/mesh.sh rtl/mesh.f $(BUILD)/syn/mar_router $(BUILD)/syn/mar_ni
 
 # Gate-level checks (outside CI): the synthesized router and interface run one top-level
@@ -153,7 +153,7 @@ $(GATE_ROUTER): rtl/router.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rt
 
 $(GATE_NI): rtl/ni.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rtl/ni.f))
 	@SYN_OUT=$(@D) SYN_DEFINES="-D MAR_ASAP7_MACROS -G MESH_X=2 -G MESH_Y=2" \
-	  SYN_MACROS="fakeram7_64x256 fakeram7_256x32" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
+	  SYN_MACROS="fakeram7_64x256 fakeram7_256x32 fakeregfile_32x46" bash syn/synth.sh mar_ni rtl/ni.f syn/mar_ni.sdc
 
 gates: $(GATE_ROUTER) $(GATE_NI)
 	@BUILD=$(BUILD) GATE_ROUTER=$(GATE_ROUTER) GATE_NI=$(GATE_NI) JOBS=$(JOBS) bash dv/gates/run.sh

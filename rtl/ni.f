@@ -5,6 +5,8 @@ rtl/common/mar_sync_cell.v
 rtl/common/mar_rst_sync.v
 rtl/common/mar_ram_sp_model.v
 rtl/common/mar_ram_sp.v
+rtl/common/mar_ram_tp_model.v
+rtl/common/mar_ram_tp.v
 rtl/common/mar_route_set.v
 rtl/cdc/mar_cdc_side.v
 rtl/cdc/mar_cdc_fifo.v

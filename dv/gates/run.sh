@@ -209,7 +209,7 @@ lib_sources+=" $build/lib/mar_ni/mar_ni_gate_lib.sv $build/lib/mar_ni/libmar_ni_
 export TB_TAG=gates TB_SOURCES="$top_sources $sim/mar_router_wrap.v $sim/mar_ni_wrap.v $lib_sources" BUILD="$build_root"
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-14400} TEST_TIMEOUT=${TEST_TIMEOUT:-14400}
 if build_gate_lib mar_router "$sim/fakeregfile_32x46.v" &&
-  build_gate_lib mar_ni "$sim/fakeram7_256x32.v" "$sim/fakeram7_64x256.v"; then
+  build_gate_lib mar_ni "$sim/fakeram7_256x32.v" "$sim/fakeram7_64x256.v" "$sim/fakeregfile_32x46.v"; then
   echo "gates: building the 2x2 gate-level mesh testbench"
   BUILD_ONLY=1 bash "$root/dv/tb/run.sh" gates_burst_kinds
   build_status=$?

@@ -45,6 +45,11 @@ module mar_ni_req_table #(
   localparam ENTRIES = `MAR_OUTSTANDING;
   localparam COUNT_W = `MAR_OST_W + 1;
 
+  // Error log record fields, low to high
+  localparam L_ADDR = 0;
+  localparam L_NODE = L_ADDR + `MAR_ADDR_W;
+  localparam LOG_W = L_NODE + `MAR_NODE_W;
+
   // Outstanding entries
   reg [ENTRIES-1:0] active_reg;
   reg [ENTRIES-1:0] all_issued_reg;
@@ -55,8 +60,11 @@ module mar_ni_req_table #(
   reg [`MAR_RESP_W-1:0] worst_reg[0:ENTRIES-1];
   reg [`MAR_AXI_ID_W-1:0] id_reg[0:ENTRIES-1];
   reg [`MAR_RID_W-1:0] rid_reg[0:ENTRIES-1];
-  reg [`MAR_ADDR_W-1:0] addr_reg[0:ENTRIES-1];
-  reg [`MAR_NODE_W-1:0] node_reg[0:ENTRIES-1];
+
+  // Failed transaction waiting for its log record
+  reg log_valid_reg;
+  reg [`MAR_RESP_W-1:0] log_resp_reg;
+  reg [`MAR_AXI_ID_W-1:0] log_id_reg;
 
   reg [`MAR_OST_W-1:0] free_entry;
   reg entry_free;
@@ -74,6 +82,7 @@ module mar_ni_req_table #(
   wire free_now;
   wire [`MAR_OST_W-1:0] free_index;
   wire [`MAR_RESP_W-1:0] worst_next;
+  wire [LOG_W-1:0] log_record;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire b_ready;
@@ -198,8 +207,6 @@ module mar_ni_req_table #(
       worst_reg[free_entry] <= `MAR_RESP_OKAY;
       id_reg[free_entry] <= admit_id;
       rid_reg[free_entry] <= admit_rid;
-      addr_reg[free_entry] <= admit_addr;
-      node_reg[free_entry] <= admit_node;
     end
     if (land_valid) begin
       worst_reg[land_entry] <= worst_next;
@@ -241,21 +248,48 @@ module mar_ni_req_table #(
     end
   end
 
+  // Keep the address and node of every entry in a register file
+  // They are read only for the error log, so the read is started on every landing and the
+  // record is used a cycle later. An entry lands at the earliest several cycles after its
+  // admission wrote the row, so the read never meets that write.
+  mar_ram_tp #(
+      .DEPTH (ENTRIES),
+      .WIDTH (LOG_W),
+      .ADDR_W(`MAR_OST_W)
+  ) u_log_ram (
+      .clk(clk),
+      .write(admit_valid),
+      .write_addr(free_entry),
+      .write_data({admit_node, admit_addr}),
+      .read(land_valid),
+      .read_addr(land_entry),
+      .read_data(log_record)
+  );
+
   // Log a failed transaction once, on the landing that completes it, with its most severe response
   always @(posedge clk) begin
     if (!rst_n) begin
+      log_valid_reg <= 1'b0;
       err_valid <= 1'b0;
     end else begin
-      err_valid <= land_complete && worst_next[1];
+      log_valid_reg <= land_complete && worst_next[1];
+      err_valid <= log_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (land_complete) begin
-      err_resp <= worst_next;
-      err_addr <= addr_reg[land_entry];
-      err_id   <= id_reg[land_entry];
-      err_node <= node_reg[land_entry];
+      log_resp_reg <= worst_next;
+      log_id_reg   <= id_reg[land_entry];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (log_valid_reg) begin
+      err_resp <= log_resp_reg;
+      err_addr <= log_record[L_ADDR+:`MAR_ADDR_W];
+      err_id   <= log_id_reg;
+      err_node <= log_record[L_NODE+:`MAR_NODE_W];
     end
   end
 
