@@ -72,21 +72,24 @@ module mar_ni_req_accept #(
   localparam S_ADDR = S_LEN + `MAR_LEN_W;
   localparam S_ID = S_ADDR + `MAR_ADDR_W;
   localparam STAGE_W = S_ID + `MAR_AXI_ID_W;
-  localparam STAGE_DEPTH = 2;
-  localparam STAGE_COUNT_W = 2;
+
+  // Staged requests, the older one always at the head
+  reg head_valid_reg;
+  reg [STAGE_W-1:0] head_reg;
+  reg spare_valid_reg;
+  reg [STAGE_W-1:0] spare_reg;
+
+  // Isolation as seen by admission
+  reg isolated_reg;
 
   wire [`MAR_COORD_W-1:0] decode_x;
   wire [`MAR_COORD_W-1:0] decode_y;
   wire [`MAR_NODE_W-1:0] decode_node;
   wire decode_error;
   wire [WINDOW_W-1:0] wrap_mask;
-  wire stage_ready;
-  wire stage_valid;
-  wire [STAGE_W-1:0] stage_data;
-  // The stage needs no count outside the FIFO
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [STAGE_COUNT_W-1:0] stage_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [STAGE_W-1:0] stage_in;
+  wire stage_push;
+  wire stage_pop;
 
   // Decode on acceptance, the map cannot change while a request is staged
   mar_ni_req_decode #(
@@ -115,58 +118,83 @@ module mar_ni_req_accept #(
   assign wrap_mask = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, s_axi_axlen} + 1'b1) << s_axi_axsize) - 1'b1;
 
   // Stage two requests so that one can be accepted while the other is admitted.
-  // READY comes from the registered count only, to keep it off the admission path.
-  assign s_axi_axready = stage_ready && !cfg_pending && !tile_isolated;
+  // READY comes from the registered spare slot only, to keep it off the admission path.
+  assign s_axi_axready = !spare_valid_reg && !cfg_pending && !tile_isolated;
 
-  mar_fifo #(
-      .WIDTH  (STAGE_W),
-      .DEPTH  (STAGE_DEPTH),
-      .COUNT_W(STAGE_COUNT_W)
-  ) u_stage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(s_axi_axvalid && s_axi_axready),
-      .s_ready(stage_ready),
-      .s_data({
-        s_axi_axid,
-        s_axi_axaddr,
-        s_axi_axlen,
-        s_axi_axsize,
-        s_axi_axburst,
-        s_axi_axlock,
-        s_axi_axcache,
-        s_axi_axprot,
-        s_axi_axqos,
-        s_axi_axregion,
-        decode_x,
-        decode_y,
-        decode_node,
-        decode_error,
-        wrap_mask
-      }),
-      .m_valid(stage_valid),
-      .m_ready(m_ready || tile_isolated),
-      .m_data(stage_data),
-      .level(stage_level)
-  );
+  assign stage_in = {
+    s_axi_axid,
+    s_axi_axaddr,
+    s_axi_axlen,
+    s_axi_axsize,
+    s_axi_axburst,
+    s_axi_axlock,
+    s_axi_axcache,
+    s_axi_axprot,
+    s_axi_axqos,
+    s_axi_axregion,
+    decode_x,
+    decode_y,
+    decode_node,
+    decode_error,
+    wrap_mask
+  };
+  assign stage_push = s_axi_axvalid && s_axi_axready;
+  assign stage_pop = head_valid_reg && (m_ready || tile_isolated);
+
+  // Keep the head in one register, so admission reads it without a pointer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg  <= 1'b0;
+      spare_valid_reg <= 1'b0;
+    end else if (stage_pop) begin
+      head_valid_reg  <= spare_valid_reg || stage_push;
+      spare_valid_reg <= 1'b0;
+    end else if (stage_push) begin
+      head_valid_reg  <= 1'b1;
+      spare_valid_reg <= head_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_pop) begin
+      head_reg <= spare_valid_reg ? spare_reg : stage_in;
+    end else if (stage_push && !head_valid_reg) begin
+      head_reg <= stage_in;
+    end
+    if (stage_push && head_valid_reg && !stage_pop) begin
+      spare_reg <= stage_in;
+    end
+  end
+
+  // Register isolation for admission
+  // Admitting a request in the first isolated cycle is the same as admitting it a cycle
+  // before isolation, and its pieces are then dropped. The register keeps the isolation
+  // input off the admission path.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      isolated_reg <= 1'b0;
+    end else begin
+      isolated_reg <= tile_isolated;
+    end
+  end
 
   // Drop staged requests while the tile is isolated
-  assign m_valid = stage_valid && !tile_isolated;
-  assign m_id = stage_data[S_ID+:`MAR_AXI_ID_W];
-  assign m_addr = stage_data[S_ADDR+:`MAR_ADDR_W];
-  assign m_len = stage_data[S_LEN+:`MAR_LEN_W];
-  assign m_size = stage_data[S_SIZE+:`MAR_SIZE_W];
-  assign m_burst = stage_data[S_BURST+:`MAR_BURST_W];
-  assign m_wrap = stage_data[S_WRAP+:WINDOW_W];
-  assign m_lock = stage_data[S_LOCK];
-  assign m_cache = stage_data[S_CACHE+:`MAR_CACHE_W];
-  assign m_prot = stage_data[S_PROT+:`MAR_PROT_W];
-  assign m_qos = stage_data[S_QOS+:`MAR_QOS_W];
-  assign m_region = stage_data[S_REGION+:`MAR_REGION_W];
-  assign m_dst_x = stage_data[S_DST_X+:`MAR_COORD_W];
-  assign m_dst_y = stage_data[S_DST_Y+:`MAR_COORD_W];
-  assign m_node = stage_data[S_NODE+:`MAR_NODE_W];
-  assign m_decerr = stage_data[S_DECERR];
-  assign busy = stage_valid;
+  assign m_valid = head_valid_reg && !isolated_reg;
+  assign m_id = head_reg[S_ID+:`MAR_AXI_ID_W];
+  assign m_addr = head_reg[S_ADDR+:`MAR_ADDR_W];
+  assign m_len = head_reg[S_LEN+:`MAR_LEN_W];
+  assign m_size = head_reg[S_SIZE+:`MAR_SIZE_W];
+  assign m_burst = head_reg[S_BURST+:`MAR_BURST_W];
+  assign m_wrap = head_reg[S_WRAP+:WINDOW_W];
+  assign m_lock = head_reg[S_LOCK];
+  assign m_cache = head_reg[S_CACHE+:`MAR_CACHE_W];
+  assign m_prot = head_reg[S_PROT+:`MAR_PROT_W];
+  assign m_qos = head_reg[S_QOS+:`MAR_QOS_W];
+  assign m_region = head_reg[S_REGION+:`MAR_REGION_W];
+  assign m_dst_x = head_reg[S_DST_X+:`MAR_COORD_W];
+  assign m_dst_y = head_reg[S_DST_Y+:`MAR_COORD_W];
+  assign m_node = head_reg[S_NODE+:`MAR_NODE_W];
+  assign m_decerr = head_reg[S_DECERR];
+  assign busy = head_valid_reg;
 
 endmodule

@@ -219,7 +219,7 @@ module mar_ni_req_rd #(
   end
 
   // Admit a staged request once an entry and a group allow it
-  assign rd_admit = ar_valid && !tile_isolated && rd_admit_allowed && (!rd_active_reg || (rd_send && rd_last_reg));
+  assign rd_admit = ar_valid && rd_admit_allowed && (!rd_active_reg || (rd_send && rd_last_reg));
 
   mar_ni_req_table #(
       .WRITE(0)

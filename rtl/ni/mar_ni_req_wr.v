@@ -232,7 +232,7 @@ module mar_ni_req_wr #(
   end
 
   // Admit a staged request once an entry and a group allow it
-  assign wr_admit = aw_valid && !tile_isolated && wr_admit_allowed && (!wr_active_reg || (piece_ready && wr_last));
+  assign wr_admit = aw_valid && wr_admit_allowed && (!wr_active_reg || (piece_ready && wr_last));
 
   mar_ni_req_table #(
       .WRITE(1)
