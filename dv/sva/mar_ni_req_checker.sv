@@ -57,7 +57,9 @@ module mar_ni_req_checker (
     input logic rd_group_free,
     input logic rd_group_held,
     input logic wr_group_free,
-    input logic wr_group_held
+    input logic wr_group_held,
+    input logic rd_log_collide,
+    input logic wr_log_collide
 );
 
   default clocking cb @(posedge clk);
@@ -160,6 +162,19 @@ module mar_ni_req_checker (
   assert property (wr_group_free |-> wr_group_held)
   else $error("write group count underflow");
 
+  a_admit_after_isolation :
+  assert property (rd_admit || wr_admit |-> !$past(tile_isolated))
+  else $error("request admitted a cycle after isolation was seen");
+
+  // A register-file read of the row written in the same cycle returns the old row
+  a_rd_log_collide :
+  assert property (!rd_log_collide)
+  else $error("read entry record read in the cycle it is written");
+
+  a_wr_log_collide :
+  assert property (!wr_log_collide)
+  else $error("write entry record read in the cycle it is written");
+
   a_b_order_overflow :
   assert property (b_push |-> b_room)
   else $error("B order queue overflow");
@@ -252,5 +267,9 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
                    (u_rd.u_rd_table.u_group.count_reg[u_rd.u_rd_table.retire_rid] != 0)),
     .wr_group_free(u_wr.u_wr_table.free_now),
     .wr_group_held(u_wr.u_wr_table.u_group.valid_reg[u_wr.u_wr_table.retire_rid] &&
-                   (u_wr.u_wr_table.u_group.count_reg[u_wr.u_wr_table.retire_rid] != 0))
+                   (u_wr.u_wr_table.u_group.count_reg[u_wr.u_wr_table.retire_rid] != 0)),
+    .rd_log_collide(u_rd.u_rd_table.admit_valid && u_rd.u_rd_table.land_valid &&
+                    (u_rd.u_rd_table.free_entry == u_rd.u_rd_table.land_entry)),
+    .wr_log_collide(u_wr.u_wr_table.admit_valid && u_wr.u_wr_table.land_valid &&
+                    (u_wr.u_wr_table.free_entry == u_wr.u_wr_table.land_entry))
 );
