@@ -134,6 +134,7 @@ module mar_ni_req_wr #(
   wire [`MAR_LEN_W-1:0] aw_len;
   wire [`MAR_SIZE_W-1:0] aw_size;
   wire [`MAR_BURST_W-1:0] aw_burst;
+  wire [WINDOW_W-1:0] aw_wrap;
   wire aw_lock;
   wire [`MAR_CACHE_W-1:0] aw_cache;
   wire [`MAR_PROT_W-1:0] aw_prot;
@@ -211,6 +212,7 @@ module mar_ni_req_wr #(
       .m_len(aw_len),
       .m_size(aw_size),
       .m_burst(aw_burst),
+      .m_wrap(aw_wrap),
       .m_lock(aw_lock),
       .m_cache(aw_cache),
       .m_prot(aw_prot),
@@ -238,7 +240,7 @@ module mar_ni_req_wr #(
   assign wr_new_lane = lane_heavy[0] ? 1'b1 : (lane_heavy[1] ? 1'b0 : wr_lane_next_reg);
 
   // Admit a staged request once an entry and a group allow it
-  assign wr_admit = aw_valid && !tile_isolated && wr_admit_allowed && (!wr_active_reg || (piece_ready && wr_last));
+  assign wr_admit = aw_valid && wr_admit_allowed && (!wr_active_reg || (piece_ready && wr_last));
 
   mar_ni_req_table #(
       .WRITE(1)
@@ -297,7 +299,7 @@ module mar_ni_req_wr #(
       wr_left_reg <= {1'b0, aw_len} + 1'b1;
       wr_size_reg <= aw_size;
       wr_burst_reg <= aw_burst;
-      wr_wrap_reg <= (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, aw_len} + 1'b1) << aw_size) - 1'b1;
+      wr_wrap_reg <= aw_wrap;
       wr_lock_reg <= aw_lock;
       wr_cache_reg <= aw_cache;
       wr_prot_reg <= aw_prot;
