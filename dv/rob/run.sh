@@ -26,8 +26,6 @@ common=(
   dv/sva/mar_ni_rob_alloc_checker.sv
 )
 request=(
-  rtl/common/mar_ram_tp_model.v
-  rtl/common/mar_ram_tp.v
   rtl/ni/mar_ni_req_decode.v
   rtl/ni/mar_ni_req_accept.v
   rtl/ni/mar_ni_req_split.v
