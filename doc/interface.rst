@@ -865,14 +865,18 @@ Path and lane
 The requester chooses PATH and LANE when a group starts, and it keeps them
 for all packets of the group while the group is in flight.
 
-* In dual-path mode PATH is bit 0 of PKT_NUM of the group's first packet.
+* In dual-path mode PATH is bit 0 of the requester's count of request
+  packets toward the destination (the count that PKT_NUM is taken from)
+  when the group is admitted. A group admitted before an earlier packet
+  toward the same destination has issued therefore takes the same PATH as
+  the group before it.
 * In odd-even and XY mode PATH is 0.
 * In every mode the group takes the request lane with the shorter queue.
   The queue of a lane counts the write data flits buffered for it and the
   flits sent on it that the router has not yet returned as credits. A lane
   is taken as longer when its count exceeds the other's by 4 or more.
-  Otherwise LANE alternates from one group start to the next, with reads
-  and writes alternating separately.
+  Otherwise LANE follows a turn that changes at every group start, whichever
+  rule chose the lane of that start. Reads and writes keep separate turns.
 
 A checker can rely on the packets of one group in flight sharing PATH and
 LANE, and on both lanes being used.
