@@ -15,7 +15,10 @@ review of the congestion report on the mesh links, and rows R6-1 onward
 from a review of the router's flit buffers on register files and of the
 pipelined read issue. Row R7-1 was found later by a top-level test, and
 rows R7-2 onward come from a review of the change it made to the end of a
-tile's isolation. A test name refers to the top-level testbench unless the
+tile's isolation. Rows R8-1 onward come from a review of the transpose
+budget and of the next selection and table changes, and rows R9-1 onward
+from a review of those changes as built. A test name refers to the
+top-level testbench unless the
 router, reorder buffer or clock-crossing testbench is named.
 
 .. list-table::
@@ -247,6 +250,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - Medium
      - The table and the rule name one measure and one comparison. The
        measure is floored at 0, and a threshold of 0 disables fallback.
+       Row R8-4 later changed the trigger and the comparison.
      - Router ``fallback_saturated``, ``fallback_dp``,
        ``fallback_parked`` and ``fallback_parked_other``
    * - R3-5
@@ -362,6 +366,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - The Selection section states that the measure counts free credits in
        the next router's input buffer and in the one after it, because a
        link two hops on saturates before the next buffer fills.
+       Row R8-4 later changed the trigger to the free credits alone.
      - Router ``fallback_remote`` and ``fallback_remote_local``
    * - R5-3
      - The Selection section placed the report of output o on the link that
@@ -525,3 +530,119 @@ router, reorder buffer or clock-crossing testbench is named.
      - Target checker ``a_memory_clear_rises``, top-level
        ``tile_reset_lengths``, ``tile_reset_lengths_slow`` and
        ``tile_reset_lengths_fast``
+   * - R8-1
+     - At (2,2) with north saturated, the tail on VC0 leaves while a head
+       300 cycles old on the south input and one 20 cycles old on the east
+       input both ask for VC0. A round-robin VC allocator gives VC0 to the
+       young head, and the old head's switch grant is thrown away every time
+       a tail leaves.
+     - High
+     - The VC allocator ranks the heads asking for one output VC by the
+       same age key as the switch allocator, QoS bonus included, with round
+       robin only on ties. The RTL already did so, and the plan now says so.
+     - Router ``aging_prio_old``, proof ``vca_fair``
+   * - R8-2
+     - (3,2) sends two nine-flit responses H1 and H2 that must go north at
+       (2,2), then P that goes west. H1's tail leaves (3,2), which
+       reallocates VC0 while six H1 flits still wait in (2,2)'s east input.
+       A rule that only avoids the last free VC sees two free VCs and lets H2
+       take VC1, so both class-1 VCs of that input hold north-bound packets
+       and P waits behind them.
+     - High
+     - A loose class-1 head whose every admissible output at the next
+       router is flagged busy takes an output VC only while the other class-1
+       VC there stays clean (unallocated, all credits back), for at most 64
+       cycles of waiting. The busy flags come from the neighbor on a new
+       reverse wire (Link signals).
+     - Router ``west_bound_passes_north_bound_heads`` and its ``_even``
+       run, router checker ``a_guard_bounded`` and
+       ``a_guard_keeps_clean_vc``
+   * - R8-3
+     - Two Bs of one split write (SLVERR, then OKAY) arrive in consecutive
+       cycles. With the entry's answered count and response in a register
+       file read a cycle late, the second read misses the first write, so
+       the count never completes or the SLVERR is lost. The same holds for
+       the R beats of one burst updating a fill pointer, and for an R beat
+       and a B that want the target's one read port in one cycle.
+     - High
+     - Only fields written once and read by index moved into register
+       files. Counts, fill state and the worst response stay in flops, and
+       the target's read and write tables use separate register files.
+       Checker assertions forbid reading a row in the cycle it is written.
+     - Reorder buffer ``write_slverr_then_okay_back_to_back``,
+       ``write_okay_then_slverr_back_to_back`` and
+       ``burst_beats_back_to_back``, loopback ``split_write_b_back_to_back``,
+       top-level ``split_write_b_back_to_back``,
+       ``split_read_r_back_to_back`` and ``target_r_and_b_same_edge``
+   * - R8-4
+     - With fallback triggered on the signed measure, a threshold of 0 still
+       falls back (a north measure of -4 is below 0). At 10 free credits, 4
+       waiting flits and a threshold of 8 it falls back where the
+       requirements' test (free credits below the threshold) says not.
+     - Medium
+     - Fallback triggers when the preferred output's free credits in the
+       class are below ``THRESH``. The signed measure (free credits less
+       waiting flits, not floored) only judges that the other output is
+       better. The VC rule of R8-2 uses its own fixed test.
+     - Router ``no_fallback_at_threshold_zero``,
+       ``fallback_below_threshold_eight`` and
+       ``fallback_below_threshold_twelve``, top-level
+       ``thresh_zero_no_fallback``
+   * - R8-5
+     - Fallback at (2,y) sends column 2's PATH 0 halves east, onto column
+       3's cut links, which then saturate in their turn. The parity split of
+       strict requests puts the column-2 vertical cut links at 3.94 flits
+       per unit of per-tile rate, so the dual-path bound is 0.254, not the
+       0.267 the plan gave.
+     - High
+     - Budget corrected. The transpose flow model (``make model``) compares
+       selection rules. It finds that no rule that sees only the router's
+       own outputs reaches 0.22 at every tile, one hop of flags from the
+       neighbor reaches about 0.22 with no margin, and congestion along
+       the whole remaining route reaches 0.240.
+     - ``model/transpose_flow.py``, ``make perf`` cut-link table
+   * - R9-2
+     - With the request lanes interleaved, the write data buffer holds 32
+       flits per lane. With the injection link held, 12 writes of 16 beats
+       with distinct IDs put 128 W beats (2 KB) into one tile, while the
+       Limits table gave 1 KB per tile.
+     - Medium
+     - The Limits table gives 1 KB per request lane.
+     - Documentation
+   * - R9-3
+     - Interleaving doubles the request side's strobe flops, look-ahead
+       registers and packet queues. ``mar_ni_req_pack`` grows from 14,213 to
+       26,847 cells and the request side from 53,419 to 67,127, before the
+       outstanding tables moved to register files.
+     - Medium
+     - Not fixed. The write strobes can move into a RAM beside the data
+       banks, which are already read in the fetch cycle. Listed as a known
+       issue.
+     - ``make synth`` cells per unit
+   * - R9-4
+     - The specification gave a new group's PATH as bit 0 of its first
+       packet's PKT_NUM. The RTL takes the parity of the destination's packet
+       count when the group is admitted, and the next group can be admitted
+       before the previous packet toward that destination issues. Four reads
+       with IDs 1 to 4 from (0,0) to tile 7 get PKT_NUM 0 to 3 and PATH 0,
+       0, 1, 0.
+     - Medium
+     - The specification now states the rule the RTL keeps. The split
+       between the two paths is then less even when groups are admitted
+       faster than their packets issue. Listed as a known issue.
+     - Documentation
+   * - R9-5
+     - The Path and lane section still said that LANE alternates between
+       group starts, while the RTL takes the lane with the shorter queue and
+       its turn changes at every group start, whichever rule chose it.
+     - Documentation
+     - The section states both rules as the RTL keeps them.
+     - Top-level ``group_lane_reopen``
+   * - R9-6
+     - Several documents still described the old fallback rule (a measure
+       floored at 0 and compared with ``THRESH``), and the design review had
+       no rows for R8-1 to R8-5.
+     - Documentation
+     - Rows R3-4 and R5-2 point to R8-4, the rows above are added, and the
+       guides describe the trigger on free credits.
+     - Documentation
