@@ -28,20 +28,21 @@ TOP_ni := mar_ni
 
 all: lint elab test
 
-# Run every stage even after a failure, time each one and fail at the end. The test stage
-# runs on coverage builds, so the coverage stage only reads their data. Elab and formal
-# run one job at a time in a second lane beside the others, started first, because the
-# longest proof holds one core for most of the formal stage and would leave the other idle.
+# Run every stage even after a failure, give the wall and CPU time of each one and fail at
+# the end. The test stage runs on coverage builds, so the coverage stage only reads their
+# data. Elab and formal run one job at a time in a second lane beside the others, started
+# first, because the longest proof holds one core for most of the formal stage and would
+# leave the other idle.
 CI_SIDE_STAGES := elab formal
 CI_MAIN_STAGES := $(filter-out $(CI_SIDE_STAGES),$(CI_STAGES))
 
 ci:
 	@run_stage() { \
-	  local stage=$$1 jobs=$$2 start verdict; \
-	  start=$$(date +%s); \
+	  local stage=$$1 jobs=$$2 verdict spent TIMEFORMAT="%R s wall, %U s user, %S s sys"; \
 	  echo "ci: stage $$stage"; \
-	  if $(MAKE) --no-print-directory -j$$jobs $$stage CI_RUN=1 JOBS=$$jobs; then verdict=passed; else verdict=FAILED; fi; \
-	  echo "ci: stage $$stage $$verdict in $$(( $$(date +%s) - start )) s"; \
+	  if spent=$$( { time $(MAKE) --no-print-directory -j$$jobs $$stage CI_RUN=1 JOBS=$$jobs 1>&3 2>&4; } 2>&1 ); \
+	  then verdict=passed; else verdict=FAILED; fi 3>&1 4>&2; \
+	  echo "ci: stage $$stage $$verdict in $$spent"; \
 	  [ $$verdict = passed ]; \
 	}; \
 	rm -f $(BUILD)/ci-side-failed; \
@@ -55,6 +56,8 @@ ci:
 	done; \
 	wait $$side || failed="$$failed side-lane"; \
 	if [ -f $(BUILD)/ci-side-failed ]; then failed="$$failed $$(xargs < $(BUILD)/ci-side-failed)"; fi; \
+	times > $(BUILD)/ci-times; \
+	echo "ci: CPU time of all stages, user and sys: $$(tail -1 $(BUILD)/ci-times)"; \
 	if [ -n "$$failed" ]; then echo "ci: failed stages:$$failed"; exit 1; fi; \
 	echo "ci: every stage passed"
 
