@@ -96,9 +96,54 @@ target_tests=(
   "target_latency_6x6 6 perf_latency"
 )
 
-# Design sources: the shipped file list, or the gate-level sources given in TB_SOURCES
+# Units compiled once into a library of their own, with the checkers bound inside
+# them. Verilator otherwise emits the logic of every instance
+# apart, so a 6x6 build compiled 36 copies of each. A library must not contain a
+# checker that imports the testbench package, because the library keeps its own
+# copy of the package, where the test never sees the counts or errors.
+library_units=(
+  "mar_ni_rob|dv/sva/mar_ni_rob_checker.sv dv/sva/mar_ni_rob_order_checker.sv dv/sva/mar_ni_rob_alloc_checker.sv"
+  "mar_cdc|dv/sva/mar_cdc_checker.sv dv/sva/mar_cdc_fifo_checker.sv"
+  "mar_router|dv/sva/mar_router_checker.sv dv/sva/mar_rt_route_cover_checker.sv dv/sva/mar_rt_in_checker.sv dv/sva/mar_rt_vca_checker.sv dv/sva/mar_rt_swa_checker.sv dv/sva/mar_rt_swa_cover_checker.sv"
+)
+
+# Leave the units out of libraries with TB_LIBRARIES=0, and always in a gate-level build
+use_libraries() {
+  [ -z "${TB_SOURCES:-}" ] && [ "${TB_LIBRARIES:-1}" != 0 ]
+}
+
+library_checkers() {
+  local entry
+  use_libraries || return 0
+  for entry in "${library_units[@]}"; do
+    echo "${entry##*|}"
+  done | tr '\n' ' '
+}
+
+# Design sources of one mesh size: the shipped file list with the library units
+# left out, or the gate-level sources given in TB_SOURCES
 rtl_sources() {
-  echo "${TB_SOURCES:--f $root/rtl/mesh.f}"
+  local size=$1
+  local entry module file
+  local -a skipped=()
+  if [ -n "${TB_SOURCES:-}" ]; then
+    echo "$TB_SOURCES"
+    return
+  fi
+  if ! use_libraries; then
+    echo "-f rtl/mesh.f"
+    return
+  fi
+  for entry in "${library_units[@]}"; do
+    skipped+=("${entry%%|*}.v")
+  done
+  while read -r file; do
+    [[ " ${skipped[*]} " == *" $(basename "$file") "* ]] || echo "$file"
+  done < <(grep -v -e '^#' -e '^$' "$root/rtl/mesh.f")
+  for entry in "${library_units[@]}"; do
+    module=${entry%%|*}
+    echo "$(library_folder "$size")/$module/${module}_shim.sv $(library_folder "$size")/$module/lib${module}_lib.a"
+  done
 }
 
 # Probes bound inside the interface, which a gate-level build leaves out
@@ -110,8 +155,11 @@ internal_probes() {
 # Unit checkers carry their own bind statements. A gate-level build leaves them
 # out because they reach inside the blocks; the port-level binds stay.
 unit_checkers() {
+  local checker
   [ -n "${TB_SOURCES:-}" ] && return
-  (cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker | tr '\n' ' ')
+  for checker in $(cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker); do
+    [[ " $(library_checkers) " == *" $checker "* ]] || echo -n "$checker "
+  done
 }
 
 # Split the generated C++ into files of about 40,000 statements so they compile
@@ -148,6 +196,70 @@ build_dir() {
   echo "$build/mesh$1${TB_TAG:+-$TB_TAG}"
 }
 
+# Libraries do not depend on the mesh size, so the sizes built with the same options share them
+library_folder() {
+  if [[ "$(build_options "$1")" == *--coverage* ]]; then
+    echo "$build/lib-coverage"
+  else
+    echo "$build/lib"
+  fi
+}
+
+# Compile one unit with its checkers into a library, and give the library's
+# wrapper the unit's name. The library holds the default parameters, so an instance
+# that sets one fails to build.
+build_library() {
+  local size=$1 entry=$2
+  local module=${entry%%|*}
+  local checkers=${entry#*|}
+  local dir
+  dir=$(library_folder "$size")/$module
+  echo "tbv: compiling $module into a library in $dir"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  # shellcheck disable=SC2046,SC2086
+  (cd "$root" && timed timeout "${BUILD_TIMEOUT:-3600}" verilator --cc --build --lib-create "${module}_lib" --assert \
+    -j "$jobs" "${build_flags[@]}" -MAKEFLAGS "$make_flags" \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+    -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD $(build_options "$size") \
+    -f rtl/mesh.f $checkers --top-module "$module" -Mdir "$dir") > "$dir.log" 2>&1
+  local status=$?
+  if [ $status -ne 0 ]; then
+    grep -E '%Error' "$dir.log" | head -20
+    echo "tbv: library of $module failed (log in $dir.log)"
+    return $status
+  fi
+  sed "s/^module ${module}_lib (\$/module $module (/" "$dir/${module}_lib.sv" > "$dir/${module}_shim.sv"
+  if ! grep -q "^module $module ($" "$dir/${module}_shim.sv"; then
+    echo "tbv: could not give the $module library its unit name"
+    return 1
+  fi
+  echo "tbv: compiled the $module library ($(tail -1 "$dir.log"))"
+}
+
+# Build the libraries of one size side by side, each with the job count of the mesh build
+build_libraries() {
+  local size=$1
+  local entry
+  local status=0
+  local -a pids=()
+  use_libraries || return 0
+  for entry in "${library_units[@]}"; do
+    build_library "$size" "$entry" &
+    pids+=($!)
+  done
+  for entry in "${pids[@]}"; do
+    wait "$entry" || status=1
+  done
+  return $status
+}
+
+# Append the wall and CPU time of a command, its children included, to its output
+timed() {
+  local TIMEFORMAT="%R s wall, %U s user, %S s sys"
+  time "$@"
+}
+
 build_mesh() {
   local size=$1
   local dir
@@ -157,16 +269,23 @@ build_mesh() {
     echo "tbv: using the existing ${size}x${size} testbench in $dir"
     return 0
   fi
+  if [ -z "${libraries_built[$(library_folder "$size")]:-}" ]; then
+    build_libraries "$size" || {
+      echo "tbv: build of the ${size}x${size} testbench failed, since a library did not build"
+      return 1
+    }
+    libraries_built[$(library_folder "$size")]=1
+  fi
   echo "tbv: building the ${size}x${size} testbench in $dir"
   started=$(date +%s)
   # shellcheck disable=SC2046,SC2086
-  (cd "$root" && timeout "${BUILD_TIMEOUT:-3600}" verilator --binary --timing --assert -j "$jobs" \
+  (cd "$root" && timed timeout "${BUILD_TIMEOUT:-3600}" verilator --binary --timing --assert -j "$jobs" \
     "${build_flags[@]}" -MAKEFLAGS "$make_flags" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD $(build_options "$size") \
     +incdir+rtl/include -GMESH_X="$size" -GMESH_Y="$size" \
     --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
-    $(rtl_sources) \
+    $(rtl_sources "$size") \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
     dv/tb/mar_perf_probe.sv $(internal_probes) \
@@ -177,12 +296,13 @@ build_mesh() {
     grep -E '%Error' "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" | head -20
     echo "tbv: build of the ${size}x${size} testbench failed (log in $build/logs/build$size${TB_TAG:+-$TB_TAG}.log)"
   else
-    echo "tbv: built the ${size}x${size} testbench in $(( $(date +%s) - started )) s"
+    echo "tbv: built the ${size}x${size} testbench in $(( $(date +%s) - started )) s ($(tail -1 "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log"))"
   fi
   return $status
 }
 
 declare -A built
+declare -A libraries_built
 
 # Run one test and write its summary, ending with the verdict line
 run_one() {
