@@ -301,7 +301,6 @@ build_mesh() {
   return $status
 }
 
-declare -A built
 declare -A libraries_built
 
 # Run one test and write its summary, ending with the verdict line
@@ -364,22 +363,51 @@ case "${1:-quick}" in
     ;;
 esac
 
-# Build each mesh size once
+# Build each mesh size once, in the order the tests need them, and start the
+# tests of a size while the next one builds. Each build leaves its status in a file.
+sizes=()
 for entry in "${selected[@]}"; do
   read -r name size _ <<< "$entry"
-  if [ -z "${built[$size]:-}" ]; then
-    if build_mesh "$size"; then built[$size]=ok; else built[$size]=bad; fi
-  fi
+  [[ " ${sizes[*]} " == *" $size "* ]] || sizes+=("$size")
 done
+status_file() {
+  echo "$build/logs/build$1${TB_TAG:+-$TB_TAG}.status"
+}
+for size in "${sizes[@]}"; do
+  rm -f "$(status_file "$size")"
+done
+(
+  for size in "${sizes[@]}"; do
+    build_mesh "$size"
+    echo $? > "$(status_file "$size")"
+  done
+) &
+builder=$!
 
-# Stop here when only the build was asked for
-[ -n "${BUILD_ONLY:-}" ] && { [[ " ${built[*]} " != *" bad "* ]]; exit $?; }
+# Stop after the builds when only they were asked for
+if [ -n "${BUILD_ONLY:-}" ]; then
+  wait $builder
+  for size in "${sizes[@]}"; do
+    [ "$(cat "$(status_file "$size")" 2> /dev/null)" = 0 ] || exit 1
+  done
+  exit 0
+fi
+
+running_tests() {
+  local count=0 pid
+  for pid in $(jobs -pr); do
+    [ "$pid" != "$builder" ] && count=$((count + 1))
+  done
+  echo $count
+}
 
 # Run the tests, two at a time by default
-running=0
 for entry in "${selected[@]}"; do
   read -r name size _ <<< "$entry"
-  if [ "${built[$size]}" != ok ]; then
+  while [ ! -f "$(status_file "$size")" ] && kill -0 $builder 2> /dev/null; do
+    sleep 2
+  done
+  if [ "$(cat "$(status_file "$size")" 2> /dev/null)" != 0 ]; then
     echo "FAIL $name: the ${size}x${size} testbench did not build" > "$build/logs/$name$log_suffix.summary"
     continue
   fi
@@ -387,11 +415,9 @@ for entry in "${selected[@]}"; do
   echo "tbv: starting $name"
   # shellcheck disable=SC2086
   run_one $entry &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  while [ "$(running_tests)" -ge "$jobs" ]; do
+    sleep 1
+  done
 done
 wait
 
