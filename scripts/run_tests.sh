@@ -23,7 +23,8 @@ case "$set_name" in
     suites=("top|bash dv/tb/run.sh test")
     ;;
   perf)
-    suites=("perf|env TEST_TIMEOUT=${TEST_TIMEOUT:-5400} bash dv/tb/run.sh perf")
+    # Build the units into the mesh, so that the probes inside the reorder buffer and router sample
+    suites=("perf|env TB_LIBRARIES=0 TB_TAG=flat TEST_TIMEOUT=${TEST_TIMEOUT:-5400} bash dv/tb/run.sh perf")
     ;;
   *)
     echo "unknown test set: $set_name" >&2

@@ -24,6 +24,8 @@ class mar_perf;
 
   // Hold each reorder buffer's own count of slots held, from the interface probe
   static int rob_used[64];
+  static bit rob_sampled = 0;
+  static bit alloc_sampled = 0;
 
   // Count write path stalls per node, in mesh cycles
   typedef enum int {

@@ -321,8 +321,12 @@ class mar_perf_report;
       if (rob_reserved_max[tile] > worst_rob) worst_rob = rob_reserved_max[tile];
       if (rob_estimate_max[tile] > worst_estimate) worst_estimate = rob_estimate_max[tile];
     end
-    line($sformatf("peak reads in flight %0.0f of 32, peak ROB reservation %0.0f of 128 slots (%0.0f by the link estimate)",
-                   worst_inflight, worst_rob, worst_estimate));
+    if (mar_perf::rob_sampled)
+      line($sformatf("peak reads in flight %0.0f of 32, peak ROB reservation %0.0f of 128 slots (%0.0f by the link estimate)",
+                     worst_inflight, worst_rob, worst_estimate));
+    else
+      line($sformatf("peak reads in flight %0.0f of 32, ROB reservation not sampled in a build with the reorder buffer in a library (TB_LIBRARIES=0 samples it), %0.0f of 128 slots by the link estimate",
+                     worst_inflight, worst_estimate));
   endfunction
 
   // Print ejection use and waits of one class per target
@@ -431,6 +435,10 @@ class mar_perf_report;
   // Print the switch allocator's missed matches and the cost of pinning a group to one lane
   function void alloc_lines();
     longint total[mar_perf::ALLOC_COUNTS];
+    if (!mar_perf::alloc_sampled) begin
+      line("switch allocation and lane pinning not sampled in a build with the router in a library (TB_LIBRARIES=0 samples them)");
+      return;
+    end
     for (int tile = 0; tile < nodes; tile++)
       foreach (total[index]) total[index] += mar_perf::alloc_count[tile][index];
     line($sformatf("switch allocation, all routers: an input had a VC with a flit, a credit and its VC in %0.3f of input cycles, and sent nothing although that VC's output was idle in %0.3f of input cycles (%0.3f of those ready)",

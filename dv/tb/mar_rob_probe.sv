@@ -13,6 +13,7 @@ module mar_rob_probe (
 
   always @(posedge clk) begin
     mar_perf::rob_used[int'(node_y)*mar_probe::mesh_x+int'(node_x)] = rst_n ? int'(used) : 0;
+    mar_perf::rob_sampled = 1;
   end
 
 endmodule
