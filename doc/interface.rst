@@ -241,8 +241,8 @@ flit_tail     1      Last flit of a packet
 flit_data     288    Flit payload
 credit_valid  1      Reverse wire, one credit returned
 credit_vc     2      VC of the returned credit
-congestion    4      Reverse wire, class-1 room report of the receiver (mesh
-                     links only)
+congestion    4      Reverse wire, class-1 report of the receiver (mesh links
+                     only)
 ============  =====  ==========================================================
 
 Each receiver of a link, whether a router input or the interface, has four
@@ -253,10 +253,10 @@ never sent without a credit. On each link and VC, the flits sent minus the
 credits returned must stay between 0 and 6, and each flit that enters a
 router must leave it once, without loss or duplication.
 
-The injection and ejection links carry no ``congestion`` wire. On a mesh
-link, the receiving router drives ``congestion`` with the class-1 room of
-its output straight ahead, in the direction the link travels (see
-`Selection`_), and 12 while it is in reset. The report covers class 1 only,
+The injection and ejection links carry no ``congestion`` wire.
+On a mesh link, the receiving router drives ``congestion`` with the class-1
+local measure, floored at 0, of its output straight ahead, in the direction
+the link travels (see `Selection`_), and 12 while it is in reset. The report covers class 1 only,
 because every class-0 packet is strict and no choice reads it. An output at
 the mesh edge has no neighbor, and the router reads the ``congestion`` input
 of that output as 12. The report that a router sends for its own edge output
@@ -450,7 +450,8 @@ group's responses.
    * - Dual-path (2)
      - Preferred axis of PATH at every hop
      - Preferred axis, or the other output when the preferred output's
-       measure is below ``THRESH`` and the other output's measure is larger
+       free credits are below ``THRESH`` and the other output's measure is
+       larger
 
 Admissible set
 --------------
@@ -489,54 +490,57 @@ When it has two, one is on the Y axis (north or south) and one on the X axis
 
 * A strict packet always takes its preferred axis (Y for PATH 0, X for
   PATH 1), with no fallback.
-* A loose packet in dual-path mode takes its preferred axis, unless that
-  output is congested and the other output has the larger congestion
-  measure. It then takes the other output.
+* A loose packet in dual-path mode takes its preferred axis, unless the free
+  credits of that output in the packet's class are below ``THRESH`` of the
+  router's node and the other output has the larger congestion measure. It
+  then takes the other output. A threshold of 0 therefore disables fallback.
 * A loose packet in odd-even mode takes the output with the larger
-  congestion measure, and the Y output on a tie.
+  congestion measure, and the Y output on a tie. ``THRESH`` is not used.
 
 The rule applies at each router, including the source router.
 
-The congestion measure counts free credits downstream, in the next
-router's input buffer and in the buffer one router further on. It looks two
-hops ahead because a link two hops on saturates, and stalls the packets
-behind it, before the next router's buffer fills. A loose packet can
-therefore leave an axis before it reaches a saturated link. The measure is
-counted per output o and class c.
+The free credits of output o in class c are the credits held for the two
+class-c VCs at o, from 0 to 12. A link that is busy every cycle and drains
+freely keeps about seven of them, so a threshold of 8 catches it. The
+congestion measure of o is signed and counts further ahead.
 
-* The room of o is the number of free credits of the two class-c VCs at o
-  (0 to 12), minus the class-c flits in this router's input buffers whose
-  packet is already allocated to o, floored at 0.
+* The local measure of o is the free credits of o less the class-c flits in
+  this router's input buffers whose packet is already allocated to o. It is
+  not floored, so it runs from -12 to 12, and an output with more flits
+  waiting than free credits reads below 0.
 * The report of o is the ``congestion`` wire that returns on the link
   leaving through o, driven by the neighbor at the far end of o. That
-  neighbor sends the class-1 room, by its own count, of its output that
-  continues in the same direction, registered one cycle after it counts it.
-  A router east of the node, for example, reports the room of its own east
-  output.
-* For class 1, the measure of o is the smaller of the room and the report
-  when the packet has at least two hops left on the axis of o (dy for the Y
-  output, dx for the X output), and the room alone otherwise. With one hop
-  left on that axis, the packet turns or leaves at the neighbor and never
-  uses the link that the report describes. For class 0, the measure is the
-  room.
+  neighbor sends the class-1 local measure, by its own count and floored at
+  0, of its output that continues in the same direction, registered one
+  cycle after it counts it. A router east of the node, for example, reports
+  on its own east output.
+* For class 1, the measure of o is the smaller of the local measure and the
+  report when the packet has at least two hops left on the axis of o (dy for
+  the Y output, dx for the X output), and the local measure alone otherwise.
+  With one hop left on that axis, the packet turns or leaves at the neighbor
+  and never uses the link that the report describes. For class 0, the
+  measure is the local measure.
 
-Output o is congested for a packet when its measure is below ``THRESH`` of
-the router's node. A threshold of 0 therefore disables fallback. The router
-registers the congested flags and the comparison one cycle ahead for every
-pair of outputs, both with and without each report, and each head picks its
-variant by its hops left. A choice can therefore lag the credits by a cycle
-and the neighbor's count by two.
+The report alone never triggers a fallback, because the trigger reads only
+the free credits of the preferred output. It can keep a packet from falling
+back onto an output whose next link is saturated. The router registers the
+trigger and the comparison one cycle ahead for every pair of outputs, both
+with and without each report, and each head picks its variant by its hops
+left. A choice can therefore lag the credits by a cycle and the neighbor's
+count by two.
 
 For example, take a loose dual-path read response with PATH 0 at node
 (2,1), from source (2,1) to destination (3,4), at a router whose ``THRESH``
-is 6. Its set holds north and east. North has a room of 3 and a report of
-12, and the packet has 3 hops left on Y, so the Y measure is 3 and north is
-congested. East has a room of 12 and a report of 2, because the east output
-of (3,1) carries eastbound traffic. The packet has 1 hop left on X and will
-turn north at (3,1), so the report is not used and the X measure is 12. The
-packet falls back to east. Were the destination (4,4), with 2 hops left on
-X, the X measure would be 2 and the packet would stay on north. A strict
-packet in either case stays on north.
+is 6. Its set holds north and east. North has 4 free credits with one flit
+allocated to it and waiting, and a report of 12, so its measure is 3 and
+the trigger holds because 4 is below 6. East has 12 free credits and a
+report of 2, because the east output of (3,1) carries eastbound traffic.
+The packet has 1 hop left on X and will turn north at (3,1), so the report
+is not used and the X measure is 12. The packet falls back to east. Were
+the destination (4,4), with 2 hops left on X, the X measure would be 2 and
+the packet would stay on north. Had north 6 free credits and six flits
+waiting, its measure would be 0 but the packet would stay on north, because
+6 is not below the threshold. A strict packet in every case stays on north.
 
 Because that timing cannot be seen at the ports, a checker must accept any
 loose choice within the admissible set. What it can always check is:

@@ -418,7 +418,7 @@ class mar_router_tests;
     bit [`MAR_SET_W-1:0] set;
     mar_packet packet;
     mar_packet streams[$];
-    int thresholds[3] = '{6, 2, 0};
+    int thresholds[3] = '{12, 8, 0};
 
     descriptor = two_way(KIND_DP_LOOSE);
     if (descriptor < 0) begin
@@ -440,6 +440,9 @@ class mar_router_tests;
     foreach (thresholds[t]) begin
       env.set_threshold(thresholds[t]);
 
+      // Return credits as late as a neighbor router does, which leaves about seven free
+      env.sinks[y_port].min_delay = 3;
+
       // Keep the Y output busy from two inputs on both lanes, every credit returned at once
       streams.delete();
       for (int k = 0; k < 40; k++)
@@ -452,8 +455,8 @@ class mar_router_tests;
         end
       env.run(60);
 
-      // Loose heads on path 0 take X while the measure of Y is below the threshold, and
-      // at threshold 0 they stay on Y. Strict heads on path 0 always stay on Y.
+      // A busy Y output keeps about seven credits free, so loose heads on path 0 take X from
+      // a threshold of 8, and at threshold 0 they stay on Y. Strict heads always stay on Y.
       for (int n = 0; n < 4; n++) begin
         packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, n % 2,
                                `MAR_PKT_FLITS, 0);
@@ -557,9 +560,9 @@ class mar_router_tests;
     env.run(10);
   endtask
 
-  // One selection case against the neighbors' reports, with every local credit free
-  task remote_case(int kind, int descriptor, bit path, int threshold, int remote_y, int remote_x,
-                   bit expect_y);
+  // One selection case against the neighbors' reports and the credits held at each output
+  task remote_case(int kind, int descriptor, bit path, int threshold, int held_y, int held_x,
+                   int remote_y, int remote_x, bit expect_y);
     mar_packet packet;
     bit [`MAR_SET_W-1:0] set;
     int y_port;
@@ -576,6 +579,8 @@ class mar_router_tests;
 
     // Report a saturated link beyond a neighbor while its own buffer stays empty
     env.set_threshold(threshold);
+    if (held_y > 0) hold_credits(y_port, held_y);
+    if (held_x > 0) hold_credits(x_port, held_x);
     env.sinks[y_port].report = remote_y;
     env.sinks[x_port].report = remote_x;
     env.run(4);
@@ -583,9 +588,10 @@ class mar_router_tests;
     packet.expect_port = expect_y ? y_port : x_port;
     env.send(packet);
     env.wait_flits(packet, 1, "remote selection");
-    mar_log::info($sformatf("remote: mode %0d %s path %0d threshold %0d, reports %0d on Y, %0d on X, took %0s",
+    mar_log::info($sformatf("remote: mode %0d %s path %0d threshold %0d, free %0d and report %0d on Y, free %0d and report %0d on X, took %0s",
                             packet.mode, packet.strict ? "strict" : "loose", path, threshold,
-                            remote_y, remote_x, (packet.out_port == y_port) ? "Y" : "X"));
+                            2 * `MAR_VC_DEPTH - held_y, remote_y, 2 * `MAR_VC_DEPTH - held_x,
+                            remote_x, (packet.out_port == y_port) ? "Y" : "X"));
     release_all();
     env.drain("remote selection");
     env.run(10);
@@ -606,30 +612,32 @@ class mar_router_tests;
       return;
     end
 
-    // Loose dual-path heads
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 5, 12, 0);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 6, 12, 1);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 2, 2, 1);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 2, 1, 1);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 0, 3, 0);
-    remote_case(KIND_DP_LOOSE, loose, 1, 6, 12, 3, 1);
-    remote_case(KIND_DP_LOOSE, loose, 1, 6, 12, 7, 0);
-    remote_case(KIND_DP_LOOSE, loose, 0, 12, 11, 12, 0);
+    // Loose dual-path heads: the free credits trigger, the reports only judge the other side
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 7, 0, 12, 12, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 7, 0, 12, 4, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 7, 0, 2, 4, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 0, 0, 0, 12, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 6, 0, 0, 12, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 6, 0, 7, 12, 3, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 6, 0, 7, 5, 12, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 12, 1, 0, 12, 12, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 12, 0, 0, 0, 12, 1);
 
     // Threshold 0 never falls back
-    remote_case(KIND_DP_LOOSE, loose, 0, 0, 0, 12, 1);
-    remote_case(KIND_DP_LOOSE, loose, 1, 0, 12, 0, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 0, 11, 0, 0, 12, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 0, 0, 11, 12, 0, 0);
 
     // Strict heads never fall back
-    remote_case(KIND_DP_STRICT0, strict0, 0, 6, 0, 12, 1);
-    remote_case(KIND_DP_STRICT0, strict0, 0, 12, 0, 12, 1);
-    remote_case(KIND_DP_STRICT1, strict1, 1, 6, 12, 0, 0);
-    remote_case(KIND_DP_STRICT1, strict1, 1, 12, 12, 0, 0);
+    remote_case(KIND_DP_STRICT0, strict0, 0, 6, 10, 0, 0, 12, 1);
+    remote_case(KIND_DP_STRICT0, strict0, 0, 12, 10, 0, 0, 12, 1);
+    remote_case(KIND_DP_STRICT1, strict1, 1, 6, 0, 10, 12, 0, 0);
+    remote_case(KIND_DP_STRICT1, strict1, 1, 12, 0, 10, 12, 0, 0);
 
     // Loose odd-even heads take the larger measure
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 3, 12, 0);
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 12, 3, 1);
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 4, 4, 1);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 0, 0, 3, 12, 0);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 0, 0, 12, 3, 1);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 0, 0, 4, 4, 1);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 3, 0, 12, 12, 0);
   endtask
 
   // The local room and the report combine by taking the smaller
@@ -672,8 +680,8 @@ class mar_router_tests;
   endtask
 
   // One case against local room and reports, logging the hops left on each axis
-  task straight_case(int descriptor, bit path, int held_y, int report_y, int report_x,
-                     bit expect_y);
+  task straight_case(int descriptor, bit path, int held_y, int held_x, int report_y,
+                     int report_x, bit expect_y);
     mar_packet packet;
     bit [`MAR_SET_W-1:0] set;
     int y_port;
@@ -691,6 +699,7 @@ class mar_router_tests;
     // Settle the room and the reports before the head arrives
     env.set_threshold(6);
     if (held_y > 0) hold_credits(y_port, held_y);
+    if (held_x > 0) hold_credits(x_port, held_x);
     env.sinks[y_port].report = report_y;
     env.sinks[x_port].report = report_x;
     env.run(10);
@@ -698,9 +707,10 @@ class mar_router_tests;
     packet.expect_port = expect_y ? y_port : x_port;
     env.send(packet);
     env.wait_flits(packet, 1, "straight selection");
-    mar_log::info($sformatf("straight: to (%0d,%0d) path %0d, room %0d and report %0d on Y, report %0d on X, took %0s",
+    mar_log::info($sformatf("straight: to (%0d,%0d) path %0d, free %0d and report %0d on Y, free %0d and report %0d on X, took %0s",
                             packet.dst_x, packet.dst_y, path, 2 * `MAR_VC_DEPTH - held_y, report_y,
-                            report_x, (packet.out_port == y_port) ? "Y" : "X"));
+                            2 * `MAR_VC_DEPTH - held_x, report_x,
+                            (packet.out_port == y_port) ? "Y" : "X"));
     release_all();
     env.drain("straight selection");
     env.run(10);
@@ -719,21 +729,21 @@ class mar_router_tests;
       return;
     end
 
-    // Preferred Y: a report of 0 moves the head only when it goes on north or south
-    straight_case(y_turn, 0, 0, 0, 12, 1);
-    straight_case(both_straight, 0, 0, 0, 12, 0);
+    // Preferred Y with 5 free credits: a report of 0 on Y counts only when the head goes on
+    straight_case(y_turn, 0, 7, 0, 0, 3, 1);
+    straight_case(both_straight, 0, 7, 0, 0, 3, 0);
 
     // Preferred X: the same on east or west
-    straight_case(x_turn, 1, 0, 12, 0, 0);
-    straight_case(both_straight, 1, 0, 12, 0, 1);
+    straight_case(x_turn, 1, 0, 7, 3, 0, 0);
+    straight_case(both_straight, 1, 0, 7, 3, 0, 1);
 
-    // Other axis: room 3 on Y against a report of 2 on X
-    straight_case(x_turn, 0, 9, 12, 2, 0);
-    straight_case(both_straight, 0, 9, 12, 2, 1);
+    // Other axis: 3 free credits on Y against a report of 2 on X
+    straight_case(x_turn, 0, 9, 0, 12, 2, 0);
+    straight_case(both_straight, 0, 9, 0, 12, 2, 1);
 
-    // Other axis: a report of 3 on X against a report of 2 on Y
-    straight_case(y_turn, 1, 0, 2, 3, 1);
-    straight_case(both_straight, 1, 0, 2, 3, 0);
+    // Other axis: 5 free credits and a report of 3 on X against a report of 2 on Y
+    straight_case(y_turn, 1, 0, 7, 2, 3, 1);
+    straight_case(both_straight, 1, 0, 7, 2, 3, 0);
   endtask
 
   // The report on each input is the room of the output straight ahead, a cycle later
@@ -844,6 +854,68 @@ class mar_router_tests;
     selection_case(KIND_DP_LOOSE, descriptor, 1, 3, 11, 10, 0);
   endtask
 
+  // Free credits against one threshold: 0 never falls back, 8 catches a busy link, 12 any load
+  task fallback_threshold(int threshold);
+    int descriptor;
+    int straight;
+    int y_port;
+    int x_port;
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+
+    descriptor = two_way(KIND_DP_LOOSE);
+    straight = two_way_hops(KIND_DP_LOOSE, 2, 2);
+    if (descriptor < 0 || straight < 0) begin
+      mar_log::error("fallback_threshold: no two-way route from this node");
+      return;
+    end
+    packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 0, 0, 0);
+    set = mar_route_model::admissible(packet.mode, env.node_x, env.node_y, packet.src_x,
+                                      packet.dst_x, packet.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+    mar_log::info($sformatf("fallback_threshold: threshold %0d, Y is port %0d, X is port %0d",
+                            threshold, y_port, x_port));
+
+    case (threshold)
+      0: begin
+        // One credit left and flits parked on the preferred output still keep the head there
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 0, 11, 0, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 0, 0, 11, 0);
+        remote_case(KIND_DP_LOOSE, straight, 0, 0, 11, 0, 0, 12, 1);
+        parked_case("threshold 0 parked on Y", descriptor, 0, 0, 0, 0, y_port, 6, 0, 1);
+        parked_case("threshold 0 parked on X", descriptor, 1, 0, 0, 0, x_port, 6, 0, 0);
+      end
+      8: begin
+        // Seven free credits fall back to a better output, eight stay
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 5, 0, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 4, 0, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 5, 6, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 8, 0, 4, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 8, 4, 5, 1);
+
+        // Nine free credits stay even when the measure beyond reads 0
+        remote_case(KIND_DP_LOOSE, straight, 0, 8, 3, 0, 0, 12, 1);
+        remote_case(KIND_DP_LOOSE, straight, 1, 8, 0, 3, 12, 0, 0);
+
+        // Six free credits with six parked flits fall back to an output with room
+        parked_case("threshold 8 parked on Y", descriptor, 0, 8, 0, 8, y_port, 6, 0, 0);
+        parked_case("threshold 8 parked on X", descriptor, 1, 8, 8, 0, x_port, 6, 0, 1);
+      end
+      12: begin
+        // Any credit in use triggers, and only a better output takes the head
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 1, 0, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 1, 1, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 0, 0, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 12, 2, 1, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 12, 0, 1, 1);
+        parked_case("threshold 12 parked on Y", descriptor, 0, 12, 0, 8, y_port, 2, 0, 1);
+        parked_case("threshold 12 parked on Y low", descriptor, 0, 12, 0, 7, y_port, 2, 0, 0);
+      end
+      default: mar_log::error($sformatf("fallback_threshold: no cases for threshold %0d", threshold));
+    endcase
+  endtask
+
   // Flits parked in the router count against their output
   task fallback_parked();
     mar_packet packet;
@@ -895,8 +967,8 @@ class mar_router_tests;
       mar_log::error($sformatf("fallback_parked: %0d flits parked, %0d left", parked.flits_sent,
                                parked.flits_seen));
 
-    // Six free credits less six parked flits leave no room on Y
-    env.set_threshold(6);
+    // Six free credits are below the threshold, and less six parked flits they leave nothing
+    env.set_threshold(8);
     env.run(5);
     packet.expect_port = x_port;
     env.send(packet);
@@ -1039,22 +1111,22 @@ class mar_router_tests;
                             y_port, x_port, other_port));
 
     // Check that the parking is seen on its own output
-    parked_case("parked on Y", descriptor, 0, 4, 0, 0, y_port, 3, 0, 0);
+    parked_case("parked on Y", descriptor, 0, 8, 0, 0, y_port, 3, 0, 0);
 
-    // Flits allocated to X leave the room on Y alone
-    parked_case("parked on X", descriptor, 0, 4, 7, 0, x_port, 3, 0, 1);
-    parked_case("parked on X low", descriptor, 0, 2, 9, 0, x_port, 2, 0, 1);
+    // Flits allocated to X count against X
+    parked_case("parked on X", descriptor, 0, 8, 7, 0, x_port, 3, 0, 1);
+    parked_case("parked on X low", descriptor, 0, 4, 9, 0, x_port, 2, 0, 0);
 
-    // Flits allocated to Y leave the room on X alone
-    parked_case("parked on Y path 1", descriptor, 1, 4, 0, 7, y_port, 3, 0, 0);
+    // Flits allocated to Y count against Y
+    parked_case("parked on Y path 1", descriptor, 1, 8, 0, 7, y_port, 3, 0, 0);
 
     // Flits for a third output, allocated or waiting, count against neither
-    parked_case("parked elsewhere", descriptor, 0, 7, 4, 0, other_port, 2, 2, 1);
-    parked_case("parked elsewhere path 1", descriptor, 1, 7, 0, 4, other_port, 2, 2, 0);
+    parked_case("parked elsewhere", descriptor, 0, 9, 4, 5, other_port, 2, 2, 1);
+    parked_case("parked elsewhere path 1", descriptor, 1, 9, 5, 4, other_port, 2, 2, 0);
 
     // Flits waiting for the X lane count against nothing
-    parked_case("waiting on X", descriptor, 1, 3, 0, 0, x_port, 2, 3, 0);
-    parked_case("waiting on Y", descriptor, 0, 3, 0, 0, y_port, 2, 3, 1);
+    parked_case("waiting on X", descriptor, 1, 8, 8, 0, x_port, 2, 3, 0);
+    parked_case("waiting on Y", descriptor, 0, 8, 0, 8, y_port, 2, 3, 1);
   endtask
 
   // Odd-even loose: more room wins, Y on a tie
@@ -1239,6 +1311,7 @@ class mar_router_tests;
     int seed;
     int packets;
     int max_idle;
+    int threshold;
 
     // Read the test selection
     name = "random";
@@ -1255,6 +1328,8 @@ class mar_router_tests;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("PACKETS=%d", packets));
     void'($value$plusargs("MAX_IDLE=%d", max_idle));
+    threshold = 6;
+    void'($value$plusargs("THRESH=%d", threshold));
     void'($value$plusargs("PRIO_BONUS=%d", prio_bonus));
     void'($value$plusargs("SHARE_TOLERANCE=%d", share_tolerance_percent));
     test_name = $sformatf("%s node (%0d,%0d) seed %0d", name, x, y, seed);
@@ -1275,6 +1350,7 @@ class mar_router_tests;
       "local_injection": local_injection();
       "fallback_saturated": fallback_saturated();
       "fallback_dp": fallback_dp();
+      "fallback_threshold": fallback_threshold(threshold);
       "fallback_oe": fallback_oe();
       "fallback_remote": fallback_remote();
       "fallback_remote_local": fallback_remote_local();

@@ -60,6 +60,9 @@ run local_injection_centre +TEST=local_injection +X=2 +Y=3 +SEED=27 +verilator+s
 run local_injection_edge +TEST=local_injection +X=0 +Y=2 +SEED=28 +verilator+seed+28
 run fallback_saturated_even +TEST=fallback_saturated +X=2 +Y=1 +SEED=29 +verilator+seed+29
 run fallback_saturated_odd +TEST=fallback_saturated +X=3 +Y=2 +SEED=30 +verilator+seed+30
+run no_fallback_at_threshold_zero +TEST=fallback_threshold +THRESH=0 +X=2 +Y=2 +SEED=41 +verilator+seed+41
+run fallback_below_threshold_eight +TEST=fallback_threshold +THRESH=8 +X=3 +Y=2 +SEED=42 +verilator+seed+42
+run fallback_below_threshold_twelve +TEST=fallback_threshold +THRESH=12 +X=2 +Y=3 +SEED=43 +verilator+seed+43
 run fallback_dp_odd +TEST=fallback_dp +X=3 +Y=2 +SEED=6 +verilator+seed+6
 run fallback_dp_edge +TEST=fallback_dp +X=0 +Y=1 +SEED=7 +verilator+seed+7
 run fallback_parked_odd +TEST=fallback_parked +X=3 +Y=2 +SEED=20 +verilator+seed+20

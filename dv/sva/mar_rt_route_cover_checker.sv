@@ -13,36 +13,27 @@ module mar_rt_route_cover_checker (
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] front_strict,
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] front_path,
     input logic [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
-    input logic [            `MAR_PORTS*`MAR_NUM_VC*2-1:0] front_straight,
     input logic [                      `MAR_THRESH_W-1:0] cfg_threshold,
-    input logic [                `MAR_CLASS_CREDIT_W-1:0] room           [2:`MAR_PORTS*2-1],
-    input logic [                `MAR_CLASS_CREDIT_W-1:0] far            [1:`MAR_PORTS-1]
+    input logic [                `MAR_CLASS_CREDIT_W-1:0] free           [2:`MAR_PORTS*2-1]
 );
 
   localparam logic [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
   localparam logic [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
 
-  // Keep the measures of the previous cycle, which the registered choice was made from
-  logic [`MAR_CLASS_CREDIT_W-1:0] room_reg[2:`MAR_PORTS*2-1];
-  logic [`MAR_CLASS_CREDIT_W-1:0] far_reg[1:`MAR_PORTS-1];
+  // Keep the free credits of the previous cycle, which the registered choice was made from
+  logic [`MAR_CLASS_CREDIT_W-1:0] free_reg[2:`MAR_PORTS*2-1];
   logic [`MAR_THRESH_W-1:0] threshold_reg;
 
   always_ff @(posedge clk) begin
-    room_reg <= room;
-    far_reg <= far;
+    free_reg <= free;
     threshold_reg <= cfg_threshold;
   end
 
-  // Use the report of a class-1 output only for a head that goes on straight beyond it
-  function automatic logic congested_at(int o, int cls, logic [1:0] straight,
-                                        logic [`MAR_CLASS_CREDIT_W-1:0] rooms[2:`MAR_PORTS*2-1],
-                                        logic [`MAR_CLASS_CREDIT_W-1:0] fars[1:`MAR_PORTS-1],
+  // Flag an output whose free credits in the class are below the threshold
+  function automatic logic congested_at(int o, int cls,
+                                        logic [`MAR_CLASS_CREDIT_W-1:0] frees[2:`MAR_PORTS*2-1],
                                         logic [`MAR_THRESH_W-1:0] threshold);
-    logic y_axis;
-    logic [`MAR_CLASS_CREDIT_W-1:0] measure;
-    y_axis = (o == `MAR_PORT_NORTH) || (o == `MAR_PORT_SOUTH);
-    measure = (cls == 1 && straight[y_axis]) ? fars[o] : rooms[o*2+cls];
-    return measure < threshold;
+    return frees[o*2+cls] < threshold;
   endfunction
 
   genvar i;
@@ -67,12 +58,11 @@ module mar_rt_route_cover_checker (
         preferred_was_congested = 1'b0;
         for (int o = 1; o < `MAR_PORTS; o++) begin
           if (preferred[o]) begin
-            preferred_congested = congested_at(o, CLASS, front_straight[i*2+:2], room, far, cfg_threshold);
-            preferred_was_congested = congested_at(o, CLASS, front_straight[i*2+:2], room_reg, far_reg,
-                                                   threshold_reg);
+            preferred_congested = congested_at(o, CLASS, free, cfg_threshold);
+            preferred_was_congested = congested_at(o, CLASS, free_reg, threshold_reg);
           end
           if (other[o]) begin
-            other_congested = congested_at(o, CLASS, front_straight[i*2+:2], room, far, cfg_threshold);
+            other_congested = congested_at(o, CLASS, free, cfg_threshold);
           end
         end
       end
@@ -93,6 +83,5 @@ endmodule
 
 bind mar_router mar_rt_route_cover_checker u_route_cover_checker (
     .*,
-    .room(u_route.room),
-    .far(u_route.far)
+    .free(u_route.free)
 );

@@ -32,34 +32,41 @@ module mar_rt_route (
 
   localparam INPUT_VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam HELD_W = 6;
+  localparam MEASURE_W = HELD_W + 1;
+  localparam FREE_PAD_W = MEASURE_W - `MAR_CLASS_CREDIT_W;
+  localparam REPORT_PAD_W = MEASURE_W - `MAR_CONG_W;
   localparam PAIRS = 4;
   localparam VARIANTS = 4;
   localparam [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
   localparam [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
 
-  wire [     `MAR_CLASS_CREDIT_W-1:0] room            [2:`MAR_PORTS*2-1];
-  wire [     `MAR_CLASS_CREDIT_W-1:0] far             [1:`MAR_PORTS-1];
+  wire        [  `MAR_CLASS_CREDIT_W-1:0] free               [2:`MAR_PORTS*2-1];
+  wire signed [            MEASURE_W-1:0] measure            [2:`MAR_PORTS*2-1];
+  wire signed [            MEASURE_W-1:0] far                [  1:`MAR_PORTS-1];
 
-  reg  [                   PAIRS-1:0] oe_x_req_reg;
-  reg  [                   PAIRS-1:0] dp_x_path0_req_reg;
-  reg  [                   PAIRS-1:0] dp_x_path1_req_reg;
-  reg  [          PAIRS*VARIANTS-1:0] oe_x_rsp_reg;
-  reg  [          PAIRS*VARIANTS-1:0] dp_x_path0_rsp_reg;
-  reg  [          PAIRS*VARIANTS-1:0] dp_x_path1_rsp_reg;
-  reg  [`MAR_DIRS*`MAR_CONG_W-1:0] report_reg;
+  reg         [                PAIRS-1:0] oe_x_req_reg;
+  reg         [                PAIRS-1:0] dp_x_path0_req_reg;
+  reg         [                PAIRS-1:0] dp_x_path1_req_reg;
+  reg         [       PAIRS*VARIANTS-1:0] oe_x_rsp_reg;
+  reg         [       PAIRS*VARIANTS-1:0] dp_x_path0_rsp_reg;
+  reg         [       PAIRS*VARIANTS-1:0] dp_x_path1_rsp_reg;
+  reg         [`MAR_DIRS*`MAR_CONG_W-1:0] report_reg;
 
   assign report = report_reg;
 
-  // Choose for one output pair from the measures of its X and Y outputs: bit 0 takes X in
-  // odd-even mode, bit 1 sends a PATH 0 head to X, bit 2 keeps a PATH 1 head on X
+  // Choose for one output pair: bit 0 takes X in odd-even mode, bit 1 sends a PATH 0 head
+  // to X, bit 2 keeps a PATH 1 head on X. The free credits of the preferred output decide
+  // whether to look at all, and the signed measures decide which output is better.
   function [2:0] pair_choice;
-    input [`MAR_CLASS_CREDIT_W-1:0] measure_x;
-    input [`MAR_CLASS_CREDIT_W-1:0] measure_y;
+    input [`MAR_CLASS_CREDIT_W-1:0] free_x;
+    input [`MAR_CLASS_CREDIT_W-1:0] free_y;
+    input signed [MEASURE_W-1:0] measure_x;
+    input signed [MEASURE_W-1:0] measure_y;
     input [`MAR_THRESH_W-1:0] threshold;
     begin
       pair_choice[0] = measure_x > measure_y;
-      pair_choice[1] = (measure_y < threshold) && (measure_x > measure_y);
-      pair_choice[2] = !((measure_x < threshold) && (measure_y > measure_x));
+      pair_choice[1] = (free_y < threshold) && (measure_x > measure_y);
+      pair_choice[2] = !((free_x < threshold) && (measure_y > measure_x));
     end
   endfunction
 
@@ -70,16 +77,16 @@ module mar_rt_route (
   genvar i;
   generate
 
-    // Measure room per mesh output and class
+    // Measure every mesh output per class
     for (o = 1; o < `MAR_PORTS; o = o + 1) begin : g_out
       localparam integer OPPOSITE = ((o + 1) % `MAR_DIRS) + 1;
 
-      wire [`MAR_CONG_W-1:0] remote;
+      wire signed [MEASURE_W-1:0] remote;
+      wire [`MAR_CLASS_CREDIT_W-1:0] room;
 
       for (c = 0; c < 2; c = c + 1) begin : g_class
         wire [`MAR_CREDIT_W-1:0] credit_lane0;
         wire [`MAR_CREDIT_W-1:0] credit_lane1;
-        wire [`MAR_CLASS_CREDIT_W-1:0] free_credits;
         reg [HELD_W-1:0] held;
         integer p;
         integer lane;
@@ -87,8 +94,9 @@ module mar_rt_route (
 
         assign credit_lane0 = credit_count[((o-1)*`MAR_NUM_VC+c*2)*`MAR_CREDIT_W+:`MAR_CREDIT_W];
         assign credit_lane1 = credit_count[((o-1)*`MAR_NUM_VC+c*2+1)*`MAR_CREDIT_W+:`MAR_CREDIT_W];
-        assign free_credits = {1'b0, credit_lane0} + {1'b0, credit_lane1};
+        assign free[o*2+c]  = {1'b0, credit_lane0} + {1'b0, credit_lane1};
 
+        // Count the flits of packets already allocated to this output
         always @(*) begin
           held = {HELD_W{1'b0}};
           for (p = 0; p < `MAR_PORTS; p = p + 1) begin
@@ -101,19 +109,24 @@ module mar_rt_route (
           end
         end
 
-        assign room[o*2+c] = ({2'b00, free_credits} > held) ? free_credits - held[`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
+        assign measure[o*2+c] = $signed({{FREE_PAD_W{1'b0}}, free[o*2+c]}) - $signed({1'b0, held});
       end
 
       // Take the neighbor's class-1 room beyond this output when it is smaller
-      assign remote = remote_measure[(o-1)*`MAR_CONG_W+:`MAR_CONG_W];
-      assign far[o] = (remote < room[o*2+1]) ? remote : room[o*2+1];
+      assign remote = $signed(
+          {{REPORT_PAD_W{1'b0}}, remote_measure[(o-1)*`MAR_CONG_W+:`MAR_CONG_W]}
+      );
+      assign far[o] = (remote < measure[o*2+1]) ? remote : measure[o*2+1];
 
-      // Report the class-1 room of this output to the neighbor behind the opposite input
+      // Report the class-1 room of this output, floored at zero, to the neighbor behind the
+      // opposite input
+      assign room = (measure[o*2+1] > 0) ? measure[o*2+1][`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
+
       always @(posedge clk) begin
         if (!rst_n) begin
           report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= `MAR_MEASURE_FULL;
         end else begin
-          report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= room[o*2+1];
+          report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= room;
         end
       end
     end
@@ -125,7 +138,9 @@ module mar_rt_route (
 
       wire [2:0] req_choice;
 
-      assign req_choice = pair_choice(room[X_PORT*2], room[Y_PORT*2], cfg_threshold);
+      assign req_choice = pair_choice(
+          free[X_PORT*2], free[Y_PORT*2], measure[X_PORT*2], measure[Y_PORT*2], cfg_threshold
+      );
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -141,13 +156,15 @@ module mar_rt_route (
 
       // Class 1 in four variants, with the report on X (bit 0) and on Y (bit 1) or without
       for (v = 0; v < VARIANTS; v = v + 1) begin : g_variant
-        wire [`MAR_CLASS_CREDIT_W-1:0] measure_x;
-        wire [`MAR_CLASS_CREDIT_W-1:0] measure_y;
+        wire signed [MEASURE_W-1:0] measure_x;
+        wire signed [MEASURE_W-1:0] measure_y;
         wire [2:0] rsp_choice;
 
-        assign measure_x = (v % 2 == 1) ? far[X_PORT] : room[X_PORT*2+1];
-        assign measure_y = (v >= 2) ? far[Y_PORT] : room[Y_PORT*2+1];
-        assign rsp_choice = pair_choice(measure_x, measure_y, cfg_threshold);
+        assign measure_x = (v % 2 == 1) ? far[X_PORT] : measure[X_PORT*2+1];
+        assign measure_y = (v >= 2) ? far[Y_PORT] : measure[Y_PORT*2+1];
+        assign rsp_choice = pair_choice(
+            free[X_PORT*2+1], free[Y_PORT*2+1], measure_x, measure_y, cfg_threshold
+        );
 
         always @(posedge clk) begin
           if (!rst_n) begin
