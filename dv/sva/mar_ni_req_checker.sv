@@ -28,6 +28,8 @@ module mar_ni_req_checker (
     input logic wr_drop,
     input logic rd_head_lane,
     input logic wr_lane,
+    input logic [`MAR_LANES-1:0] wr_open,
+    input logic [`MAR_LANES-1:0] wr_choice,
     input logic wr_record_lane,
     input logic [`MAR_LANES-1:0] lane_boundary,
     input logic [`MAR_LANES-1:0] lane_drain,
@@ -149,6 +151,28 @@ module mar_ni_req_checker (
   a_write_lane :
   assert property (wr_send || wr_drop |-> wr_record_lane == wr_lane)
   else $error("write record taken from the queue of the other lane");
+
+  // Offer the head of a lane that holds a write packet whenever one does
+  a_write_lane_open :
+  assert property ((|wr_open) |-> wr_open[wr_lane])
+  else $error("write head offered from lane %0d, which holds no packet", wr_lane);
+
+  // Alternate the write lanes while both offer a head
+  logic contested_seen;
+  logic contested_lane;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contested_seen <= 1'b0;
+    end else if ((wr_send || wr_drop) && (&wr_choice)) begin
+      contested_seen <= 1'b1;
+      contested_lane <= wr_lane;
+    end
+  end
+
+  a_write_lanes_alternate :
+  assert property ((wr_send || wr_drop) && (&wr_choice) && contested_seen |-> wr_lane != contested_lane)
+  else $error("write heads went to lane %0d twice in a row while both lanes offered one", wr_lane);
 
   // B holds until taken
   a_b_hold :
@@ -273,6 +297,8 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .wr_drop(wr_drop),
     .rd_head_lane(rd_head_lane),
     .wr_lane(wr_lane),
+    .wr_open(wr_open),
+    .wr_choice(wr_choice),
     .wr_record_lane(pkt_lane),
     .lane_boundary(boundary),
     .lane_drain(drain_reg),
