@@ -549,14 +549,13 @@ router, reorder buffer or clock-crossing testbench is named.
        take VC1, so both class-1 VCs of that input hold north-bound packets
        and P waits behind them.
      - High
-     - A loose class-1 head whose every admissible output at the next
-       router is flagged busy takes an output VC only while the other class-1
-       VC there stays clean (unallocated, all credits back), for at most 64
-       cycles of waiting. The busy flags come from the neighbor on a new
-       reverse wire (Link signals).
-     - Router ``west_bound_passes_north_bound_heads`` and its ``_even``
-       run, router checker ``a_guard_bounded`` and
-       ``a_guard_keeps_clean_vc``
+     - Not in the design yet. The planned rule: a loose class-1 head whose
+       every admissible output at the next router is flagged busy takes an
+       output VC only while the other class-1 VC there stays clean
+       (unallocated, all credits back), for at most 64 cycles of waiting,
+       with the busy flags from the neighbor on a new reverse wire. A first
+       build missed the router's clock (row R9-1) and was left out.
+     - None yet
    * - R8-3
      - Two Bs of one split write (SLVERR, then OKAY) arrive in consecutive
        cycles. With the entry's answered count and response in a register
@@ -601,6 +600,17 @@ router, reorder buffer or clock-crossing testbench is named.
        neighbor reaches about 0.22 with no margin, and congestion along
        the whole remaining route reaches 0.240.
      - ``model/transpose_flow.py``, ``make perf`` cut-link table
+   * - R9-1
+     - A first build of the R8-2 rule computed the busy test inside stage 1.
+       ``make synth`` of the router at 2.353 ns gave -247 ps with 1,030
+       failing endpoints, from an input VC's front register through the
+       onward set and busy compare into the VC allocator, the switch
+       allocator and back into an input.
+     - Medium
+     - The rule is left out of the design. It must register, a cycle
+       ahead, per input VC, whether every onward output is busy behind each
+       axis, so that stage 1 only selects one by the chosen axis.
+     - ``make synth`` router timing
    * - R9-2
      - With the request lanes interleaved, the write data buffer holds 32
        flits per lane. With the injection link held, 12 writes of 16 beats

@@ -24,61 +24,68 @@ every path between blocks. The mesh timing leaves out placement, clock trees
 and skew, reset paths, block-internal hold and the fast corner.
 
 The results table of the README gives the worst slack and the cell count of
-each run. The runs on commit 86586dc, at the slow ASAP7 corner before
+each run. The runs on commit b932389, at the slow ASAP7 corner before
 placement, also gave these paths:
 
 =================================  =============================================
 Run                                Further results
 =================================  =============================================
-Router                             +185 ps flop to flop, +632 ps input to flop,
+Router                             +174 ps flop to flop, +655 ps input to flop,
                                    6,459 flop bits, 35 macros
-Interface, mesh clock              +250 ps flop to flop, +144 ps flop to output,
-                                   44,925 flop bits, 10 macros
+Interface, mesh clock              +239 ps flop to flop (inside the reorder
+                                   buffer's release order), +144 ps flop to
+                                   output, +614 ps input to flop, 33,542 flop
+                                   bits, 27 macros
 =================================  =============================================
 
 The worst path of the router runs from a flop to a link output, with the
 link budget, and the worst path of the interface from the APB address to
-PSLVERR, which is decoded with no wait state. With the read word held in all
-ten RAMs of the interface (commit c510186) the same run gave +123 ps flop to
-flop, 260,465 cells and 46,530 flop bits.
-
-Every flop-to-flop path of the mesh clock has at least +250 ps. The link
-outputs leave straight from flops into the 250 ps send budget.
+PSLVERR, which is decoded with no wait state. The interface outputs (+144
+ps) leave straight from flops into the 250 ps send budget. Commit 86586dc,
+before the tables moved into register files, gave +250 ps flop to flop in
+the interface with 44,925 flop bits.
 
 Cells per unit
 --------------
 
-The cells of each unit below come from ``make synth`` on commit 86586dc (slow
+The cells of each unit below come from ``make synth`` on commit b932389 (slow
 ASAP7 corner, before placement). A unit's cells include its submodules.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
                           copies       all copies
 ================  ======  ===========  ===========  ======  ==================================================
-``mar_rt_in``     5       27,437       4,535        35      Four VCs of six 288-bit flits per port in seven
+``mar_rt_in``     5       27,474       4,535        35      Four VCs of six 288-bit flits per port in seven
                                                             32x46 register-file macros, and the head fields
                                                             and straight-ahead bits of every slot in flops
                                                             for the front copies
-``mar_rt_swa``    1       7,663        1,552        0       5x5 crossbar and output registers
-``mar_rt_vca``    1       5,909        220          0       VC allocation ranked by age key
-``mar_rt_route``  1       3,972        76           0       Selection flags in four variants per output
-                                                            pair, room and report, next-hop set
-``mar_ni_rob``    1       90,420       13,631       2       Per-slot and per-packet descriptor tables in
-                                                            flops, release lists, R unpacking
-``mar_ni_tgt``    1       65,490       11,675       6       Ejection lanes, write and read tables, per-lane
-                                                            response queues
-``mar_ni_req``    1       53,323       10,050       2       Outstanding tables (two copies, 29,129 cells),
-                                                            packing, remap groups
+``mar_rt_swa``    1       7,683        1,552        0       5x5 crossbar and output registers
+``mar_rt_vca``    1       5,943        220          0       VC allocation ranked by age key
+``mar_rt_route``  1       4,086        76           0       Selection flags in four variants per output
+                                                            pair, free credits, signed measures and report,
+                                                            next-hop set
+``mar_ni_req``    1       54,204       9,522        4       Packing with a packet in progress per request
+                                                            lane (26,842), outstanding tables with their
+                                                            address and node in 32x46 register files
+                                                            (two copies, 16,618), remap groups
+``mar_ni_tgt``    1       43,109       7,333        18      Ejection lanes and response heads in 32x46
+                                                            register files, read and write tables, write
+                                                            store, per-lane response queues
+``mar_ni_rob``    1       42,446       7,117        5       Ejection buffers, free lists, release lists, R
+                                                            unpacking, packet descriptors and slot lists in
+                                                            128x64 register files
 ``mar_cdc``       1       39,267       8,514        0       Ten depth-8 FIFOs with their data in flops
 ``mar_regs``      1       3,086        636          0       Register map, error log, counters
-``mar_ni_port``   1       1,807        325          0       Local link multiplexer and credit counters
+``mar_ni_port``   1       2,155        326          0       Local link multiplexer, request lane choice and
+                                                            credit counters
 ``mar_qos``       1       821          94           0       Priority mapping and token buckets
 ================  ======  ===========  ===========  ======  ==================================================
 
-The interface is about 2.6 times its planned cell count, because the reorder
-buffer's per-slot tables, the target's tables and the request side's
-outstanding tables sit in flops. The router is within its plan, since its
-flit buffers moved onto register-file macros.
+The interface is about 1.9 times its planned cell count (185,089 cells, against
+254,215 on commit 86586dc before the tables moved into register files). The
+request side's packing stage doubled when the two request lanes were
+interleaved, and its write strobes are still in flops. The router is within
+its plan, since its flit buffers moved onto register-file macros.
 
 Layout
 ======
@@ -180,10 +187,13 @@ at the fast corner.
        -5,557 ps after clock tree synthesis, and global routing stopped with
        55 overflows left (GRT-0116) after 46 minutes.
 
-The request side needs a larger die or a change to its paths before it lays
-out. The reorder buffer (90,420 cells) and the target (65,490) were not
-attempted, because the flow needs about 18 GB at 60,000 cells beside the
-other work on this machine.
+The request side's late paths were in the burst split (depth 44 to 49, from
+the AR stage's head pointer through the wrap mask and the first piece). They
+now take the next piece address from the burst type and the wrap mask from
+acceptance, and ``mar_ni_req`` alone gives +760 ps flop to flop, but it was not
+laid out again. The reorder buffer (90,420 cells before, 42,446 now) and the
+target (65,490 before, 43,109 now) were not attempted, because the flow needs
+about 18 GB at 60,000 cells beside the other work on this machine.
 
 Gate-level checks
 =================

@@ -24,10 +24,10 @@ The design is hand-written Verilog-2005. Everything seen at the ports and regist
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), with MESH_X and MESH_Y parameters and the node coordinates as ports | built |
-| Router with lookahead routing, the odd-even admissible set and XY, strict and loose selection with congestion fallback at every hop, age-ranked VC and switch allocation, two stages plus one link cycle per hop | built, own testbench passes |
-| Request side with the address map, ID remap, 32 + 32 outstanding entries, same-ID stall, burst split and 128-to-256-bit packing | built, own loopback testbench passes |
-| Reorder buffer of 4 KB in two RAM banks, with slots reserved at issue, per-ID release and merging of split bursts and Bs | built, own testbench passes |
-| Target side with a 4 KB write data store, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level |
+| Router with lookahead routing, the odd-even admissible set and XY, strict and loose selection with fallback at every hop when the preferred output's free credits fall below `THRESH`, age-ranked VC and switch allocation, two stages plus one link cycle per hop | built, own testbench passes |
+| Request side with the address map, ID remap, 32 + 32 outstanding entries with their records in register files, same-ID stall, burst split, 128-to-256-bit packing and the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
+| Reorder buffer of 4 KB in two RAM banks, with slots reserved at issue, packet descriptors and slot lists in register files, per-ID release and merging of split bursts and Bs | built, own testbench passes |
+| Target side with a 4 KB write data store, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level |
 | Clock crossings with ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake and tile isolation | built, own testbenches pass |
 | Registers (APB4) and QoS regulators | built, tested at the top level |
 | Ordering protocol models in Murphi (`make model`) | both pass |
@@ -44,7 +44,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must
 | `make lint` | Runs Verilator `-Wall` and slang on each shipped file list (`rtl/mesh.f`, `rtl/router.f`, `rtl/ni.f`). The waivers are in `rtl/lint/waivers.vlt`, each with its reason. |
 | `make elab` | Reads the whole mesh (2x2) in Yosys and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make test` | Runs the unit testbenches, the 3x3 top-level set, one 6x6 random run and the three targets on a short window at 6x6. |
-| `make perf` | Runs the performance measurements at 6x6. |
+| `make perf` | Runs the performance measurements at 6x6, on a build with the router, reorder buffer and clock crossing compiled into the mesh so that the probes inside them sample. |
 | `make coverage` | Runs the tests on coverage builds, then checks line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points. |
 | `make formal` | Runs the SymbiYosys proofs. |
 | `make mutants` | Runs the mutant table, deliberate test bugs applied to copies of the RTL. |
@@ -61,20 +61,23 @@ Every figure below names the make target that measured it. Simulation figures ar
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile | at least 0.22 data flits per cycle | 0.112 lowest (tile 13), 0.209 mean, missed | `make perf` (`perf_transpose`) |
-| The same on the short window of `make test` | at least 0.22 | 0.112 lowest (tile 19), 0.210 mean, missed | `make test` (`target_transpose_6x6`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, with fallback on free credits below `THRESH` (commit 0cf3298, before the lane interleaving) | at least 0.22 data flits per cycle | 0.124 lowest (tile 14), 0.201 mean, missed. Busiest middle-row link 0.941 (column 3), 39.3% of two-way loose heads off their PATH axis | `make perf` (`perf_transpose`) |
+| The same on the short window of `make test` | at least 0.22 | TRANSPOSE_CI | `make test` (`target_transpose_6x6`) |
+| Transpose with the earlier fallback rule (commit 9c11354) | at least 0.22 | 0.112 lowest (tile 13), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose with age arbitration only, before the room report (commit ea56df4) | at least 0.22 | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose in odd-even mode, before age arbitration | | 0.054 lowest, 0.174 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`) |
 | Transpose in XY mode, before age arbitration | | 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_xy`) |
-| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed | `make perf` (`perf_uniform`) |
-| The same on the short window of `make test` | at least 0.40 | 0.326 mean, 0.203 lowest (tile 22), missed | `make test` (`target_uniform_6x6`) |
-| Uniform random writes in odd-even mode | | 0.317 mean, 0.137 lowest (tile 10) | `make perf` (`perf_uniform_oe`) |
-| Uniform random writes in XY mode | | 0.379 mean, 0.306 lowest (tile 9) | `make perf` (`perf_uniform_xy`) |
-| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up | | 0.501 mean, 0.470 lowest (tile 0) | `bash dv/tb/run.sh perf_uniform_3x3` |
-| Router testbench | | 69 passed, 0 failed | `make test` |
-| Reorder buffer and request-side loopback testbenches | | 28 passed, 0 failed | `make test` |
+| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, request lanes interleaved (commit 9d21bce, before the fallback change) | at least 0.40 | 0.315 mean, 0.211 lowest (tile 28), missed | `make perf` (`perf_uniform`) |
+| The same on the short window of `make test` | at least 0.40 | UNIFORM_CI | `make test` (`target_uniform_6x6`) |
+| Uniform random writes before the lane interleaving (commit 9c11354) | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed | `make perf` (`perf_uniform`) |
+| Uniform random writes in odd-even mode, lanes interleaved (commit 9d21bce) | | 0.314 mean, 0.139 lowest (0.317 and 0.137 before) | `make perf` (`perf_uniform_oe`) |
+| Uniform random writes in XY mode, lanes interleaved (commit 9d21bce) | | 0.391 mean, 0.334 lowest (0.379 and 0.306 before) | `make perf` (`perf_uniform_xy`) |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up, lanes interleaved (commit 9d21bce) | | 0.498 mean, 0.479 lowest | `bash dv/tb/run.sh perf_uniform_3x3` |
+| Transpose flow model: best split (dual-path bound), rule with the signed measure on the router's own outputs, rule with the neighbor's flags one hop back, rule with congestion along the whole remaining route | | 0.254, 0.205, 0.220, 0.240 per tile (model figures, not measurements) | `make model` (`model/transpose_flow.py`) |
+| Router testbench | | 74 passed, 0 failed | `make test` |
+| Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed | `make test` |
-| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 53 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | TOP_CI | `make test` |
 | `rob_fast_group`, R beats per cycle of one ID from a fast tile, alone and beside 64 reorder slots held by another ID | beside at least 0.95 of alone | 0.583 alone, 0.583 beside, passes | `make test` |
 | Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,841 of 1,843), 99.0% of branches (4,548 of 4,595), all 60 cover properties and cover points hit | `make coverage` (the CI run below) |
 | SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
@@ -83,11 +86,11 @@ Every figure below names the make target that measured it. Simulation figures ar
 | CI on two cores of this machine, commit 86586dc | under two hours on 2 cores, aiming at half an hour | passed in 54.1 minutes wall, 104 CPU-minutes (user and sys), 4.7 GB peak. The half-hour aim is missed | `.ci/run` |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `.ci/run` |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run above) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 86586dc) | 2.353 ns | +147 ps worst, 45,522 cells | `make synth` |
-| Interface (`mar_ni`), mesh clock (commit 86586dc) | 2.353 ns | +120 ps worst, 254,215 cells | `make synth` |
-| Interface (`mar_ni`), tile clock (commit 86586dc) | 2.353 ns | +312 ps | `make synth` |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit 86586dc) | 2.353 ns, 500 ps wire charged | +823 ps, +1,180 ps, +753 ps | `make synth` |
-| 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (commit 86586dc) | | +618 ps, +141 ps, +350 ps, +3 ps | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit b932389) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
+| Interface (`mar_ni`), mesh clock (commit b932389) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +239 ps flop to flop, 185,089 cells (254,215 at commit 86586dc), 33,542 flop bits | `make synth` |
+| Interface (`mar_ni`), tile clock (commit b932389) | 2.353 ns | +312 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit b932389) | 2.353 ns, 500 ps wire charged | +871 ps, +1,071 ps, +776 ps | `make synth` |
+| 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (commit b932389) | | +614 ps, +141 ps, +350 ps, +3 ps | `make synth` |
 | Layout of `mar_rt_vca` (commit eb211cb) | every net routed, no DRC violation, no negative slack | met: +119 ps setup (slow corner), +20 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_vca` |
 | Layout of `mar_rt_route` (commit d15b358) | the same | met: +243 ps setup, +44 ps hold | `make pnr PNR_UNITS=mar_rt_route` |
 | Layout of `mar_ni_port` (commit 8e56428) | the same | met: +98 ps setup, +24 ps hold | `make pnr PNR_UNITS=mar_ni_port` |
@@ -104,12 +107,13 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | The column 2 and 3 links across the middle rows stay saturated, and both admissible outputs of the routers in those columns lead onto them, so few loose heads leave their PATH axis. Age arbitration helped and the room report did not. |
-| Uniform random write target missed | The router's local input runs out of credit while strict requests wait on their fixed paths, so the limit is head-of-line blocking of strict wormhole requests, not link bandwidth. |
-| Interface is about 2.6 times its planned cell count | The reorder buffer's per-slot tables, the target's tables and the request side's outstanding tables sit in flops. |
+| Transpose target missed | Three design attempts were made: age arbitration, the room report of the next router, and fallback on free credits below `THRESH` judged on a signed measure. The last raised the lowest tile from 0.112 to 0.124 and moved the saturated middle-row links from column 2 to column 3. The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route. The VC rule that keeps one class-1 VC clean for traffic passing a busy output was built but missed the router's clock and is not in the design (design review R8-2 and R9-1). |
+| Uniform random write target missed | Three design attempts were made, the last interleaving the two request lanes flit by flit on the injection link. It raised XY mode to 0.391 but not dual-path mode (0.315). A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, while class-0 flits wait about 17 cycles per hop beyond the three-cycle hop. The target needs a round trip under about 495 cycles. |
+| Interface is about 1.9 times its planned cell count | The reorder buffer, the target and the request side's outstanding tables now keep their indexed fields in register files (185,089 cells against 254,215). The lane interleaving doubled the request side's packing stage (26,842 cells, design review R9-3), whose write strobes can still move into a RAM. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
-| Layouts of `mar_cdc`, `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | Detailed routing of `mar_cdc` did not finish in the time given, and `mar_ni_req` needs a larger die or a change to its paths. The reorder buffer and the target were not attempted for lack of memory, so release 1.0 waits for them. |
+| Layouts of `mar_cdc`, `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | CDC_LAYOUT The request side's late split paths were fixed in the RTL (+760 ps flop to flop alone), but it was not laid out again. The reorder buffer (42,446 cells) and the target (43,109) are now small enough for this machine but were not attempted, so release 1.0 waits for them. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
+| A new group's PATH can repeat the previous group's | PATH is taken from the parity of the destination's packet count when a group is admitted, so groups admitted before the previous packet toward that destination issues share a PATH and the split between the two paths is uneven (design review R9-4). |
 | The router has no cycle bound for a waiting head | `vca_fair` bounds the allocations a waiting head can lose, not the cycles. A cycle bound was tried but did not finish in k-induction (Formal proofs, section Limits). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
