@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
+PNR_CORES ?= 2
 COVERAGE_BUILD := $(abspath $(BUILD))/cov
 
 # Compile every generated file on its own, through ccache where it is installed, so that a
@@ -166,7 +167,7 @@ pnr:
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit, log in $(BUILD)/pnr/$$unit.log"; \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$$unit \
-	    FLOW_VARIANT=$$unit WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=2 > $(BUILD)/pnr/$$unit.log 2>&1 || \
+	    FLOW_VARIANT=$$unit WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(PNR_CORES) > $(BUILD)/pnr/$$unit.log 2>&1 || \
 	    { echo "pnr: $$unit: flow failed" >&2; exit 1; }; \
 	  bash syn/pnr/check.sh $(abspath $(BUILD))/pnr $$unit || exit 1; \
 	done

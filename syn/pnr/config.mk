@@ -68,3 +68,10 @@ ifeq ($(PNR_UNIT),mar_rt_in)
   export MACRO_PLACE_HALO = 5 5
   export CORE_UTILIZATION = 30
 endif
+
+# Spread the clock crossing over a larger die. At 40% its first detailed routing pass left
+# 7,817 violations among the FIFO data flops and three passes did not clear them.
+ifeq ($(PNR_UNIT),mar_cdc)
+  export CORE_UTILIZATION = 28
+  export PLACE_DENSITY = 0.50
+endif
