@@ -174,6 +174,17 @@ at the fast corner.
        (commit 8e56428) detailed routing was stopped after 77 minutes, with
        2,199 violations left by its first pass around the macros.
    * - ``mar_cdc``
+     - Third attempt, 28% core utilization and 0.50 placement density
+       (commit 627422f)
+     - Met every check: 44,585 cells, every net routed, 0 DRC violations,
+       +146 ps setup (slow corner), +27 ps hold (fast corner), every port
+       with a minimum and a maximum delay. Detailed routing left 7,239
+       violations after its first pass, 382 after the second, 106 after the
+       third and none after the fourth. The flow was stopped once by the
+       machine running out of memory during detailed routing and resumed
+       from global routing, and the resumed part took 81 minutes on 3
+       threads beside other work, at a peak of 16.7 GB.
+   * - ``mar_cdc``
      - Second attempt
      - 41,899 cells after synthesis. No hold violation was left to repair
        after clock tree synthesis or global route, and setup slack was +82

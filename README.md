@@ -1,6 +1,6 @@
 # Marostica-NoC
 
-Version 0.9. Release 1.0 waits for the layouts of the interface units `mar_cdc`, `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt`, which have not been completed (see Known issues). The transpose and uniform-write targets are missed, as the results table states.
+Version 0.9. Release 1.0 waits for the layouts of the interface units `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt`, which have not been completed (see Known issues). The transpose and uniform-write targets are missed, as the results table states.
 
 Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerator. Every node holds one router and one network interface. A tile reaches the fabric through a 128-bit AXI4 subordinate port, the fabric reaches the tile's memory through a 128-bit AXI4 manager port, and software configures each node through an APB4 port. Packets travel as 288-bit flits (256 data bits and 32 byte strobes) in two message classes of two virtual channels each, routed by dual-path odd-even adaptive routing, and the interfaces restore AXI per-ID order.
 
@@ -33,7 +33,7 @@ The design is hand-written Verilog-2005. Everything seen at the ports and regist
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | flow built. Every router unit and `mar_ni_port`, `mar_regs` and `mar_qos` meet every check, the other interface units do not yet, see known issues |
+| Layout of each unit (`make pnr`) | flow built. Every router unit and `mar_cdc`, `mar_ni_port`, `mar_regs` and `mar_qos` meet every check, the other interface units do not yet, see known issues |
 
 ## Using the repository
 
@@ -98,7 +98,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Layout of `mar_qos` (commit d15b358) | the same | met: +957 ps setup, +32 ps hold | `make pnr PNR_UNITS=mar_qos` |
 | Layout of `mar_rt_swa` (commit f079835) | the same | met: +41 ps setup, +31 ps hold | `make pnr PNR_UNITS=mar_rt_swa` |
 | Layout of `mar_rt_in` with its register-file buffers (commit 46eb167) | the same | met: +89 ps setup, +2 ps hold | `make pnr PNR_UNITS=mar_rt_in` |
-| Layout of `mar_cdc` (commit eb211cb, second attempt) | the same | not finished: detailed routing stopped for lack of time with 314 violations left | `make pnr PNR_UNITS=mar_cdc` |
+| Layout of `mar_cdc` (commit 627422f, third attempt, 28% core utilization) | the same | met: 44,585 cells, 0 DRC violations, +146 ps setup (slow corner), +27 ps hold (fast corner) | `make pnr PNR_UNITS=mar_cdc` |
 | Layout of `mar_ni_req` (commit eb211cb, first attempt) | the same | failed: -313 ps worst setup slack after clock tree synthesis, 55 global routing overflows | `make pnr PNR_UNITS=mar_ni_req` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 86586dc) | every control output known after reset | passed | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed | `make gates` |
@@ -111,7 +111,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Uniform random write target missed | Three design attempts were made, the last interleaving the two request lanes flit by flit on the injection link. It raised XY mode to 0.391 but not dual-path mode (0.315). A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, while class-0 flits wait about 17 cycles per hop beyond the three-cycle hop. The target needs a round trip under about 495 cycles. |
 | Interface is about 1.9 times its planned cell count | The reorder buffer, the target and the request side's outstanding tables now keep their indexed fields in register files (185,089 cells against 254,215). The lane interleaving doubled the request side's packing stage (26,842 cells, design review R9-3), whose write strobes can still move into a RAM. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
-| Layouts of `mar_cdc`, `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | CDC_LAYOUT The request side's late split paths were fixed in the RTL (+760 ps flop to flop alone), but it was not laid out again. The reorder buffer (42,446 cells) and the target (43,109) are now small enough for this machine but were not attempted, so release 1.0 waits for them. |
+| Layouts of `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | The clock crossing now lays out on a larger die (third attempt). The request side's late split paths were fixed in the RTL (+760 ps flop to flop alone), but it was not laid out again. The reorder buffer (42,446 cells) and the target (43,109) are now small enough for this machine but were not attempted, so release 1.0 waits for them. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
 | A new group's PATH can repeat the previous group's | PATH is taken from the parity of the destination's packet count when a group is admitted, so groups admitted before the previous packet toward that destination issues share a PATH and the split between the two paths is uneven (design review R9-4). |
 | The router has no cycle bound for a waiting head | `vca_fair` bounds the allocations a waiting head can lose, not the cycles. A cycle bound was tried but did not finish in k-induction (Formal proofs, section Limits). |
