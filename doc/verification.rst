@@ -47,6 +47,42 @@ stage only reads the data of that run. These settings keep the builds short:
 * The mutant stage builds one copy per suite with every row of the suite
   behind its own plusarg select, so it builds four testbenches however many
   rows the table holds.
+* The mesh testbench compiles the router, the reorder buffer and the clock
+  crossing once each into a library of its own (``verilator --lib-create``),
+  with the checkers bound inside them, and every node reaches them through a
+  wrapper with the unit's ports. The libraries do not depend on the mesh
+  size, so the 3x3 and 6x6 builds with the same options share them, and the
+  tests of one size start while the next size builds. The rest of the
+  interface stays in the mesh build, because its probes and the target
+  checker count into the testbench package, of which a library keeps its own
+  copy that the test never reads. For the same reason the reorder buffer's
+  slot probe and the router's allocation probe are left out of a library
+  build, and ``make perf`` builds the mesh flat (``TB_LIBRARIES=0``).
+
+Where the CPU time goes
+-----------------------
+
+The builds below were measured under ``/usr/bin/time`` on this 8-core
+machine at a load average of about 21, beside a layout and other builds, so
+the CPU times (user and sys) are the figures to compare.
+
+=====================================  ======================  ======================
+Build                                  Flat (before)           Libraries (now)
+=====================================  ======================  ======================
+3x3 with coverage, 3 jobs              837 s CPU, 1.22 GB      500 s CPU, 0.42 GB
+6x6 without coverage, 2 jobs           2,420 s CPU, 2.40 GB    1,014 s CPU, 1.03 GB
+=====================================  ======================  ======================
+
+The 3x3 library build splits into 86 s for the router library, 32 s for the
+reorder buffer, 36 s for the clock crossing and 346 s for the mesh. A
+``make ci JOBS=8`` of the same tree, in a fresh clone with an empty HOME,
+used 101 CPU-minutes: lint 193 s, elab 36 s, test 4,173 s (of which the 55
+top-level runs took 1,954 s of simulation, the largest the 6x6 transpose and
+uniform targets at about 260 s each and the three ``tile_reset_lengths`` runs
+at 667 s together), mutants 841 s and formal 831 s. Its coverage stage
+failed there only because lcov was not installed, which ``.ci/run``
+installs. The same simulations run in libraries or flat give the same logs
+line for line.
 
 CI runs
 -------
