@@ -549,13 +549,19 @@ router, reorder buffer or clock-crossing testbench is named.
        take VC1, so both class-1 VCs of that input hold north-bound packets
        and P waits behind them.
      - High
-     - Not in the design yet. The planned rule: a loose class-1 head whose
-       every admissible output at the next router is flagged busy takes an
-       output VC only while the other class-1 VC there stays clean
-       (unallocated, all credits back), for at most 64 cycles of waiting,
-       with the busy flags from the neighbor on a new reverse wire. A first
-       build missed the router's clock (row R9-1) and was left out.
-     - None yet
+     - Built and measured, then left out of the design. The rule: a loose
+       class-1 head whose every admissible output at the next router is
+       flagged busy takes an output VC only while the other class-1 VC there
+       stays clean (unallocated, all credits back), for at most 64 cycles of
+       waiting, with the busy flags from the neighbor on a new reverse wire.
+       Once it met the clock (row R9-1) it passed the router testbench (76
+       tests, among them a west-bound head passing two north-bound heads),
+       the router proofs and the 3x3 set, but it lowered the transpose on the
+       short window of ``make test`` from 0.123 to 0.096 at the lowest tile
+       and from MEAN_CI to 0.170 mean, with uniform writes unchanged at
+       0.304 mean. Bound heads wait out the 64 cycles when neither VC of a
+       loaded output is ever clean.
+     - None, the rule is not in the design
    * - R8-3
      - Two Bs of one split write (SLVERR, then OKAY) arrive in consecutive
        cycles. With the entry's answered count and response in a register
@@ -607,9 +613,11 @@ router, reorder buffer or clock-crossing testbench is named.
        onward set and busy compare into the VC allocator, the switch
        allocator and back into an input.
      - Medium
-     - The rule is left out of the design. It must register, a cycle
-       ahead, per input VC, whether every onward output is busy behind each
-       axis, so that stage 1 only selects one by the chosen axis.
+     - The bound bits were then registered a cycle ahead per input VC, one
+       for each axis, and the VC allocator worked out its lane and request
+       for every output ahead of the route. That build met the clock (+252
+       ps flop to flop, 51,228 cells), but the rule was left out for the
+       throughput reason given under R8-2.
      - ``make synth`` router timing
    * - R9-2
      - With the request lanes interleaved, the write data buffer holds 32

@@ -107,7 +107,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | Three design attempts were made: age arbitration, the room report of the next router, and fallback on free credits below `THRESH` judged on a signed measure. The last raised the lowest tile from 0.112 to 0.124 and moved the saturated middle-row links from column 2 to column 3. The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route. The VC rule that keeps one class-1 VC clean for traffic passing a busy output was built but missed the router's clock and is not in the design (design review R8-2 and R9-1). |
+| Transpose target missed | Three design attempts were made: age arbitration, the room report of the next router, and fallback on free credits below `THRESH` judged on a signed measure. The last raised the lowest tile from 0.112 to 0.124 and moved the saturated middle-row links from column 2 to column 3. The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route. The VC rule that keeps one class-1 VC clean for traffic passing a busy output was built and met the clock, but it lowered the lowest tile to 0.096, so it is not in the design (design review R8-2 and R9-1). |
 | Uniform random write target missed | Three design attempts were made, the last interleaving the two request lanes flit by flit on the injection link. It raised XY mode to 0.391 but not dual-path mode (0.315). A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, while class-0 flits wait about 17 cycles per hop beyond the three-cycle hop. The target needs a round trip under about 495 cycles. |
 | Interface is about 1.9 times its planned cell count | The reorder buffer, the target and the request side's outstanding tables now keep their indexed fields in register files (185,089 cells against 254,215). The lane interleaving doubled the request side's packing stage (26,842 cells, design review R9-3), whose write strobes can still move into a RAM. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
