@@ -202,11 +202,26 @@ further. In it each router tells its upstream neighbor the class-1 room of
 the output straight ahead, and a loose head that goes on straight takes the
 smaller of that and its own room.
 
-The busiest links are those of columns 2 and 3 across the middle rows. Few
-two-way loose heads leave their PATH axis, because both admissible outputs
-of the column-2 and column-3 routers lead onto these saturated links. The ``THRESH`` reset value (6) was not chosen from a
-sweep of the new measure, and ``perf_sweep`` has not been run with the
-report.
+With those rules the busiest links were those of columns 2 and 3 across
+the middle rows, and few two-way loose heads left their PATH axis, because a
+measure floored at zero read zero on both outputs of the column-2 and
+column-3 routers.
+
+The third change triggers fallback when the preferred output's free class
+credits are below ``THRESH`` and judges the other output on the signed
+measure (free credits less the flits allocated to the output, not floored).
+On commit 0cf3298 ``perf_transpose`` then gave 0.124 at the lowest tile and
+0.201 mean, 39.3% of two-way loose heads left their PATH axis (458 of 1,210
+at (2,2), against 5 of 243 before), and the busiest link moved to the north
+link out of (3,2) at 0.941, with the column-2 links at 0.865 and 0.851. The
+saturation therefore moved one column east, as the transpose flow model
+predicts for any rule that sees only the router's own outputs. The model
+(``make model``) reaches 0.220 with the neighbor's flags one hop back and
+0.240 with congestion along the whole remaining route, against a dual-path
+bound of 0.254. It leaves out packets, queues, wormhole blocking and the
+credit loop, so it is optimistic about the measured rates. The ``THRESH``
+reset value (6) was not chosen from a sweep of the new trigger, and
+``perf_sweep`` has not been run with it.
 
 Uniform random writes
 ---------------------
@@ -230,6 +245,24 @@ below one flit per cycle, so the limit is head-of-line blocking of strict
 wormhole requests, not link bandwidth. XY mode does better than dual-path
 mode on this pattern, so the two paths of dual-path mode do not yet gain on
 XY here.
+
+The third change interleaves the two request lanes flit by flit on the
+injection link, so a packet whose lane has no credit no longer holds the
+link. On commit 9d21bce ``perf_uniform`` gave 0.315 mean and 0.211 lowest in
+dual-path mode, 0.391 and 0.334 in XY mode and 0.314 and 0.139 in odd-even
+mode. AW waited in 0.965 of cycles (same ID toward another tile 0.51, split
+busy 0.46), and the local link refused a request flit for lack of credit in
+0.64 of cycles. A tile then keeps about 22 writes in flight, capped by its
+16 remap entries and the same-ID stall, over a round trip of about 656
+cycles (535 in XY mode), which gives about 0.30 flits per cycle. Class-0
+flits wait about 17 cycles per hop beyond the three-cycle hop (12.6 in XY
+mode), while the busiest link carries 0.589. On the 3x3 mesh an input with a
+ready VC sent nothing while that VC's output was idle in 0.009 of input
+cycles, so the switch allocator was left as it is, and strict request heads
+waited for their own lane while the other request VC at that output was
+free in 0.526 of their waits. The 6x6 counts of the last two are not
+available, because the 6x6 build of that commit predates a fix to their
+probe.
 
 Testbench faults found by short resets
 ======================================
