@@ -558,7 +558,7 @@ router, reorder buffer or clock-crossing testbench is named.
        tests, among them a west-bound head passing two north-bound heads),
        the router proofs and the 3x3 set, but it lowered the transpose on the
        short window of ``make test`` from 0.123 to 0.096 at the lowest tile
-       and from MEAN_CI to 0.170 mean, with uniform writes unchanged at
+       and from 0.202 to 0.170 mean, with uniform writes unchanged at
        0.304 mean. Bound heads wait out the 64 cycles when neither VC of a
        loaded output is ever clean.
      - None, the rule is not in the design

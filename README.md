@@ -62,13 +62,13 @@ Every figure below names the make target that measured it. Simulation figures ar
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
 | Transpose reads of 256-byte blocks, dual-path mode, lowest tile, with fallback on free credits below `THRESH` (commit 0cf3298, before the lane interleaving) | at least 0.22 data flits per cycle | 0.124 lowest (tile 14), 0.201 mean, missed. Busiest middle-row link 0.941 (column 3), 39.3% of two-way loose heads off their PATH axis | `make perf` (`perf_transpose`) |
-| The same on the short window of `make test` | at least 0.22 | TRANSPOSE_CI | `make test` (`target_transpose_6x6`) |
+| The same on the short window of `make test` | at least 0.22 | 0.123 lowest (tile 20), 0.202 mean, missed. Busiest link 0.943 (north out of (3,2)), 37.9% of two-way loose heads off their PATH axis | `make test` (`target_transpose_6x6`) |
 | Transpose with the earlier fallback rule (commit 9c11354) | at least 0.22 | 0.112 lowest (tile 13), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose with age arbitration only, before the room report (commit ea56df4) | at least 0.22 | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose in odd-even mode, before age arbitration | | 0.054 lowest, 0.174 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`) |
 | Transpose in XY mode, before age arbitration | | 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_xy`) |
 | Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, request lanes interleaved (commit 9d21bce, before the fallback change) | at least 0.40 | 0.315 mean, 0.211 lowest (tile 28), missed | `make perf` (`perf_uniform`) |
-| The same on the short window of `make test` | at least 0.40 | UNIFORM_CI | `make test` (`target_uniform_6x6`) |
+| The same on the short window of `make test` | at least 0.40 | 0.304 mean, 0.160 lowest (tile 28), missed. Busiest link 0.628 | `make test` (`target_uniform_6x6`) |
 | Uniform random writes before the lane interleaving (commit 9c11354) | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed | `make perf` (`perf_uniform`) |
 | Uniform random writes in odd-even mode, lanes interleaved (commit 9d21bce) | | 0.314 mean, 0.139 lowest (0.317 and 0.137 before) | `make perf` (`perf_uniform_oe`) |
 | Uniform random writes in XY mode, lanes interleaved (commit 9d21bce) | | 0.391 mean, 0.334 lowest (0.379 and 0.306 before) | `make perf` (`perf_uniform_xy`) |
@@ -77,9 +77,9 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Router testbench | | 74 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed | `make test` |
-| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | TOP_CI | `make test` |
+| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 60 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | `rob_fast_group`, R beats per cycle of one ID from a fast tile, alone and beside 64 reorder slots held by another ID | beside at least 0.95 of alone | 0.583 alone, 0.583 beside, passes | `make test` |
-| Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,841 of 1,843), 99.0% of branches (4,548 of 4,595), all 60 cover properties and cover points hit | `make coverage` (the CI run below) |
+| Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,945 of 1,947), 99.0% of branches (4,861 of 4,909), all 68 cover properties and cover points hit | `make coverage` (the CI run below) |
 | SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
