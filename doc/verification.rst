@@ -87,14 +87,16 @@ line for line.
 CI runs
 -------
 
-Both runs below were made with ``taskset -c 0,1 .ci/run`` on two cores of
+The runs below were made with ``taskset -c 0,1 .ci/run`` on two cores of
 the shared 8-core machine, from a fresh clone with an empty HOME and
-compiler cache, beside layouts and a gate-level build on the other cores.
-The README gives the total of each run.
+compiler cache, beside layouts, builds and tests on the other cores. The
+README gives the total of each run. Commit 2429dbd is the first with the
+unit libraries, and its 6x6 testbench built in 810 s.
 
 =========  ======  =====  ========  ========  ========  =======
 Commit     Lint    Elab   Test      Coverage  Mutants   Formal
 =========  ======  =====  ========  ========  ========  =======
+2429dbd    166 s   36 s   2,302 s   5 s       392 s     1,306 s
 86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s
 c510186    152 s   27 s   2,355 s   5 s       450 s     619 s
 =========  ======  =====  ========  ========  ========  =======
