@@ -314,9 +314,14 @@ class mar_perf_report;
     for (int tile = 0; tile < nodes; tile++) begin
       real inflight = real'(s_inflight_sum[tile]) / samples;
       real reserved = real'(rob_reserved_sum[tile]) / samples;
-      $display("| %4d | %11.1f | %4d | %11.1f | %4d | %12.1f | %4d | %10.1f | %4d |", tile, inflight,
-               s_inflight_max[tile], real'(m_inflight_sum[tile]) / samples, m_inflight_max[tile], reserved,
-               rob_reserved_max[tile], real'(rob_filled_sum[tile]) / samples, rob_filled_max[tile]);
+      if (mar_perf::rob_sampled)
+        $display("| %4d | %11.1f | %4d | %11.1f | %4d | %12.1f | %4d | %10.1f | %4d |", tile, inflight,
+                 s_inflight_max[tile], real'(m_inflight_sum[tile]) / samples, m_inflight_max[tile], reserved,
+                 rob_reserved_max[tile], real'(rob_filled_sum[tile]) / samples, rob_filled_max[tile]);
+      else
+        $display("| %4d | %11.1f | %4d | %11.1f | %4d | %12s | %4s | %10.1f | %4d |", tile, inflight,
+                 s_inflight_max[tile], real'(m_inflight_sum[tile]) / samples, m_inflight_max[tile], "n/a", "n/a",
+                 real'(rob_filled_sum[tile]) / samples, rob_filled_max[tile]);
       if (s_inflight_max[tile] > worst_inflight) worst_inflight = s_inflight_max[tile];
       if (rob_reserved_max[tile] > worst_rob) worst_rob = rob_reserved_max[tile];
       if (rob_estimate_max[tile] > worst_estimate) worst_estimate = rob_estimate_max[tile];
