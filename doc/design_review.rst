@@ -491,9 +491,9 @@ router, reorder buffer or clock-crossing testbench is named.
        written from it expects SLVERR for this write and reports the OKAY
        as an error.
      - Documentation
-     - The specification states, under Isolated tiles and Tile reset
-       alone, that the target decides when it takes a request head from
-       the ejection buffer. A head taken while the tile is isolated is
+     - The specification states under Isolated tiles, to which Tile reset
+       alone points, that the target decides when it takes a request head
+       from the ejection buffer. A head taken while the tile is isolated is
        answered with SLVERR without a memory access, and a head taken after
        the isolation ends is served normally. A request that reaches the
        tile near the end of the isolation, or waits there across it, can

@@ -460,12 +460,11 @@ group's responses.
      - Same as strict
    * - Odd-even (1)
      - Y axis when two outputs are admissible
-     - Output with the larger congestion measure, the Y output on a tie
+     - Output with the larger congestion measure (see `Selection`_)
    * - Dual-path (2)
      - Preferred axis of PATH at every hop
-     - Preferred axis, or the other output when the preferred output's
-       free credits are below ``THRESH`` and the other output's measure is
-       larger
+     - Preferred axis, with fallback to the other output (see
+       `Selection`_)
 
 Admissible set
 --------------
@@ -696,13 +695,6 @@ Read data of different IDs can interleave on R only at packet boundaries,
 which are the aligned 256-byte windows of the burst, or each group of eight
 beats of a FIXED burst. The beats of one packet are not separated by beats
 of another ID.
-
-Write data
-----------
-
-W beats follow the order of their AW, as AXI4 requires. ``s_axi_wready`` can
-stay low until the burst's AW has been accepted, and a master must not wait
-for WREADY before it presents AW.
 
 Beat placement
 --------------
@@ -1061,10 +1053,8 @@ response received or set to SLVERR. A request taken during the isolation
 never reaches the memory and is answered with SLVERR, so the traffic that
 other tiles keep sending does not delay the end of the isolation. SLVERR
 responses can still leave the target after the isolation ends, in group
-order with later responses. The outcome of a request is decided when the
-target takes its head from the ejection buffer, so a request that reaches
-the tile near the end of the isolation, or waits there across it, can be
-answered with SLVERR or served by the memory.
+order with later responses. A request that reaches the tile near the end of
+the isolation can get either outcome (see `Isolated tiles`_).
 
 Both domains
 ------------
@@ -1281,9 +1271,7 @@ Performance
 ===========
 
 The targets are measured in Verilator on the 6x6 mesh, with ideal tile
-memories of 40-cycle latency and with all tiles in dual-path mode. ``make
-perf`` runs the three measurements and fails when a target is missed. ``make
-test`` runs the regression, mostly on smaller meshes.
+memories of 40-cycle latency and with all tiles in dual-path mode.
 
 =====================  ================================================  ====================
 Measurement            Traffic                                           Target
@@ -1298,7 +1286,6 @@ Uniform random writes  Each tile writes 256-byte blocks to tiles         At leas
 =====================  ================================================  ====================
 
 The transpose figure counts the R data flits that reach each tile per cycle,
-over a window after a warm-up. The test also reports the load of each link
-across the middle cuts. The uniform figure counts the request flits (head
+over a window after a warm-up. The uniform figure counts the request flits (head
 and data) that the routers accept on the injection links, averaged over the
 tiles.
