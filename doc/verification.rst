@@ -118,9 +118,10 @@ sweeps of the reset window.
 Coverage
 --------
 
-The coverage figures come from the CI run on commit 86586dc, over the unit
-suites, the 3x3 set on a coverage build and the 6x6 tests. No file is
-excluded. The corner-case points were hit as follows:
+The README gives the line, branch and cover figures of the CI run on
+commit 2429dbd. The hits of each point in that run were not recorded. In the
+CI run on commit 86586dc, over the same suites, the corner-case points were
+hit as follows. No file is excluded.
 
 ====================================  ======
 Point                                 Hits
@@ -178,9 +179,10 @@ Mutant table
 ------------
 
 Rows 12 and 28 were proved equivalent with eqy and row 18 with a SymbiYosys
-miter, and row 7 is waived. Row 9 left the table with its waiver when its
-line was rewritten, and row 35 was drawn in its unit. Rows 11, 23, 25 and
-26 left earlier for the same reason.
+miter, and row 7 is waived. Rows whose line was rewritten left the table and
+were replaced by new draws in the same unit: row 9 (with its waiver) by row
+35, rows 13 and 14 by rows 36 and 37 when the request lanes were
+interleaved, and rows 11, 23, 25 and 26 by rows 31 to 34.
 
 Performance
 ===========
@@ -193,9 +195,10 @@ Transpose
 ---------
 
 The results table of the README gives the lowest and mean rate of each
-transpose run. In the same runs, 2.5% of two-way loose heads left their PATH
-axis in ``make perf`` and 2.0% on the short window of ``make test``. The
-busiest link carried 0.980 and 0.981 flits per cycle.
+transpose run. With the earlier fallback rule (commit 9c11354), 2.5% of
+two-way loose heads left their PATH axis in ``make perf`` and 2.0% on the
+short window of ``make test``, and the busiest link carried 0.980 and 0.981
+flits per cycle.
 
 Two design changes were made against the missed target. Age arbitration
 (injection time in the head, a 5-bit age key in switch and VC allocation)
@@ -229,10 +232,11 @@ Uniform random writes
 ---------------------
 
 The results table of the README gives the mean and lowest rate of each
-uniform run. In ``make perf`` the injection link of a tile was busy in 0.89
-of cycles and a write packet had gaps in 0.63 of them, and commit 8ba8c67
-gave the same figures. On the short window of ``make test`` the busiest link
-carried 0.592 flits per cycle.
+uniform run. Before the lane interleaving (commit 9c11354), the injection
+link of a tile was busy in 0.89 of cycles in ``make perf`` and a write packet
+had gaps in 0.63 of them, and commit 8ba8c67 gave the same figures. On the
+short window of ``make test`` the busiest link then carried 0.592 flits per
+cycle.
 
 Two design changes were made against the missed target. The first was the
 target's write data store with per-lane response queues. The second fixed
