@@ -47,7 +47,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must
 | `make perf` | Runs the performance measurements at 6x6, on a build with the router, reorder buffer and clock crossing compiled into the mesh so that the probes inside them sample. |
 | `make coverage` | Runs the tests on coverage builds, then checks line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points. |
 | `make formal` | Runs the SymbiYosys proofs. |
-| `make mutants` | Runs the mutant table, deliberate test bugs applied to copies of the RTL. |
+| `make mutants` | Runs the mutant table of one-line faults, each applied to a copy of the RTL against the test that must catch it. |
 | `make model` | Runs the Murphi models (needs the `rumur` package) and the transpose flow model (Python 3 with numpy). |
 | `make synth` | Synthesizes the router and the interface, times each against its own SDC, and times the 6x6 mesh from Liberty models of the two blocks. |
 | `make gates` | Runs `burst_kinds` on a 2x2 mesh of the router and interface netlists in Verilator, and starts one gate-level node from X in Icarus. It runs outside CI. |
@@ -82,7 +82,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,945 of 1,947), 99.0% of branches (4,861 of 4,909), all 68 cover properties and cover points hit | `make coverage` (the CI run below) |
 | SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
-| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Mutant table (one-line faults applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI on two cores of this machine, commit 2429dbd (`taskset -c 0,1 bash .ci/run` from a fresh clone with an empty HOME and compiler cache, beside other work on the other cores) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `.ci/run` |
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `.ci/run` |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `.ci/run` |
@@ -108,15 +108,14 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | Three design attempts were made: age arbitration, the room report of the next router, and fallback on free credits below `THRESH` judged on a signed measure. The last raised the lowest tile from 0.112 to 0.124 and moved the saturated middle-row links from column 2 to column 3. The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route. The VC rule that keeps one class-1 VC clean for traffic passing a busy output was built and met the clock, but it lowered the lowest tile to 0.096, so it is not in the design (design review R8-2 and R9-1). |
-| Uniform random write target missed | Three design attempts were made, the last interleaving the two request lanes flit by flit on the injection link. It raised XY mode to 0.391 but not dual-path mode (0.315). A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, while class-0 flits wait about 17 cycles per hop beyond the three-cycle hop. The target needs a round trip under about 495 cycles. |
-| Interface is about 1.9 times its planned cell count | The reorder buffer, the target and the request side's outstanding tables now keep their indexed fields in register files (185,089 cells against 254,215). The lane interleaving doubled the request side's packing stage (26,842 cells, design review R9-3), whose write strobes can still move into a RAM. |
+| Transpose target missed | Age arbitration, the room report and fallback on free credits below `THRESH` each fell short, and a VC rule for traffic passing a busy output lowered the rate (design review R8-2). The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route (verification guide, section Transpose). |
+| Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles where the target needs one under about 495. Interleaving the request lanes on the injection link raised XY mode but not dual-path mode (verification guide, section Uniform random writes). |
+| Interface is about 1.9 times its planned cell count | The lane interleaving doubled the request side's packing stage (design review R9-3), whose write strobes are still in flops and can move into a RAM. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
-| Layouts of `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | The clock crossing now lays out on a larger die (third attempt). The request side's late split paths were fixed in the RTL (+760 ps flop to flop alone), but it was not laid out again. The reorder buffer (42,446 cells) and the target (43,109) are now small enough for this machine but were not attempted, so release 1.0 waits for them. |
+| Layouts of `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | The request side was not laid out again after its late paths were fixed in the RTL, and the reorder buffer and the target were not attempted (implementation guide, section Layout runs). Release 1.0 waits for them. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
 | A new group's PATH can repeat the previous group's | PATH is taken from the parity of the destination's packet count when a group is admitted, so groups admitted before the previous packet toward that destination issues share a PATH and the split between the two paths is uneven (design review R9-4). |
 | The router has no cycle bound for a waiting head | `vca_fair` bounds the allocations a waiting head can lose, not the cycles. A cycle bound was tried but did not finish in k-induction (Formal proofs, section Limits). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
-| Short tile resets exposed three testbench faults | The memory model, the `m_axi` protocol checker and the AXI manager model mishandled transfers near a short reset, and all three are fixed (verification guide, section Testbench faults found by short resets). |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it. The specification states the minimum and the design does not detect a shorter pulse. |
