@@ -140,7 +140,7 @@ Point                                 Hits
 Cover points of the 3x3 set
 ---------------------------
 
-Before that CI run, the 3x3 set without the three ``tile_reset_lengths``
+Before the CI run on commit 86586dc, the 3x3 set without the three ``tile_reset_lengths``
 runs was run on a plain build, not a coverage build, with ``bash
 dv/tb/run.sh`` and the 48 test names. Its 745 s of test run time at two
 tests at a time hit every corner-case point.
