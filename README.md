@@ -86,7 +86,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | CI on two cores of this machine, commit 2429dbd (`taskset -c 0,1 bash .ci/run` from a fresh clone with an empty HOME and compiler cache, beside other work on the other cores) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `.ci/run` |
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `.ci/run` |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `.ci/run` |
-| Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run above) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
+| Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement (commit b932389) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock (commit b932389) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +239 ps flop to flop, 185,089 cells (254,215 at commit 86586dc), 33,542 flop bits | `make synth` |
 | Interface (`mar_ni`), tile clock (commit b932389) | 2.353 ns | +312 ps | `make synth` |
