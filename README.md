@@ -72,7 +72,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Uniform random writes before the lane interleaving (commit 9c11354) | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed | `make perf` (`perf_uniform`) |
 | Uniform random writes in odd-even mode, lanes interleaved (commit 9d21bce) | | 0.314 mean, 0.139 lowest (0.317 and 0.137 before) | `make perf` (`perf_uniform_oe`) |
 | Uniform random writes in XY mode, lanes interleaved (commit 9d21bce) | | 0.391 mean, 0.334 lowest (0.379 and 0.306 before) | `make perf` (`perf_uniform_xy`) |
-| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up, lanes interleaved (commit 9d21bce) | | 0.498 mean, 0.479 lowest | `bash dv/tb/run.sh perf_uniform_3x3` |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up, lanes interleaved (commit 9d21bce) | | 0.498 mean, 0.479 lowest | `make perf` (`perf_uniform_3x3`) |
 | Transpose flow model: best split (dual-path bound), rule with the signed measure on the router's own outputs, rule with the neighbor's flags one hop back, rule with congestion along the whole remaining route | | 0.254, 0.205, 0.220, 0.240 per tile (model figures, not measurements) | `make model` (`model/transpose_flow.py`) |
 | Router testbench | | 74 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
@@ -83,9 +83,9 @@ Every figure below names the make target that measured it. Simulation figures ar
 | SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (one-line faults applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI on two cores of this machine, commit 2429dbd (`taskset -c 0,1 bash .ci/run` from a fresh clone with an empty HOME and compiler cache, beside other work on the other cores) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `.ci/run` |
-| The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `.ci/run` |
-| The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `.ci/run` |
+| CI on two cores of this machine, commit 2429dbd (`taskset -c 0,1 bash .ci/run` from a fresh clone with an empty HOME and compiler cache, beside other work on the other cores) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
+| The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
+| The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement (commit b932389) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock (commit b932389) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +239 ps flop to flop, 185,089 cells (254,215 at commit 86586dc), 33,542 flop bits | `make synth` |
