@@ -109,7 +109,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | item | reason |
 | --- | --- |
 | Transpose target missed | Age arbitration, the room report and fallback on free credits below `THRESH` each fell short, and a VC rule for traffic passing a busy output lowered the rate (design review R8-2). The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route (verification guide, section Transpose). |
-| Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles where the target needs one under about 495. Interleaving the request lanes on the injection link raised XY mode but not dual-path mode (verification guide, section Uniform random writes). |
+| Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, where 0.40 flits per cycle needs one under about 495. Interleaving the request lanes on the injection link raised XY mode but not dual-path mode (verification guide, section Uniform random writes). |
 | Interface is about 1.9 times its planned cell count | The lane interleaving doubled the request side's packing stage (design review R9-3), whose write strobes are still in flops and can move into a RAM. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
 | Layouts of `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | The request side was not laid out again after its late paths were fixed in the RTL, and the reorder buffer and the target were not attempted (implementation guide, section Layout runs). Release 1.0 waits for them. |
