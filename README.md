@@ -47,7 +47,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Icarus must
 | `make perf` | Runs the performance measurements at 6x6, on a build with the router, reorder buffer and clock crossing compiled into the mesh so that the probes inside them sample. |
 | `make coverage` | Runs the tests on coverage builds, then checks line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points. |
 | `make formal` | Runs the SymbiYosys proofs. |
-| `make mutants` | Runs the mutant table of one-line faults, each applied to a copy of the RTL against the test that must catch it. |
+| `make mutants` | Runs the mutant table, deliberate test bugs applied to copies of the RTL, each against the test that must catch it. |
 | `make model` | Runs the Murphi models (needs the `rumur` package) and the transpose flow model (Python 3 with numpy). |
 | `make synth` | Synthesizes the router and the interface, times each against its own SDC, and times the 6x6 mesh from Liberty models of the two blocks. |
 | `make gates` | Runs `burst_kinds` on a 2x2 mesh of the router and interface netlists in Verilator, and starts one gate-level node from X in Icarus. It runs outside CI. |
@@ -82,7 +82,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,945 of 1,947), 99.0% of branches (4,861 of 4,909), all 68 cover properties and cover points hit | `make coverage` (the CI run below) |
 | SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
-| Mutant table (one-line faults applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI on two cores from a fresh clone, commit 2429dbd (verification guide, section CI runs) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
