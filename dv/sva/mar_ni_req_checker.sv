@@ -54,6 +54,7 @@ module mar_ni_req_checker (
     input logic bank_read,
     input logic bank_write_odd,
     input logic bank_read_odd,
+    input logic strobe_collide,
     input logic [5:0] buffer_stored0,
     input logic [5:0] buffer_level0,
     input logic [5:0] buffer_stored1,
@@ -264,6 +265,11 @@ module mar_ni_req_checker (
   assert property (bank_write && bank_read |-> bank_write_odd != bank_read_odd)
   else $error("write data bank written and read in one cycle");
 
+  // A strobe read in the cycle its row is written would return the old strobes
+  a_strobe_collide :
+  assert property (!strobe_collide)
+  else $error("write strobe row read in the cycle it is written");
+
   a_buffer_level :
   assert property ((buffer_stored0 <= buffer_level0) && (buffer_level0 <= 32) &&
       (buffer_stored1 <= buffer_level1) && (buffer_level1 <= 32))
@@ -323,6 +329,9 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .bank_read(u_wr.u_pack.u_buffer.ram_read),
     .bank_write_odd(u_wr.u_pack.u_buffer.write_bank),
     .bank_read_odd(u_wr.u_pack.u_buffer.read_bank),
+    .strobe_collide(u_wr.u_pack.u_buffer.store && u_wr.u_pack.u_buffer.ram_read &&
+                    (u_wr.u_pack.u_buffer.store_bank == u_wr.u_pack.u_buffer.read_bank) &&
+                    (u_wr.u_pack.u_buffer.store_strb_row == u_wr.u_pack.u_buffer.read_strb_row)),
     .buffer_stored0(6'(u_wr.u_pack.u_buffer.stored_reg[0])),
     .buffer_level0(u_wr.u_pack.u_buffer.level_reg[0]),
     .buffer_stored1(6'(u_wr.u_pack.u_buffer.stored_reg[1])),

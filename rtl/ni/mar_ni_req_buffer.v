@@ -21,6 +21,7 @@ module mar_ni_req_buffer #(
   localparam PTR_W = $clog2(FLITS);
   localparam BANK_ROWS = 64;
   localparam BANK_ADDR_W = 6;
+  localparam STRB_ROWS = `MAR_LANES * FLITS / 2;
   localparam AHEAD = 2;
   localparam AHEAD_COUNT_W = 2;
 
@@ -29,14 +30,12 @@ module mar_ni_req_buffer #(
   reg [PTR_W-1:0] read_ptr_reg[0:`MAR_LANES-1];
   reg [PTR_W:0] stored_reg[0:`MAR_LANES-1];
   reg [COUNT_W-1:0] level_reg[0:`MAR_LANES-1];
-  reg [`MAR_STRB_W-1:0] strb_reg[0:`MAR_LANES*FLITS-1];
   reg read_turn_reg;
 
   // Bank read returning this cycle
   reg fetch_reg;
   reg fetch_lane_reg;
   reg fetch_bank_reg;
-  reg [`MAR_STRB_W-1:0] fetch_strb_reg;
 
   // Flit whose bank write waits a cycle behind a read
   reg hold_reg;
@@ -72,6 +71,11 @@ module mar_ni_req_buffer #(
   wire [`MAR_DATA_W-1:0] bank0_rdata;
   wire [`MAR_DATA_W-1:0] bank1_rdata;
   wire [`MAR_DATA_W-1:0] fetch_data;
+  wire [PTR_W-1:0] store_strb_row;
+  wire [PTR_W-1:0] read_strb_row;
+  wire [`MAR_STRB_W-1:0] strb0_rdata;
+  wire [`MAR_STRB_W-1:0] strb1_rdata;
+  wire [`MAR_STRB_W-1:0] fetch_strb;
   integer l;
 
   genvar lane;
@@ -110,7 +114,7 @@ module mar_ni_req_buffer #(
           .rst_n(rst_n),
           .s_valid(fetching[lane] || bypass[lane]),
           .s_ready(ahead_ready[lane]),
-          .s_data(fetching[lane] ? {fetch_strb_reg, fetch_data} : {s_strb, s_data}),
+          .s_data(fetching[lane] ? {fetch_strb, fetch_data} : {s_strb, s_data}),
           .m_valid(m_valid[lane]),
           .m_ready(m_ready[lane]),
           .m_data(m_flit[lane*`MAR_FLIT_W+:`MAR_FLIT_W]),
@@ -213,16 +217,48 @@ module mar_ni_req_buffer #(
     end
   end
 
+  // Keep the strobes of each bank in a register file beside it
+  // A strobe is written as its flit is stored, even when the bank write of the flit waits a
+  // cycle behind a read. No row is written and read in one cycle, because a lane reads only
+  // while it holds a stored flit and stores only while it has room, so its two pointers differ.
+  assign store_strb_row = {s_lane, write_ptr_reg[s_lane][PTR_W-1:1]};
+  assign read_strb_row  = {read_lane, read_ptr_reg[read_lane][PTR_W-1:1]};
+
+  mar_ram_tp #(
+      .DEPTH (STRB_ROWS),
+      .WIDTH (`MAR_STRB_W),
+      .ADDR_W(PTR_W)
+  ) u_strobes0 (
+      .clk(clk),
+      .write(store && !store_bank),
+      .write_addr(store_strb_row),
+      .write_data(s_strb),
+      .read(ram_read && !read_bank),
+      .read_addr(read_strb_row),
+      .read_data(strb0_rdata)
+  );
+
+  mar_ram_tp #(
+      .DEPTH (STRB_ROWS),
+      .WIDTH (`MAR_STRB_W),
+      .ADDR_W(PTR_W)
+  ) u_strobes1 (
+      .clk(clk),
+      .write(store && store_bank),
+      .write_addr(store_strb_row),
+      .write_data(s_strb),
+      .read(ram_read && read_bank),
+      .read_addr(read_strb_row),
+      .read_data(strb1_rdata)
+  );
+
   always @(posedge clk) begin
-    if (store) begin
-      strb_reg[{s_lane, write_ptr_reg[s_lane]}] <= s_strb;
-    end
     if (ram_read) begin
       fetch_bank_reg <= read_bank;
-      fetch_strb_reg <= strb_reg[{read_lane, read_ptr_reg[read_lane]}];
     end
   end
 
   assign fetch_data = fetch_bank_reg ? bank1_rdata : bank0_rdata;
+  assign fetch_strb = fetch_bank_reg ? strb1_rdata : strb0_rdata;
 
 endmodule
