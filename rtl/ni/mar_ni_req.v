@@ -118,6 +118,9 @@ module mar_ni_req #(
   reg [`MAR_LANES-1:0] lane_heavy_reg;
   reg [`MAR_PKT_NUM_W-1:0] pkt_num_reg[0:NODES-1];
 
+  // Isolation a cycle late, for admission and retirement
+  reg isolated_reg;
+
   wire [NODES-1:0] pkt_parity;
   wire rd_ready;
   wire [`MAR_FLIT_W-1:0] rd_head;
@@ -176,6 +179,20 @@ module mar_ni_req #(
   wire [`MAR_NODE_W-1:0] wr_err_node;
   integer n;
 
+  // Register isolation once for both request paths
+  // Admitting a request in the first isolated cycle is the same as admitting it a cycle
+  // before isolation, and its pieces are then dropped. A write retires without its B only
+  // while isolated, and the tile leaves isolation only once the tables are empty, so
+  // retiring a cycle late changes nothing either. The register keeps the isolation input
+  // off the admission and retirement paths.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      isolated_reg <= 1'b0;
+    end else begin
+      isolated_reg <= tile_isolated;
+    end
+  end
+
   // Read and write request paths
   mar_ni_req_rd #(
       .MESH_X (MESH_X),
@@ -197,6 +214,7 @@ module mar_ni_req #(
       .cfg_ilv_count(cfg_ilv_count),
       .cfg_pending(cfg_pending),
       .tile_isolated(tile_isolated),
+      .tile_was_isolated(isolated_reg),
       .s_axi_arid(s_axi_arid),
       .s_axi_araddr(s_axi_araddr),
       .s_axi_arlen(s_axi_arlen),
@@ -271,6 +289,7 @@ module mar_ni_req #(
       .cfg_ilv_count(cfg_ilv_count),
       .cfg_pending(cfg_pending),
       .tile_isolated(tile_isolated),
+      .tile_was_isolated(isolated_reg),
       .s_axi_awid(s_axi_awid),
       .s_axi_awaddr(s_axi_awaddr),
       .s_axi_awlen(s_axi_awlen),

@@ -21,6 +21,7 @@ module mar_ni_req_accept #(
     input wire [1:0] cfg_ilv_count,
     input wire cfg_pending,
     input wire tile_isolated,
+    input wire tile_was_isolated,
     input wire [`MAR_AXI_ID_W-1:0] s_axi_axid,
     input wire [`MAR_ADDR_W-1:0] s_axi_axaddr,
     input wire [`MAR_LEN_W-1:0] s_axi_axlen,
@@ -78,9 +79,6 @@ module mar_ni_req_accept #(
   reg [STAGE_W-1:0] head_reg;
   reg spare_valid_reg;
   reg [STAGE_W-1:0] spare_reg;
-
-  // Isolation as seen by admission
-  reg isolated_reg;
 
   wire [`MAR_COORD_W-1:0] decode_x;
   wire [`MAR_COORD_W-1:0] decode_y;
@@ -166,20 +164,8 @@ module mar_ni_req_accept #(
     end
   end
 
-  // Register isolation for admission
-  // Admitting a request in the first isolated cycle is the same as admitting it a cycle
-  // before isolation, and its pieces are then dropped. The register keeps the isolation
-  // input off the admission path.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      isolated_reg <= 1'b0;
-    end else begin
-      isolated_reg <= tile_isolated;
-    end
-  end
-
   // Drop staged requests while the tile is isolated
-  assign m_valid = head_valid_reg && !isolated_reg;
+  assign m_valid = head_valid_reg && !tile_was_isolated;
   assign m_id = head_reg[S_ID+:`MAR_AXI_ID_W];
   assign m_addr = head_reg[S_ADDR+:`MAR_ADDR_W];
   assign m_len = head_reg[S_LEN+:`MAR_LEN_W];

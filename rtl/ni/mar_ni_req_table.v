@@ -8,6 +8,7 @@ module mar_ni_req_table #(
     input wire clk,
     input wire rst_n,
     input wire tile_isolated,
+    input wire tile_was_isolated,
     input wire admit_valid,
     input wire [`MAR_AXI_ID_W-1:0] admit_id,
     input wire [`MAR_ADDR_W-1:0] admit_addr,
@@ -60,9 +61,6 @@ module mar_ni_req_table #(
   reg [`MAR_RESP_W-1:0] worst_reg[0:ENTRIES-1];
   reg [`MAR_AXI_ID_W-1:0] id_reg[0:ENTRIES-1];
   reg [`MAR_RID_W-1:0] rid_reg[0:ENTRIES-1];
-
-  // Isolation as seen by retirement
-  reg isolated_reg;
 
   // Failed transaction waiting for its log record
   reg log_valid_reg;
@@ -128,25 +126,13 @@ module mar_ni_req_table #(
   assign admit_allowed = entry_free && group_allowed;
   assign admit_entry   = free_entry;
 
-  // Register isolation for retirement
-  // A write finishes without its B only while isolated, and the tile leaves isolation only
-  // once the table is empty, so retiring a cycle late changes nothing but the timing of the
-  // isolation input.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      isolated_reg <= 1'b0;
-    end else begin
-      isolated_reg <= tile_isolated;
-    end
-  end
-
   // Free a finished read, or a finished write while isolated, one per cycle
   always @(*) begin : retire_search
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (WRITE != 0) begin
-        complete[i] = isolated_reg && active_reg[i] && all_issued_reg[i] && !waiting_b_reg[i] &&
+        complete[i] = tile_was_isolated && active_reg[i] && all_issued_reg[i] && !waiting_b_reg[i] &&
             (landed_reg[i] == issued_reg[i]);
       end else begin
         complete[i] = active_reg[i] && all_issued_reg[i] && (released_reg[i] == issued_reg[i]);
