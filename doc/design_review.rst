@@ -633,10 +633,21 @@ router, reorder buffer or clock-crossing testbench is named.
        26,847 cells and the request side from 53,419 to 67,127, before the
        outstanding tables moved to register files.
      - Medium
-     - Not fixed. The write strobes can move into a RAM beside the data
-       banks, which are already read in the fetch cycle. Listed as a known
-       issue.
-     - ``make synth`` cells per unit
+     - The write strobes moved into two 32x46 register files, one beside
+       each write data bank. A strobe is written when its flit is stored and
+       read with the bank, so it reaches the look-ahead registers in the same
+       cycle as before. A lane reads only while it holds a stored flit and
+       stores only while it has room, so no strobe row is read in the cycle
+       it is written. The packet records stay in flops, because the next head
+       is formed from them in the cycle it is sent and they are written in
+       the same cycle as the packet's last strobes. Synthesized alone,
+       ``mar_ni_req_pack`` fell from 26,847 to 16,861 cells and
+       ``mar_ni_req`` from 54,004 to 44,155, with +143 ps worst and +733 ps
+       flop to flop at 2.353 ns (+741 ps before).
+     - Request-side loopback testbench (``back_to_back_accept`` with 64 W
+       beats in 64 cycles, ``lane_stall_passing``) with the bound assertion
+       that no strobe row is read as it is written, the 3x3 set
+       (``narrow_sparse``), synthesis of ``mar_ni_req`` alone
    * - R9-4
      - The specification gave a new group's PATH as bit 0 of its first
        packet's PKT_NUM. The RTL takes the parity of the destination's packet

@@ -23,6 +23,17 @@ of a block are timed in that block's own run. A 500 ps wire is charged on
 every path between blocks. The mesh timing leaves out placement, clock trees
 and skew, reset paths, block-internal hold and the fast corner.
 
+You can also synthesize one unit alone with the block's file list and SDC.
+For ``mar_ni_req`` this takes about two minutes, synthesis and timing
+together. The unit's own ports then get a quarter of the cycle outside the
+unit on either side.
+
+.. code-block:: sh
+
+   SYN_OUT=build/syn/mar_ni_req SYN_DEFINES="-D MAR_ASAP7_MACROS" \
+     SYN_MACROS="fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46" \
+     bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
+
 The results table of the README gives the worst slack and the cell count of
 each run. The runs on commit b932389, at the slow ASAP7 corner before
 placement, also gave these paths:
@@ -49,7 +60,11 @@ Cells per unit
 --------------
 
 The cells of each unit below come from ``make synth`` on commit b932389 (slow
-ASAP7 corner, before placement). A unit's cells include its submodules.
+ASAP7 corner, before placement). A unit's cells include its submodules. The
+``mar_ni_req`` row comes from synthesizing that unit alone with the same
+script on commit f29be2e, after its write strobes moved into register files.
+Alone, the unit gave 54,004 cells before the move, against 54,204 inside the
+block.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
@@ -64,10 +79,11 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 ``mar_rt_route``  1       4,086        76           0       Selection flags in four variants per output
                                                             pair, free credits, signed measures and report,
                                                             next-hop set
-``mar_ni_req``    1       54,204       9,522        4       Packing with a packet in progress per request
-                                                            lane (26,842), outstanding tables with their
+``mar_ni_req``    1       44,155       7,441        6       Packing with a packet in progress per request
+                                                            lane and its write strobes in 32x46 register
+                                                            files (16,861), outstanding tables with their
                                                             address and node in 32x46 register files
-                                                            (two copies, 16,618), remap groups
+                                                            (two copies, 16,560), remap groups
 ``mar_ni_tgt``    1       43,109       7,333        18      Ejection lanes and response heads in 32x46
                                                             register files, read and write tables, write
                                                             store, per-lane response queues
@@ -84,8 +100,14 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 The interface is about 1.9 times its planned cell count (185,089 cells, against
 254,215 on commit 86586dc before the tables moved into register files). The
 request side's packing stage doubled when the two request lanes were
-interleaved, and its write strobes are still in flops. The router is within
-its plan, since its flit buffers moved onto register-file macros.
+interleaved. Its write strobes have since moved from flops into two 32x46
+register files, one beside each write data bank, which took the packing
+stage from 26,847 to 16,861 cells and the request side from 54,004 to 44,155
+when the unit is synthesized alone. Its slack at 2.353 ns stayed at +143 ps
+worst (from a flop to ``m_flit_valid``), and flop to flop went from +741 ps
+to +733 ps. The interface has not been synthesized whole since then. The
+router is within its plan, since its flit buffers moved onto register-file
+macros.
 
 Layout
 ======

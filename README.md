@@ -90,6 +90,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Router (`mar_router`) at the slow ASAP7 corner, before placement (commit b932389) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock (commit b932389) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +239 ps flop to flop, 185,089 cells (254,215 at commit 86586dc), 33,542 flop bits | `make synth` |
 | Interface (`mar_ni`), tile clock (commit b932389) | 2.353 ns | +312 ps | `make synth` |
+| Request side (`mar_ni_req`) synthesized alone, with its write strobes in register files (commit f29be2e) | 2.353 ns | +143 ps worst (flop to link output), +733 ps flop to flop, 44,155 cells (54,004 and +741 ps before) | `syn/synth.sh` on the unit (implementation guide, section Synthesis) |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit b932389) | 2.353 ns, 500 ps wire charged | +871 ps, +1,071 ps, +776 ps | `make synth` |
 | 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (commit b932389) | | +614 ps, +141 ps, +350 ps, +3 ps | `make synth` |
 | Layout of `mar_rt_vca` (commit eb211cb) | every net routed, no DRC violation, no negative slack | met: +119 ps setup (slow corner), +20 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_vca` |
@@ -110,7 +111,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | --- | --- |
 | Transpose target missed | Three design attempts were made: age arbitration, the room report of the next router, and fallback on free credits below `THRESH` judged on a signed measure. The last raised the lowest tile from 0.112 to 0.124 and moved the saturated middle-row links from column 2 to column 3. The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route. The VC rule that keeps one class-1 VC clean for traffic passing a busy output was built and met the clock, but it lowered the lowest tile to 0.096, so it is not in the design (design review R8-2 and R9-1). |
 | Uniform random write target missed | Three design attempts were made, the last interleaving the two request lanes flit by flit on the injection link. It raised XY mode to 0.391 but not dual-path mode (0.315). A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, while class-0 flits wait about 17 cycles per hop beyond the three-cycle hop. The target needs a round trip under about 495 cycles. |
-| Interface is about 1.9 times its planned cell count | The reorder buffer, the target and the request side's outstanding tables now keep their indexed fields in register files (185,089 cells against 254,215). The lane interleaving doubled the request side's packing stage (26,842 cells, design review R9-3), whose write strobes can still move into a RAM. |
+| Interface is about 1.9 times its planned cell count | The reorder buffer, the target and the request side's outstanding tables now keep their indexed fields in register files (185,089 cells against 254,215). The lane interleaving doubled the request side's packing stage. Its write strobes have since moved into register files beside the data banks, which took it from 26,847 to 16,861 cells when the request side is synthesized alone (design review R9-3). The interface as a whole has not been synthesized again since. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
 | Layouts of `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | The clock crossing now lays out on a larger die (third attempt). The request side's late split paths were fixed in the RTL (+760 ps flop to flop alone), but it was not laid out again. The reorder buffer (42,446 cells) and the target (43,109) are now small enough for this machine but were not attempted, so release 1.0 waits for them. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
