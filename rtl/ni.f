@@ -29,6 +29,7 @@ rtl/ni/mar_ni_rob_unpack.v
 rtl/ni/mar_ni_rob_order.v
 rtl/ni/mar_ni_rob_alloc.v
 rtl/ni/mar_ni_rob.v
+rtl/ni/mar_ni_tgt_fetch.v
 rtl/ni/mar_ni_tgt_eject.v
 rtl/ni/mar_ni_tgt_wstore.v
 rtl/ni/mar_ni_tgt_wtab.v

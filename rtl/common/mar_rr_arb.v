@@ -1,13 +1,15 @@
 // Round-robin arbiter
 
 module mar_rr_arb #(
-    parameter N = 4
+    parameter N = 4,
+    parameter INDEX_W = 2
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [N-1:0] request,
-    input  wire         advance,
-    output wire [N-1:0] grant
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire [      N-1:0] request,
+    input  wire               advance,
+    output wire [      N-1:0] grant,
+    output reg  [INDEX_W-1:0] grant_index
 );
 
   reg  [  N-1:0] priority_reg;
@@ -20,6 +22,18 @@ module mar_rr_arb #(
   assign doubled_grant = doubled & ~(doubled -{{N{1'b0}}, priority_reg});
   assign grant         = doubled_grant[N-1:0] | doubled_grant[2*N-1:N];
   assign masked        = grant;
+
+  // Encode the winner
+  always @(*) begin : grant_encode
+    integer i;
+
+    grant_index = {INDEX_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (grant[i]) begin
+        grant_index = i[INDEX_W-1:0];
+      end
+    end
+  end
 
   // Rotate priority past the winner
   always @(posedge clk) begin

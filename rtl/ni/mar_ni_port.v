@@ -87,7 +87,7 @@ module mar_ni_port (
   wire [`MAR_VC_W-1:0] return_rsp_vc;
   reg [`MAR_NUM_VC-1:0] return_request;
   wire [`MAR_NUM_VC-1:0] return_grant;
-  reg [`MAR_VC_W-1:0] return_vc;
+  wire [`MAR_VC_W-1:0] return_vc;
 
   // Choose a request lane with a flit and a credit, in turn when both have one
   assign lane_eligible[0] = s_req_flit_valid[0] && (credit_reg[{`MAR_CLASS_REQ, 1'b0}] != {`MAR_CREDIT_W{1'b0}});
@@ -208,25 +208,16 @@ module mar_ni_port (
 
   // Send one credit per cycle
   mar_rr_arb #(
-      .N(`MAR_NUM_VC)
+      .N(`MAR_NUM_VC),
+      .INDEX_W(`MAR_VC_W)
   ) u_return_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(return_request),
       .advance(1'b1),
-      .grant(return_grant)
+      .grant(return_grant),
+      .grant_index(return_vc)
   );
-
-  always @(*) begin : return_select
-    integer vc;
-
-    return_vc = {`MAR_VC_W{1'b0}};
-    for (vc = 0; vc < `MAR_NUM_VC; vc = vc + 1) begin
-      if (return_grant[vc]) begin
-        return_vc = vc[`MAR_VC_W-1:0];
-      end
-    end
-  end
 
   always @(*) begin : return_pending
     integer vc;

@@ -30,8 +30,11 @@ module mar_ni_rob_order (
   reg [`MAR_ROB_SLOT_W-1:0] select_slot_reg;
 
   reg [GROUPS-1:0] ready;
-  reg [`MAR_RID_W-1:0] pick;
+  wire [`MAR_RID_W-1:0] pick;
+  // Only the index of the winner is used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [GROUPS-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire take;
   wire pop;
   wire [COUNT_W-1:0] push_count;
@@ -49,25 +52,16 @@ module mar_ni_rob_order (
   assign pop  = take && (ready != {GROUPS{1'b0}});
 
   mar_rr_arb #(
-      .N(GROUPS)
+      .N(GROUPS),
+      .INDEX_W(`MAR_RID_W)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(ready),
       .advance(pop),
-      .grant(grant)
+      .grant(grant),
+      .grant_index(pick)
   );
-
-  always @(*) begin : grant_encode
-    integer g;
-
-    pick = {`MAR_RID_W{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      if (grant[g]) begin
-        pick = g[`MAR_RID_W-1:0];
-      end
-    end
-  end
 
   // Hold the selected packet until read-out takes it
   always @(posedge clk) begin

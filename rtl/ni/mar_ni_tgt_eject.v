@@ -28,9 +28,6 @@ module mar_ni_tgt_eject (
   reg [PTR_W-1:0] write_ptr_reg[0:1];
   reg [PTR_W-1:0] read_ptr_reg[0:1];
   reg [STORED_W-1:0] stored_reg[0:1];
-  reg fetch_reg;
-  reg fetch_lane_reg;
-  reg fetch_prefer_reg;
 
   wire [1:0] front_ready;
   wire [1:0] front_valid;
@@ -54,7 +51,6 @@ module mar_ni_tgt_eject (
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_room
-      assign fetching[lane] = fetch_reg && (fetch_lane_reg == lane);
       assign front_room[lane] = ({1'b0, front_level[lane]} + {2'b00, fetching[lane]}) <
           (FRONT_DEPTH + {2'b00, m_ready[lane] && front_valid[lane]});
       assign stored_any[lane] = stored_reg[lane] != {STORED_W{1'b0}};
@@ -66,8 +62,15 @@ module mar_ni_tgt_eject (
   endgenerate
 
   // Fetch one flit per cycle for the two fronts
-  assign fetch_lane  = fetch_want[1] && (!fetch_want[0] || fetch_prefer_reg);
-  assign fetch_issue = |fetch_want;
+  mar_ni_tgt_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(fetch_want),
+      .issue(fetch_issue),
+      .lane(fetch_lane),
+      .landing(fetching)
+  );
+
   assign store_write = s_valid && !bypass[s_lane];
 
   mar_ram_tp #(
@@ -123,17 +126,7 @@ module mar_ni_tgt_eject (
       read_ptr_reg[1] <= {PTR_W{1'b0}};
       stored_reg[0] <= {STORED_W{1'b0}};
       stored_reg[1] <= {STORED_W{1'b0}};
-      fetch_reg <= 1'b0;
-      fetch_lane_reg <= 1'b0;
-      fetch_prefer_reg <= 1'b0;
     end else begin
-      fetch_reg <= fetch_issue;
-      if (fetch_issue) begin
-        fetch_lane_reg <= fetch_lane;
-      end
-      if (&fetch_want) begin
-        fetch_prefer_reg <= !fetch_lane;
-      end
       for (l = 0; l < 2; l = l + 1) begin
         if (store_write && (s_lane == l[0])) begin
           write_ptr_reg[l] <= write_ptr_reg[l] + 1'b1;

@@ -80,8 +80,7 @@ module mar_ni_tgt_rtab (
   reg [INDEX_W-1:0] send_index_reg[0:1];
 
   // Read in flight
-  reg pending_reg;
-  reg pending_lane_reg;
+  wire [1:0] pending;
   reg pending_bank_reg;
   reg pending_tail_reg;
   reg [`MAR_STRB_W-1:0] pending_strobe_reg;
@@ -263,8 +262,11 @@ module mar_ni_tgt_rtab (
 
   // Release complete packets in ID order
   wire [ENTRIES-1:0] releasable;
+  // Only the index of the winner is used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRIES-1:0] release_grant;
-  reg [SLOT_W-1:0] release_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] release_slot;
   wire release_lane;
   wire release_take;
   wire [`MAR_FLITS_W-1:0] release_flits;
@@ -273,30 +275,21 @@ module mar_ni_tgt_rtab (
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_release
       assign releasable[slot] = valid_reg[slot] && done_reg[slot] && !sending_entry_reg[slot] &&
           (older_reg[slot] == {ENTRIES{1'b0}}) && out_room[entry_lane[slot]] &&
-          !sending_reg[entry_lane[slot]] && !(pending_reg && (pending_lane_reg == entry_lane[slot]));
+          !sending_reg[entry_lane[slot]] && !pending[entry_lane[slot]];
     end
   endgenerate
 
   mar_rr_arb #(
-      .N(ENTRIES)
+      .N(ENTRIES),
+      .INDEX_W(SLOT_W)
   ) u_release_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(releasable),
       .advance(release_take),
-      .grant(release_grant)
+      .grant(release_grant),
+      .grant_index(release_slot)
   );
-
-  always @(*) begin : release_select
-    integer i;
-
-    release_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (release_grant[i]) begin
-        release_slot = i[SLOT_W-1:0];
-      end
-    end
-  end
 
   assign release_take = |releasable;
   assign release_lane = entry_lane[release_slot];
@@ -355,7 +348,6 @@ module mar_ni_tgt_rtab (
   wire [`MAR_FLITS_W-1:0] read_last_index;
   wire read_tail;
   wire [2:0] read_word;
-  reg read_prefer_reg;
   reg [4:0] strobe_low;
   reg [4:0] strobe_high;
   wire [`MAR_STRB_W-1:0] read_strobe;
@@ -364,8 +356,16 @@ module mar_ni_tgt_rtab (
       !(word_write && (hit_index[0] == send_index_reg[0][0]));
   assign read_request[1] = sending_reg[1] && out_room[1] &&
       !(word_write && (hit_index[0] == send_index_reg[1][0]));
-  assign read_pick = read_request[1] && (!read_request[0] || read_prefer_reg);
-  assign read_issue = |read_request;
+
+  mar_ni_tgt_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_request),
+      .issue(read_issue),
+      .lane(read_pick),
+      .landing(pending)
+  );
+
   assign read_slot = send_slot_reg[read_pick];
   assign read_index = send_index_reg[read_pick];
   assign read_last_index = flits_reg[read_slot] - 1'b1;
@@ -421,12 +421,10 @@ module mar_ni_tgt_rtab (
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_out
-      assign out_room[lane] = {1'b0, out_level[lane]} +
-          {2'b00, pending_reg && (pending_lane_reg == lane)} +
+      assign out_room[lane] = {1'b0, out_level[lane]} + {2'b00, pending[lane]} +
           {2'b00, head_pending_reg && (head_lane_reg == lane)} < OUT_DEPTH;
-      assign out_push[lane] = (pending_reg && (pending_lane_reg == lane)) ||
-          (head_pending_reg && (head_lane_reg == lane));
-      assign out_in[lane] = (pending_reg && (pending_lane_reg == lane)) ?
+      assign out_push[lane] = pending[lane] || (head_pending_reg && (head_lane_reg == lane));
+      assign out_in[lane] = pending[lane] ?
           {1'b0, pending_tail_reg, pending_strobe_reg, bank_data[pending_bank_reg]} :
           {1'b1, head_tail_reg, {(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, release_head};
 
@@ -464,20 +462,12 @@ module mar_ni_tgt_rtab (
       send_slot_reg[1] <= {SLOT_W{1'b0}};
       send_index_reg[0] <= {INDEX_W{1'b0}};
       send_index_reg[1] <= {INDEX_W{1'b0}};
-      pending_reg <= 1'b0;
-      pending_lane_reg <= 1'b0;
       pending_bank_reg <= 1'b0;
       pending_tail_reg <= 1'b0;
-      read_prefer_reg <= 1'b0;
     end else begin
-      pending_reg <= read_issue;
       if (read_issue) begin
-        pending_lane_reg <= read_pick;
         pending_bank_reg <= read_index[0];
         pending_tail_reg <= read_tail;
-      end
-      if (read_request[0] && read_request[1]) begin
-        read_prefer_reg <= !read_pick;
       end
       for (l = 0; l < 2; l = l + 1) begin
         if (read_issue && (read_pick == l[0])) begin

@@ -63,7 +63,7 @@ module mar_ni_tgt_wtab (
   reg [ENTRIES-1:0] hit;
   wire [ENTRIES-1:0] releasable;
   wire [ENTRIES-1:0] release_grant;
-  reg [SLOT_W-1:0] release_slot;
+  wire [SLOT_W-1:0] release_slot;
   wire release_valid;
   wire release_lane;
   wire alloc_lane;
@@ -150,25 +150,16 @@ module mar_ni_tgt_wtab (
   endgenerate
 
   mar_rr_arb #(
-      .N(ENTRIES)
+      .N(ENTRIES),
+      .INDEX_W(SLOT_W)
   ) u_release_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(releasable),
       .advance(1'b1),
-      .grant(release_grant)
+      .grant(release_grant),
+      .grant_index(release_slot)
   );
-
-  always @(*) begin : release_select
-    integer i;
-
-    release_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (release_grant[i]) begin
-        release_slot = i[SLOT_W-1:0];
-      end
-    end
-  end
 
   assign release_valid = |releasable;
   assign release_lane  = lane_reg[release_slot];
@@ -187,9 +178,6 @@ module mar_ni_tgt_wtab (
   wire [HEAD_W-1:0] queue_head[0:1];
   wire [1:0] queue_level[0:1];
   wire [HEAD_W-1:0] stored_head;
-  reg fetch_reg;
-  reg fetch_lane_reg;
-  reg fetch_prefer_reg;
   reg [`MAR_RESP_W-1:0] fetch_resp_reg;
   wire [1:0] fetching;
   wire [1:0] fetch_want;
@@ -232,7 +220,6 @@ module mar_ni_tgt_wtab (
           .level(order_level[lane])
       );
 
-      assign fetching[lane] = fetch_reg && (fetch_lane_reg == lane);
       assign fetch_want[lane] = order_valid[lane] &&
           (({1'b0, queue_level[lane]} + {2'b00, fetching[lane]}) < OUT_DEPTH);
       assign order_pop[lane] = fetch_issue && (fetch_lane == lane);
@@ -240,30 +227,20 @@ module mar_ni_tgt_wtab (
   endgenerate
 
   // Read one head per cycle for the two lanes
-  assign fetch_lane  = fetch_want[1] && (!fetch_want[0] || fetch_prefer_reg);
-  assign fetch_issue = |fetch_want;
-  assign fetch_slot  = order_slot[fetch_lane];
+  mar_ni_tgt_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(fetch_want),
+      .issue(fetch_issue),
+      .lane(fetch_lane),
+      .landing(fetching)
+  );
+
+  assign fetch_slot = order_slot[fetch_lane];
 
   always @(*) begin
     fetched_head = stored_head;
     fetched_head[`MAR_H_RESP] = fetch_resp_reg;
-  end
-
-  // Track the read in flight
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_reg <= 1'b0;
-      fetch_lane_reg <= 1'b0;
-      fetch_prefer_reg <= 1'b0;
-    end else begin
-      fetch_reg <= fetch_issue;
-      if (fetch_issue) begin
-        fetch_lane_reg <= fetch_lane;
-      end
-      if (&fetch_want) begin
-        fetch_prefer_reg <= !fetch_lane;
-      end
-    end
   end
 
   // Take the entry's response with the read, because the read frees the entry
