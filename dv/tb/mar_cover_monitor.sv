@@ -323,8 +323,10 @@ module mar_cover_monitor (
           mar_cover::hit($sformatf("link_vc_rsp_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
         else if (port != `MAR_PORT_LOCAL)
           mar_cover::hit($sformatf("link_vc_req_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
-        if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_REQ, `MAR_PKT_WR_REQ})
+        if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_REQ, `MAR_PKT_WR_REQ}) begin
           injected(head);
+          if (mar_probe::head_log_on) mar_probe::injected_heads[node].push_back(head[`MAR_H_USED_W-1:0]);
+        end
       end
       for (int port = 0; port < `MAR_PORTS; port++) begin
         if (!(m_flit_valid[port] && m_flit_head[port])) continue;
@@ -334,8 +336,10 @@ module mar_cover_monitor (
         from_port = entered[key].pop_front();
         if (entered[key].size() == 0) entered.delete(key);
         hop(from_port, port, head);
-        if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_RSP, `MAR_PKT_WR_RSP})
+        if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_RSP, `MAR_PKT_WR_RSP}) begin
           landed(head);
+          if (mar_probe::head_log_on) mar_probe::ejected_heads[node].push_back(head[`MAR_H_USED_W-1:0]);
+        end
       end
     end
   end

@@ -157,6 +157,18 @@ package mar_tb_pkg;
     // Count protocol checks on the AXI ports
     static longint axi_handshakes = 0;
 
+    // Keep the request heads injected and the response heads ejected at each node while a test asks for them
+    static bit head_log_on = 0;
+    static bit [`MAR_H_USED_W-1:0] injected_heads[64][$];
+    static bit [`MAR_H_USED_W-1:0] ejected_heads[64][$];
+
+    static function void clear_head_log();
+      foreach (injected_heads[node]) begin
+        injected_heads[node].delete();
+        ejected_heads[node].delete();
+      end
+    endfunction
+
     // Forget what a reset drops
     static function void forget_tile(int tile);
       bit [15:0] keys[$];

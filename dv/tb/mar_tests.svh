@@ -174,6 +174,11 @@ class mar_tests;
       "thresh_zero_no_fallback": thresh_zero_no_fallback();
       "target_limits_under_load": target_limits_under_load();
       "group_lane_reopen": group_lane_reopen();
+      "qos_sideband": qos_sideband();
+      "requester_limits": requester_limits();
+      "isolated_tile_slverr": isolated_tile_slverr();
+      "both_resets_mid_traffic": both_resets_mid_traffic();
+      "address_map_windows": address_map_windows();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -2536,6 +2541,788 @@ class mar_tests;
     if (memory.most_reads < 4 || memory.most_writes < 8)
       mar_log::error($sformatf("tile %0d memory held at most %0d reads and %0d writes, so the limits were not approached",
                                target, memory.most_reads, memory.most_writes));
+  endtask
+
+  // Record the requests a tile memory takes, with the fields that must pass through unchanged
+  typedef struct {
+    int tile;
+    bit write;
+    bit [13:0] id;
+    bit [39:0] addr;
+    bit lock;
+    bit [3:0] cache;
+    bit [2:0] prot;
+    bit [3:0] qos;
+    bit [3:0] region;
+  } memory_request_t;
+
+  memory_request_t memory_requests[$];
+  bit watching_memories = 0;
+
+  task watch_memory_requests(int tile);
+    virtual mar_axi_if #(.ID_W(14)) port = env.memories[tile].vif;
+    memory_request_t request;
+    while (watching_memories) begin
+      @(posedge port.clk);
+      request.tile = tile;
+      if (port.arvalid === 1'b1 && port.arready === 1'b1) begin
+        request.write = 0;
+        request.id = port.arid;
+        request.addr = port.araddr;
+        request.lock = port.arlock;
+        request.cache = port.arcache;
+        request.prot = port.arprot;
+        request.qos = port.arqos;
+        request.region = port.arregion;
+        memory_requests.push_back(request);
+      end
+      if (port.awvalid === 1'b1 && port.awready === 1'b1) begin
+        request.write = 1;
+        request.id = port.awid;
+        request.addr = port.awaddr;
+        request.lock = port.awlock;
+        request.cache = port.awcache;
+        request.prot = port.awprot;
+        request.qos = port.awqos;
+        request.region = port.awregion;
+        memory_requests.push_back(request);
+      end
+    end
+  endtask
+
+  // Give a transaction random side-band fields
+  function void random_sideband(mar_axi_txn txn);
+    txn.cache = 4'($urandom_range(15));
+    txn.prot = 3'($urandom_range(7));
+    txn.qos = 4'($urandom_range(15));
+    txn.region = 4'($urandom_range(15));
+  endfunction
+
+  // Run one exclusive pair with side-band fields and expect EXOKAY on both
+  mar_axi_txn sideband_txns[$];
+
+  task exclusive_sideband(int tile, int dest, int level);
+    bit [39:0] addr = mar_ref_model::tile_address(dest, 40'h68_0000 + 40'(tile) * 40'h100);
+    mar_axi_txn read_txn = make(0, 8'h7E, addr, 1, 4);
+    mar_axi_txn write_txn = make(1, 8'h7E, addr, 1, 4);
+    read_txn.lock = 1;
+    write_txn.lock = 1;
+    random_sideband(read_txn);
+    random_sideband(write_txn);
+    read_txn.qos = 4'(level);
+    write_txn.qos = level > 0 ? 4'(level - 1) : 4'd0;
+    sideband_txns.push_back(read_txn);
+    sideband_txns.push_back(write_txn);
+    transfer(tile, read_txn);
+    transfer(tile, write_txn);
+    if (read_txn.rresp.size() != 2 || read_txn.rresp[0] != `MAR_RESP_EXOKAY || read_txn.rresp[1] != `MAR_RESP_EXOKAY)
+      mar_log::error($sformatf("%s: RRESP %p, expected EXOKAY on both beats", read_txn.describe(), read_txn.rresp));
+    if (write_txn.bresp != `MAR_RESP_EXOKAY)
+      mar_log::error($sformatf("%s: BRESP %0d, expected EXOKAY", write_txn.describe(), write_txn.bresp));
+  endtask
+
+  // Compare the heads and memory requests of one transaction with its AXI fields and the tile's QoS level
+  function void check_sideband(mar_axi_txn txn, int level, ref int checked);
+    bit [2:0] request_type = txn.write ? `MAR_PKT_WR_REQ : `MAR_PKT_RD_REQ;
+    bit [2:0] response_type = txn.write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
+    bit priority_expected = txn.qos >= 4'(level);
+    bit [13:0] memory_id = {6'(txn.tile), txn.id};
+    int requests = 0;
+    int responses = 0;
+    int pieces = 0;
+    string name = txn.describe();
+
+    // Check each request head injected for the transaction
+    foreach (mar_probe::injected_heads[txn.tile][index]) begin
+      bit [`MAR_H_USED_W-1:0] head = mar_probe::injected_heads[txn.tile][index];
+      if (head[`MAR_H_TYPE] != request_type || head[`MAR_H_AXI_ID] != txn.id) continue;
+      requests++;
+      if (head[`MAR_H_PRIO] != priority_expected || head[`MAR_H_QOS] != txn.qos || head[`MAR_H_LOCK] != txn.lock ||
+          head[`MAR_H_CACHE] != txn.cache || head[`MAR_H_PROT] != txn.prot || head[`MAR_H_REGION] != txn.region)
+        mar_log::error($sformatf("%s qos %0d at LEVEL %0d: request head PRIO %0d QOS %0d LOCK %0d CACHE %0d PROT %0d REGION %0d, expected PRIO %0d and the AXI fields %0d %0d %0d %0d %0d",
+                                 name, txn.qos, level, head[`MAR_H_PRIO], head[`MAR_H_QOS], head[`MAR_H_LOCK],
+                                 head[`MAR_H_CACHE], head[`MAR_H_PROT], head[`MAR_H_REGION], priority_expected, txn.qos,
+                                 txn.lock, txn.cache, txn.prot, txn.region));
+    end
+
+    // Check each response head that landed for it
+    foreach (mar_probe::ejected_heads[txn.tile][index]) begin
+      bit [`MAR_H_USED_W-1:0] head = mar_probe::ejected_heads[txn.tile][index];
+      if (head[`MAR_H_TYPE] != response_type || head[`MAR_H_AXI_ID] != txn.id) continue;
+      responses++;
+      if (head[`MAR_H_PRIO] != priority_expected)
+        mar_log::error($sformatf("%s qos %0d at LEVEL %0d: response head PRIO %0d, expected the request's %0d", name,
+                                 txn.qos, level, head[`MAR_H_PRIO], priority_expected));
+    end
+
+    // Check each piece the target memory took
+    foreach (memory_requests[index]) begin
+      memory_request_t request = memory_requests[index];
+      if (request.write != txn.write || request.id != memory_id) continue;
+      pieces++;
+      if (request.tile != txn.dest)
+        mar_log::error($sformatf("%s: piece at 0x%010h reached tile %0d, expected %0d", name, request.addr, request.tile,
+                                 txn.dest));
+      if (request.lock != txn.lock || request.cache != txn.cache || request.prot != txn.prot || request.qos != txn.qos ||
+          request.region != txn.region)
+        mar_log::error($sformatf("%s: m_axi piece at 0x%010h LOCK %0d CACHE %0d PROT %0d QOS %0d REGION %0d, expected %0d %0d %0d %0d %0d",
+                                 name, request.addr, request.lock, request.cache, request.prot, request.qos,
+                                 request.region, txn.lock, txn.cache, txn.prot, txn.qos, txn.region));
+    end
+
+    if (requests != txn.packets() || responses != txn.packets() || pieces != txn.packets())
+      mar_log::error($sformatf("%s: %0d request heads, %0d response heads and %0d m_axi pieces with ID 0x%04h, expected %0d of each",
+                               name, requests, responses, pieces, memory_id, txn.packets()));
+    checked += requests + responses + pieces;
+  endfunction
+
+  // Map AxQOS to PRIO against a different QOS_CTRL.LEVEL on every tile, and pass the side-band fields to m_axi
+  task qos_sideband();
+    int levels[9] = '{0, 4, 8, 15, 1, 9, 12, 3, 7};
+    mar_axi_txn txn;
+    int checked = 0;
+    int high = 0;
+    bit idle;
+
+    env.progress("program a different QOS_CTRL.LEVEL on every tile");
+    for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_QOS_CTRL, 32'(levels[tile % 9]));
+    mar_probe::clear_head_log();
+    mar_probe::head_log_on = 1;
+    memory_requests.delete();
+    watching_memories = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        watch_memory_requests(index);
+      join_none
+    end
+
+    // Send one-packet and split bursts, one transaction per ID and direction, with AxQOS on both sides of LEVEL
+    env.progress("every tile reads and writes with random AxQOS, AxCACHE, AxPROT and AxREGION");
+    for (int tile = 0; tile < nodes; tile++) begin
+      int level = levels[tile % 9];
+      for (int k = 0; k < 12; k++) begin
+        int dest = (tile + 1 + k) % nodes;
+        bit [39:0] addr = mar_ref_model::tile_address(dest, 40'h60_0000 + 40'(tile) * 40'h4000 + 40'(k) * 40'h200 +
+                                                      (k % 3 == 0 ? 40'hF0 : 40'h0));
+        txn = make(k % 2, 8'(8'h70 + k / 2), addr, k % 3 == 0 ? 3 : 15, 4);
+        random_sideband(txn);
+        if (k < 2) txn.qos = 4'(level);
+        else if (k < 4) txn.qos = level > 0 ? 4'(level - 1) : 4'd15;
+        env.managers[tile].submit(txn);
+        sideband_txns.push_back(txn);
+      end
+    end
+    env.wait_idle(idle_limit, idle);
+
+    // Run an exclusive pair from every tile
+    env.progress("every tile runs an exclusive pair with side-band fields");
+    fork
+      begin
+        for (int tile = 0; tile < nodes; tile++) begin
+          automatic int index = tile;
+          fork
+            exclusive_sideband(index, (index + 2) % nodes, levels[index % 9]);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.mesh_cycles(50);
+    watching_memories = 0;
+    mar_probe::head_log_on = 0;
+
+    // Compare every transaction's heads and memory pieces
+    foreach (sideband_txns[index]) begin
+      txn = sideband_txns[index];
+      if (!txn.done) continue;
+      if (txn.qos >= 4'(levels[txn.tile % 9])) high++;
+      check_sideband(txn, levels[txn.tile % 9], checked);
+    end
+    env.progress($sformatf("%0d transactions, %0d of them high priority, %0d heads and m_axi pieces compared",
+                           sideband_txns.size(), high, checked));
+    if (high == 0 || high == sideband_txns.size()) mar_log::error("the transactions did not cover both priorities");
+  endtask
+
+  // Wait until a tile's handshakes of one direction stop rising, and return the count
+  task settle_handshakes(int tile, bit write, output longint count);
+    longint last = -1;
+    int quiet = 0;
+    int waited = 0;
+    count = write ? env.managers[tile].aw_handshakes : env.managers[tile].ar_handshakes;
+    while (quiet < 600 && waited < 8000) begin
+      env.mesh_cycles(50);
+      waited += 50;
+      count = write ? env.managers[tile].aw_handshakes : env.managers[tile].ar_handshakes;
+      if (count == last) quiet += 50;
+      else quiet = 0;
+      last = count;
+    end
+  endtask
+
+  // Offer more requests than a limit with READY low, and compare what was accepted and injected with the limit
+  task limit_phase(bit write, int ids, int count, int limit);
+    int requester = 0;
+    mar_axi_manager manager = env.managers[requester];
+    longint accepted_before = write ? manager.aw_handshakes : manager.ar_handshakes;
+    longint accepted_after;
+    int injected = 0;
+    bit seen_ids[bit [7:0]];
+    bit seen_rids[bit [3:0]];
+    bit idle;
+    string kind = write ? "writes" : "reads";
+    bit [2:0] request_type = write ? `MAR_PKT_WR_REQ : `MAR_PKT_RD_REQ;
+
+    env.progress($sformatf("offer %0d single-beat %s over %0d IDs with %s low", count, kind, ids, write ? "BREADY" : "RREADY"));
+    if (write) manager.bready_percent = 0;
+    else manager.rready_percent = 0;
+    mar_probe::clear_head_log();
+    mar_probe::head_log_on = 1;
+    for (int index = 0; index < count; index++) begin
+      int dest = ids == 2 ? (index % 2 ? 1 : nodes - 1) : nodes - 1;
+      bit [7:0] id = ids == 2 ? 8'(8'h60 + index % 2) : 8'(8'h40 + index % ids);
+      bit [39:0] addr = mar_ref_model::tile_address(dest, 40'h70_0000 + 40'(write) * 40'h1_0000 + 40'(ids) * 40'h1000 +
+                                                    40'(index) * 40'h40);
+      manager.submit(make(write, id, addr, 0, 4));
+    end
+    settle_handshakes(requester, write, accepted_after);
+    mar_probe::head_log_on = 0;
+
+    // Count the request packets injected and the IDs they carry
+    foreach (mar_probe::injected_heads[requester][index]) begin
+      bit [`MAR_H_USED_W-1:0] head = mar_probe::injected_heads[requester][index];
+      if (head[`MAR_H_TYPE] != request_type) continue;
+      injected++;
+      seen_ids[head[`MAR_H_AXI_ID]] = 1;
+      seen_rids[head[`MAR_H_RID]] = 1;
+    end
+    env.progress($sformatf("%s: %0d accepted on s_axi, %0d injected over %0d IDs and %0d remapped IDs, limit %0d", kind,
+                           accepted_after - accepted_before, injected, seen_ids.size(), seen_rids.size(), limit));
+    if (ids == 2 && injected != limit)
+      mar_log::error($sformatf("%0d %s of two IDs injected with none answered, expected the limit of %0d", injected,
+                               kind, limit));
+    if (ids > 2 && seen_ids.size() != limit)
+      mar_log::error($sformatf("%s of %0d IDs: %0d IDs in flight with none answered, expected the limit of %0d", kind,
+                               ids, seen_ids.size(), limit));
+    if (accepted_after - accepted_before < limit || accepted_after - accepted_before > limit + 2)
+      mar_log::error($sformatf("%0d %s accepted on s_axi, expected the limit of %0d plus at most two waiting",
+                               accepted_after - accepted_before, kind, limit));
+
+    // Release READY and let every response return through the model
+    if (write) manager.bready_percent = 100;
+    else manager.rready_percent = 100;
+    env.wait_idle(idle_limit, idle);
+  endtask
+
+  // Fill the outstanding tables and the ID remap entries of one requester
+  task requester_limits();
+    env.managers[0].max_reads = 48;
+    env.managers[0].max_writes = 48;
+    env.managers[0].early_w_percent = 0;
+    limit_phase(0, 2, 40, 32);
+    limit_phase(0, 20, 20, 16);
+    limit_phase(1, 2, 40, 32);
+    limit_phase(1, 20, 20, 16);
+  endtask
+
+  // Check that a port of a tile in reset presents no request to its memory
+  int memory_requests_in_reset = 0;
+  bit watching_reset_port = 0;
+
+  task watch_memory_in_reset(int tile);
+    virtual mar_axi_if #(.ID_W(14)) port = env.memories[tile].vif;
+    while (watching_reset_port) begin
+      @(posedge port.clk);
+      if (port.awvalid === 1'b1 || port.arvalid === 1'b1 || port.wvalid === 1'b1) memory_requests_in_reset++;
+    end
+  endtask
+
+  // Hold a tile in reset while the others read and write it, and expect SLVERR without a memory access
+  task isolated_tile_slverr();
+    int target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    bit [39:0] region = mar_ref_model::tile_address(target, 40'h9_0000);
+    mar_axi_txn fills[4];
+    mar_axi_txn first[64];
+    mar_axi_txn during[$];
+    mar_axi_txn txn;
+    bit [31:0] status;
+    bit error;
+    int waited = 0;
+    bit all_done;
+
+    // Fill the region with known data
+    env.progress($sformatf("tile 0 fills 4 KB of tile %0d", target));
+    foreach (fills[block]) begin
+      fills[block] = make(1, 8'h50, region + 40'(block) * 40'h400, 63, 4);
+      transfer(0, fills[block]);
+    end
+    for (int tile = 0; tile < nodes; tile++) begin
+      env.write_register(tile, `MAR_REG_ERR_STATUS, 32'h1);
+      env.write_register(tile, `MAR_REG_IRQ_ENABLE, 32'h1);
+    end
+
+    // Hold the target in reset and check that its memory port stays quiet
+    env.progress($sformatf("hold tile %0d in reset", target));
+    env.assert_tile_reset(target);
+    env.mesh_cycles(100);
+    env.apbs[target].read(`MAR_REG_STATUS, status, error);
+    if (!status[2]) mar_log::error($sformatf("tile %0d STATUS 0x%08h in reset, expected ISOLATED 1", target, status));
+    memory_requests_in_reset = 0;
+    watching_reset_port = 1;
+    fork
+      watch_memory_in_reset(target);
+    join_none
+
+    // Send one split read alone from each tile, so it is the first error logged, then reads and writes together
+    env.progress("every other tile reads and writes the isolated tile");
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile == target) continue;
+      first[tile] = make(0, 8'h51, region + 40'(tile) * 40'h100 + 40'hF0, 3, 4);
+      env.managers[tile].submit(first[tile]);
+      during.push_back(first[tile]);
+    end
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile == target) continue;
+      wait_done(first[tile], 5000);
+      txn = make(0, 8'h52, region + 40'h400, 63, 4);
+      env.managers[tile].submit(txn);
+      during.push_back(txn);
+      txn = make(1, 8'h53, region + 40'(tile) * 40'h100 + 40'hF0, 3, 4);
+      env.managers[tile].submit(txn);
+      during.push_back(txn);
+      txn = make(1, 8'h54, region + 40'h800, 31, 4);
+      env.managers[tile].submit(txn);
+      during.push_back(txn);
+    end
+    do begin
+      env.mesh_cycles(10);
+      waited += 10;
+      all_done = 1;
+      foreach (during[index]) if (!during[index].done) all_done = 0;
+    end while (!all_done && waited < 5000);
+
+    // Expect SLVERR with zero data on every beat and every B
+    foreach (during[index]) begin
+      txn = during[index];
+      if (!txn.done) begin
+        mar_log::error($sformatf("%s: not answered within 5000 cycles while tile %0d was held in reset", txn.describe(), target));
+        continue;
+      end
+      if (txn.write && txn.bresp != `MAR_RESP_SLVERR)
+        mar_log::error($sformatf("%s: BRESP %0d to an isolated tile, expected SLVERR", txn.describe(), txn.bresp));
+      if (!txn.write) begin
+        if (txn.rresp.size() != txn.beats())
+          mar_log::error($sformatf("%s: %0d of %0d beats", txn.describe(), txn.rresp.size(), txn.beats()));
+        foreach (txn.rresp[beat])
+          if (txn.rresp[beat] != `MAR_RESP_SLVERR || txn.rdata[beat] != 0) begin
+            mar_log::error($sformatf("%s: beat %0d RRESP %0d data 0x%032h from an isolated tile, expected SLVERR with zero data",
+                                     txn.describe(), beat, txn.rresp[beat], txn.rdata[beat]));
+            break;
+          end
+      end
+    end
+    env.progress($sformatf("%0d transactions answered while tile %0d was held in reset", during.size(), target));
+
+    // Check the error log and interrupt of every requester
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile == target) continue;
+      check_error_log($sformatf("tile %0d after four errors", tile), `MAR_RESP_SLVERR, 0, first[tile].addr, 8'h51, target,
+                      3, tile);
+      if (env.resets.irq[tile] !== 1'b1)
+        mar_log::error($sformatf("tile %0d irq low with an error logged and IRQ_ENABLE set", tile));
+    end
+    env.apbs[target].read(`MAR_REG_STATUS, status, error);
+    if (!status[2]) mar_log::error($sformatf("tile %0d STATUS 0x%08h still in reset, expected ISOLATED 1", target, status));
+    watching_reset_port = 0;
+    env.mesh_cycles(2);
+    if (memory_requests_in_reset != 0)
+      mar_log::error($sformatf("tile %0d m_axi presented AW, W or AR in %0d cycles while the tile was held in reset",
+                               target, memory_requests_in_reset));
+
+    // Release the tile and read the region back unchanged
+    env.progress($sformatf("release tile %0d and read the region back", target));
+    env.release_tile_reset(target, "held");
+    env.wait_isolation_end(target);
+    foreach (fills[block]) begin
+      txn = make(0, 8'h55, fills[block].addr, 63, 4);
+      transfer(0, txn);
+      foreach (txn.rdata[beat])
+        if (txn.rresp[beat] != `MAR_RESP_OKAY || txn.rdata[beat] != fills[block].wdata[beat]) begin
+          mar_log::error($sformatf("%s: beat %0d RRESP %0d data 0x%032h, expected OKAY and the data written before the reset 0x%032h",
+                                   txn.describe(), beat, txn.rresp[beat], txn.rdata[beat], fills[block].wdata[beat]));
+          break;
+        end
+    end
+    for (int tile = 0; tile < nodes; tile++)
+      if (tile != target) env.managers[tile].submit(make(0, 8'h56, region + 40'(tile) * 40'h100, 15, 4));
+  endtask
+
+  // Name the release orders of a reset of both domains. Strings stay out of forked task arguments,
+  // because Verilator 5.052 freed a string captured by a nested fork twice.
+  string reset_orders[3] = '{"released together", "mesh released first", "tiles released first"};
+
+  // Check that a tile offers a request in its first or second cycle out of reset
+  task check_first_cycle_offer(int tile, int order);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    int edges = 0;
+    bit offered = 0;
+    while (port.domain_rst_n !== 1'b1 && edges < 400) begin
+      @(posedge port.clk);
+      edges++;
+    end
+    offered = port.awvalid === 1'b1 || port.arvalid === 1'b1;
+    @(posedge port.clk);
+    offered |= port.awvalid === 1'b1 || port.arvalid === 1'b1;
+    if (!offered)
+      mar_log::error($sformatf("tile %0d offered no request in its first cycle after a reset of both domains, %s", tile,
+                               reset_orders[order]));
+  endtask
+
+  task check_first_cycle_offers(int order);
+    fork
+      begin
+        for (int tile = 0; tile < nodes; tile++) begin
+          automatic int index = tile;
+          fork
+            check_first_cycle_offer(index, order);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // Offer a read and a write on every tile, right after its reset
+  task offer_after_reset(int round);
+    foreach (env.managers[tile]) begin
+      env.managers[tile].valid_gap_percent = 0;
+      env.managers[tile].submit(make(0, 8'h24, mar_ref_model::tile_address((tile + 1) % nodes, 40'h7_8000 + 40'(round * 256)), 3, 4));
+      env.managers[tile].submit(make(1, 8'h25, mar_ref_model::tile_address((tile + 2) % nodes, 40'h7_C000 + 40'(tile * 1024 + round * 64)), 3, 4));
+    end
+  endtask
+
+  // Release every tile reset and check the first-cycle offers
+  task release_all_tiles(string what);
+    for (int tile = 0; tile < nodes; tile++) env.resets.tile_rst_n[tile] <= 1'b1;
+    for (int tile = 0; tile < nodes; tile++) env.release_tile_reset(tile, what);
+  endtask
+
+  // Read every register of a tile against the model
+  task read_all_registers(int tile);
+    bit [31:0] data;
+    for (int offset = 0; offset <= 'h9C; offset += 4) env.read_register(tile, 12'(offset), data);
+  endtask
+
+  // Reset one domain alone and then both together in mid traffic, and check what the registers keep
+  task both_resets_mid_traffic();
+    int target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    bit [31:0] data;
+    bit error;
+    bit idle;
+    longint handshakes;
+
+    // Program registers on every tile, odd-even mode on the even tiles
+    env.progress("program THRESH, QOS_CTRL, regulators, IRQ_ENABLE and the mode on every tile");
+    for (int tile = 0; tile < nodes; tile++) begin
+      env.write_register(tile, `MAR_REG_THRESH, 32'(3 + tile % 5));
+      env.write_register(tile, `MAR_REG_QOS_CTRL, 32'(tile % 16));
+      env.write_register(tile, `MAR_REG_RD_REGULATOR, 32'h0020_1000);
+      env.write_register(tile, `MAR_REG_WR_REGULATOR, 32'h0030_2000);
+      env.write_register(tile, `MAR_REG_IRQ_ENABLE, 32'h1);
+      if (tile % 2 == 0) env.set_mode(tile, `MAR_MODE_OE);
+    end
+
+    // A tile reset alone keeps the tile's registers
+    random_traffic(`MAR_MODE_DP, 8, 10);
+    env.mesh_cycles(300);
+    env.progress($sformatf("tile %0d reset alone in mid traffic", target));
+    env.reset_tile(target, 40);
+    env.wait_isolation_end(target);
+    env.progress($sformatf("tile %0d keeps its registers", target));
+    read_all_registers(target);
+    env.wait_idle(idle_limit, idle);
+
+    // Log an error on tile 0 so that the mesh reset has a log and an interrupt to clear
+    transfer(0, make(1, 8'h26, 40'h30_0000_0040, 0, 4));
+    env.mesh_cycles(20);
+    if (env.resets.irq[0] !== 1'b1) mar_log::error("tile 0 irq low after a decode error with IRQ_ENABLE set");
+
+    // A mesh reset alone clears every register, and an APB write during it has no effect
+    env.progress("mesh reset alone in mid traffic, with an APB write to THRESH of tile 1 during it");
+    feeding = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      start_feed(tile, 0, mar_ref_model::tile_address((tile + 1) % nodes, 40'h7_0000 + 40'(tile) * 40'h800), 1, 2, 7);
+      start_feed(tile, 1, mar_ref_model::tile_address((tile + 2) % nodes, 40'h7_4000 + 40'(tile) * 40'h800), 3, 2, 7);
+    end
+    env.mesh_cycles(300);
+    fork
+      begin
+        bit ignored;
+        env.mesh_cycles(15);
+        env.apbs[1 % nodes].write(`MAR_REG_THRESH, 32'h1, ignored);
+      end
+    join_none
+    env.reset_mesh(40);
+    feeding = 0;
+    foreach (env.managers[tile]) env.managers[tile].cancel_unissued();
+    env.mesh_cycles(10);
+    for (int tile = 0; tile < nodes; tile++) begin
+      read_all_registers(tile);
+      env.apbs[tile].read(`MAR_REG_STATUS, data, error);
+      if (data[2]) mar_log::error($sformatf("tile %0d STATUS 0x%08h after a mesh reset alone, expected ISOLATED 0", tile, data));
+      env.apbs[tile].read(`MAR_REG_ERR_STATUS, data, error);
+      if (data != 0) mar_log::error($sformatf("tile %0d ERR_STATUS 0x%08h after a mesh reset, expected 0", tile, data));
+      if (env.resets.irq[tile] !== 1'b0) mar_log::error($sformatf("tile %0d irq high after a mesh reset", tile));
+    end
+    env.wait_idle(idle_limit, idle);
+
+    // Reset both domains together in mid traffic, released in three orders
+    for (int order = 0; order < 3; order++) begin
+      for (int tile = 0; tile < nodes; tile++) begin
+        env.write_register(tile, `MAR_REG_THRESH, 32'd9);
+        env.write_register(tile, `MAR_REG_QOS_CTRL, 32'd3);
+      end
+      random_traffic(`MAR_MODE_DP, 8, 10);
+      env.mesh_cycles(300);
+      env.progress($sformatf("mesh and every tile reset together in mid traffic, %s", reset_orders[order]));
+      for (int tile = 0; tile < nodes; tile++) env.assert_tile_reset(tile);
+      env.resets.mesh_rst_n <= 1'b0;
+      mar_probe::forget_all();
+      env.mesh_cycles(40);
+      case (order)
+        0: begin
+          for (int tile = 0; tile < nodes; tile++) env.model.reset_registers(tile);
+          env.resets.mesh_rst_n <= 1'b1;
+          release_all_tiles("a reset of both domains");
+          offer_after_reset(order);
+          check_first_cycle_offers(order);
+        end
+        1: begin
+          for (int tile = 0; tile < nodes; tile++) env.model.reset_registers(tile);
+          env.resets.mesh_rst_n <= 1'b1;
+          env.mesh_cycles(10);
+          for (int tile = 0; tile < nodes; tile++) begin
+            env.apbs[tile].read(`MAR_REG_STATUS, data, error);
+            if (!data[2])
+              mar_log::error($sformatf("tile %0d STATUS 0x%08h with the tile still in reset, expected ISOLATED 1", tile, data));
+          end
+          env.mesh_cycles(60);
+          release_all_tiles("a reset of both domains");
+          offer_after_reset(order);
+          check_first_cycle_offers(order);
+        end
+        default: begin
+          release_all_tiles("a reset of both domains");
+          offer_after_reset(order);
+          handshakes = 0;
+          foreach (env.managers[tile]) handshakes += env.managers[tile].aw_handshakes + env.managers[tile].ar_handshakes;
+          check_first_cycle_offers(order);
+          env.mesh_cycles(80);
+          foreach (env.managers[tile]) handshakes -= env.managers[tile].aw_handshakes + env.managers[tile].ar_handshakes;
+          if (handshakes != 0)
+            mar_log::error($sformatf("%0d AW or AR taken on s_axi while the mesh was still in reset", -handshakes));
+          for (int tile = 0; tile < nodes; tile++) env.model.reset_registers(tile);
+          env.resets.mesh_rst_n <= 1'b1;
+        end
+      endcase
+
+      // Every access after the reset must complete, and every tile must leave isolation
+      env.wait_idle(idle_limit, idle);
+      for (int tile = 0; tile < nodes; tile++) env.wait_isolation_end(tile);
+      read_all_registers(0);
+      read_all_registers(target);
+      env.progress($sformatf("%s: every access answered, every tile out of isolation", reset_orders[order]));
+    end
+  endtask
+
+  // One address sample of a decode table: the requester, the address and the tile expected, or -1
+  typedef struct {
+    int requester;
+    bit [39:0] addr;
+    int expected;
+  } decode_sample_t;
+
+  decode_sample_t decode_samples[$];
+
+  function void add_sample(int requester, bit [39:0] addr, int expected);
+    decode_sample_t sample;
+    sample.requester = requester;
+    sample.addr = addr;
+    sample.expected = expected;
+    decode_samples.push_back(sample);
+  endfunction
+
+  // Write and read back each sample, and compare the model's decode with the table
+  task run_decode_samples();
+    mar_axi_txn writes[$];
+    mar_axi_txn reads[$];
+    bit idle;
+    int decode_errors = 0;
+    foreach (decode_samples[index]) begin
+      decode_sample_t sample = decode_samples[index];
+      mar_axi_txn write_txn = make(1, 8'(8'h10 + index % 8), sample.addr, 1, 4);
+      mar_axi_txn read_txn = make(0, 8'(8'h10 + index % 8), sample.addr, 1, 4);
+      env.managers[sample.requester].submit(write_txn);
+      env.managers[sample.requester].submit(read_txn);
+      writes.push_back(write_txn);
+      reads.push_back(read_txn);
+    end
+    env.wait_idle(idle_limit, idle);
+    foreach (decode_samples[index]) begin
+      decode_sample_t sample = decode_samples[index];
+      bit [1:0] expected_resp = sample.expected < 0 ? `MAR_RESP_DECERR : `MAR_RESP_OKAY;
+      if (sample.expected < 0) decode_errors++;
+      if (writes[index].dest != sample.expected || reads[index].dest != sample.expected)
+        mar_log::error($sformatf("tile %0d address 0x%010h: the model decodes tile %0d, the table gives %0d",
+                                 sample.requester, sample.addr, writes[index].dest, sample.expected));
+      if (writes[index].bresp != expected_resp || reads[index].rresp.size() == 0 || reads[index].rresp[0] != expected_resp)
+        mar_log::error($sformatf("tile %0d address 0x%010h: BRESP %0d and RRESP %p, expected %0d for tile %0d",
+                                 sample.requester, sample.addr, writes[index].bresp, reads[index].rresp, expected_resp,
+                                 sample.expected));
+    end
+    env.progress($sformatf("%0d addresses written and read back, %0d of them decode errors", decode_samples.size(),
+                           decode_errors));
+  endtask
+
+  // Program a different address map on every tile, then change one while reads are outstanding
+  task address_map_windows();
+    int slow = env.node(env.mesh_x - 1, env.mesh_y - 1);
+    int bursts_before;
+    mar_axi_txn old_reads[$];
+    mar_axi_txn new_read;
+    mar_axi_txn txn;
+    time last_old;
+    bit [31:0] status;
+    bit error;
+    int waited = 0;
+
+    // The address table names the tiles of the 3x3 mesh
+    if (nodes != 9) begin
+      mar_log::error("address_map_windows needs the 3x3 mesh");
+      return;
+    end
+
+    // Program the maps; every field takes effect once the tile is idle
+    env.progress("program a different address map on every tile");
+    env.write_register(0, `MAR_REG_TILE_BASE_LO, 32'h3450_0000);
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h12);
+    env.write_register(0, `MAR_REG_TILE_SHIFT, 32'd12);
+    env.write_register(1, `MAR_REG_ILV_BASE_LO, 32'h0000_C000);
+    env.write_register(1, `MAR_REG_ILV_BASE_HI, 32'h05);
+    env.write_register(1, `MAR_REG_ILV_SHIFT, 32'd14);
+    env.write_register(1, `MAR_REG_ILV_TILES, 32'h0000_0007);
+    env.write_register(2, `MAR_REG_ILV_BASE_LO, 32'h4010_0000);
+    env.write_register(2, `MAR_REG_ILV_BASE_HI, 32'h0);
+    env.write_register(2, `MAR_REG_ILV_SHIFT, 32'd20);
+    env.write_register(2, `MAR_REG_ILV_TILES, 32'h4000_0803);
+    env.write_register(3, `MAR_REG_CTRL, 32'h12);
+    env.write_register(4, `MAR_REG_CTRL, 32'h22);
+    env.write_register(4, `MAR_REG_ILV_TILES, 32'h8806_0201);
+    env.write_register(6, `MAR_REG_TILE_BASE_HI, 32'h7F);
+    env.write_register(6, `MAR_REG_TILE_SHIFT, 32'd16);
+    env.write_register(7, `MAR_REG_ILV_SHIFT, 32'd39);
+    env.write_register(7, `MAR_REG_ILV_TILES, 32'h8208_0400);
+    env.write_register(8, `MAR_REG_TILE_SHIFT, 32'd33);
+    for (int tile = 0; tile < nodes; tile++) env.wait_change_applied(tile);
+
+    // Tile 0: 4 KB tile apertures above 0x12_3450_0000
+    add_sample(0, 40'h12_3450_0000, 0);
+    add_sample(0, 40'h12_3450_7A40, 7);
+    add_sample(0, 40'h12_3450_8FE0, 8);
+    add_sample(0, 40'h12_3450_9000, -1);
+    add_sample(0, 40'h12_3453_F000, -1);
+    add_sample(0, 40'h12_3454_2000, -1);
+    add_sample(0, 40'h00_2000_0000, -1);
+
+    // Tile 1: a 16 KB window at 0x05_0000_C000 on one tile, the tile window as at reset
+    add_sample(1, 40'h05_0000_C000, 7);
+    add_sample(1, 40'h05_0000_F7C0, 7);
+    add_sample(1, 40'h05_0001_0000, -1);
+    add_sample(1, 40'h05_0000_8000, -1);
+    add_sample(1, 40'h00_3000_0100, 3);
+
+    // Tile 2: a 1 MB window at 0x4010_0000 over two tiles by bit 12, ahead of the tile window
+    add_sample(2, 40'h00_4010_0000, 3);
+    add_sample(2, 40'h00_4010_1000, 8);
+    add_sample(2, 40'h00_4010_2080, 3);
+    add_sample(2, 40'h00_401F_F000, 8);
+    add_sample(2, 40'h00_4020_0000, 4);
+
+    // Tile 3: interleaved window disabled
+    add_sample(3, 40'h80_0000_0000, -1);
+    add_sample(3, 40'h80_0000_1000, -1);
+    add_sample(3, 40'h00_5000_0200, 5);
+
+    // Tile 4: tile window disabled, four granules over tiles 1, 2, 6 and 8
+    add_sample(4, 40'h00_1000_0000, -1);
+    add_sample(4, 40'h80_0000_0000, 1);
+    add_sample(4, 40'h80_0000_1000, 2);
+    add_sample(4, 40'h80_0000_2000, 6);
+    add_sample(4, 40'h80_1234_7000, 8);
+
+    // Tile 5: the reset map, with window indexes of N and above
+    add_sample(5, 40'h00_8000_0300, 8);
+    add_sample(5, 40'(nodes) << 28, -1);
+    add_sample(5, 40'h03_F000_0000, -1);
+    add_sample(5, 40'h02_4000_0000, -1);
+
+    // Tile 6: 64 KB apertures above 0x7F_0000_0000
+    add_sample(6, 40'h7F_0000_5000, 0);
+    add_sample(6, 40'h7F_0008_0400, 8);
+    add_sample(6, 40'h7F_0009_0000, -1);
+    add_sample(6, 40'h7F_0040_0000, -1);
+
+    // Tile 7: the upper half of the address space interleaved over tiles 0, 4, 8 and 2
+    add_sample(7, 40'hC0_0000_0000, 0);
+    add_sample(7, 40'h80_0000_1000, 4);
+    add_sample(7, 40'hA5_5555_2000, 8);
+    add_sample(7, 40'hFF_FFFF_F000, 2);
+    add_sample(7, 40'h00_1000_0000, 1);
+
+    // Tile 8: 8 GB apertures, the largest TILE_SHIFT
+    add_sample(8, 40'h02_0000_0000, 1);
+    add_sample(8, 40'h10_0000_0040, 8);
+    add_sample(8, 40'h12_0000_0000, -1);
+    add_sample(8, 40'h00_0000_0080, 0);
+    run_decode_samples();
+
+    // Hold four reads of tile 0 at a slow memory, then restore the reset map with them outstanding
+    env.progress($sformatf("tile 0 reads a slow tile %0d, then restores the reset map with the reads outstanding", slow));
+    env.memories[slow].latency = 1500;
+    bursts_before = env.memories[slow].read_bursts;
+    for (int index = 0; index < 4; index++) begin
+      txn = make(0, 8'h2C, 40'h12_3450_0000 + 40'(slow) * 40'h1000 + 40'(index) * 40'h100, 15, 4);
+      env.managers[0].submit(txn);
+      old_reads.push_back(txn);
+    end
+    while (env.memories[slow].read_bursts - bursts_before < 4 && waited < 2000) begin
+      env.mesh_cycles(10);
+      waited += 10;
+    end
+    if (env.memories[slow].read_bursts - bursts_before < 4) mar_log::error("the reads did not reach the slow memory, so the case was not reached");
+    env.write_register(0, `MAR_REG_TILE_SHIFT, 32'd28);
+    env.write_register(0, `MAR_REG_TILE_BASE_LO, 32'h0);
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h0);
+    env.apbs[0].read(`MAR_REG_STATUS, status, error);
+    if (!status[0] || status[1])
+      mar_log::error($sformatf("STATUS 0x%08h with reads outstanding and a map change written, expected CHANGE_PENDING 1 and IDLE 0",
+                               status));
+
+    // A read offered now is decoded with the new map, once the outstanding reads have left
+    env.model.apply_pending(0);
+    new_read = make(0, 8'h2D, mar_ref_model::tile_address(2, 40'h7_4000), 3, 4);
+    transfer(0, new_read);
+    foreach (old_reads[index]) wait_done(old_reads[index]);
+    last_old = 0;
+    foreach (old_reads[index]) if (old_reads[index].done_time > last_old) last_old = old_reads[index].done_time;
+    if (new_read.dest != 2 || new_read.rresp.size() == 0 || new_read.rresp[0] != `MAR_RESP_OKAY)
+      mar_log::error($sformatf("%s offered while the change was pending: RRESP %p, expected OKAY from tile 2 under the new map",
+                               new_read.describe(), new_read.rresp));
+    if (new_read.done_time <= last_old)
+      mar_log::error($sformatf("%s completed at %0t, before the last outstanding read at %0t, so it was taken while the change was pending",
+                               new_read.describe(), new_read.done_time, last_old));
+    env.wait_change_applied(0);
+    env.memories[slow].latency = 40;
   endtask
 
 endclass

@@ -73,6 +73,11 @@ quick_tests=(
   "thresh_zero_no_fallback 3 thresh_zero_no_fallback"
   "target_limits_under_load 3 target_limits_under_load"
   "group_lane_reopen 3 group_lane_reopen"
+  "qos_sideband 3 qos_sideband"
+  "requester_limits 3 requester_limits"
+  "isolated_tile_slverr 3 isolated_tile_slverr"
+  "both_resets_mid_traffic 3 both_resets_mid_traffic"
+  "address_map_windows 3 address_map_windows"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
