@@ -540,7 +540,8 @@ router, reorder buffer or clock-crossing testbench is named.
      - The VC allocator ranks the heads asking for one output VC by the
        same age key as the switch allocator, QoS bonus included, with round
        robin only on ties. The RTL already did so, and the plan now says so.
-     - Router ``aging_prio_old``, proof ``vca_fair``
+     - Router ``aging_prio_old`` and ``vca_oldest_first``, proof
+       ``vca_fair``
    * - R8-2
      - (3,2) sends two nine-flit responses H1 and H2 that must go north at
        (2,2), then P that goes west. H1's tail leaves (3,2), which

@@ -842,35 +842,44 @@ class mar_router_tests;
     if (checked == 0) mar_log::error("report: no output reachable from the local input");
   endtask
 
+  // Find an output that two mesh inputs and the local input reach on strict class-1 routes
+  function int contested_output(output int inputs[$]);
+    for (int o = 1; o < `MAR_PORTS; o++) begin
+      inputs.delete();
+      for (int p = 1; p < `MAR_PORTS; p++)
+        if (route_between(p, o, `MAR_CLASS_RSP, 0, 0) != null) inputs.push_back(p);
+      if (inputs.size() >= 2 && route_between(`MAR_PORT_LOCAL, o, `MAR_CLASS_RSP, 0, 0) != null)
+        return o;
+    end
+    return -1;
+  endfunction
+
+  // Keep class-1 lane 0 of an output busy with a packet that has no credits
+  task block_lane_zero(int out_port);
+    mar_packet blocker;
+    hold_credits(out_port, 2 * `MAR_VC_DEPTH);
+    blocker = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_RSP, 0, `MAR_PKT_FLITS);
+    env.send(blocker);
+    env.run(10);
+  endtask
+
   // Two old heads wait for one output VC; the priority bonus counts in keys, not cycles
   task aging_prio_old();
     int out_port;
     int inputs[$];
     int low_ages[2] = '{1500, 3100};
     bit high_first[2] = '{1, 0};
-    mar_packet blocker;
     mar_packet high;
     mar_packet low;
 
-    out_port = -1;
-    for (int o = 1; o < `MAR_PORTS && out_port < 0; o++) begin
-      inputs.delete();
-      for (int p = 1; p < `MAR_PORTS; p++)
-        if (route_between(p, o, `MAR_CLASS_RSP, 0, 0) != null) inputs.push_back(p);
-      if (inputs.size() >= 2 && route_between(`MAR_PORT_LOCAL, o, `MAR_CLASS_RSP, 0, 0) != null)
-        out_port = o;
-    end
+    out_port = contested_output(inputs);
     if (out_port < 0) begin
       mar_log::error("aging_prio_old: no output with two mesh inputs here");
       return;
     end
 
     foreach (low_ages[c]) begin
-      // Keep lane 0 of the output busy with a packet that has no credits
-      hold_credits(out_port, 2 * `MAR_VC_DEPTH);
-      blocker = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_RSP, 0, `MAR_PKT_FLITS);
-      env.send(blocker);
-      env.run(10);
+      block_lane_zero(out_port);
 
       // A high-priority head of age 1000 against a low-priority one
       high = route_between(inputs[0], out_port, `MAR_CLASS_RSP, 0, 0, 1);
@@ -891,6 +900,111 @@ class mar_router_tests;
       env.drain("aging_prio_old");
       env.run(10);
     end
+  endtask
+
+  // Age of a packet from a neighbor in a given cycle
+  function longint age_at(mar_packet packet, longint cycle);
+    return cycle - packet.head_in_cycle + packet.link_age;
+  endfunction
+
+  // Two heads of one class and priority, with different ages, wait for one freed output VC
+  task vca_oldest_first();
+    int out_port;
+    int inputs[$];
+    int younger_ages[3] = '{800, 1100, 1100};
+    int older_ages[3] = '{1100, 1700, 1400};
+    mar_packet older;
+    mar_packet younger;
+    mar_packet first;
+    mar_packet second;
+    longint freed;
+    longint granted;
+    longint gap;
+    int follow_limit = 3;
+    int older_keys[2];
+    int younger_keys[2];
+    bit tie;
+    int cases;
+
+    out_port = contested_output(inputs);
+    if (out_port < 0) begin
+      mar_log::error("vca_oldest_first: no output with two mesh inputs here");
+      return;
+    end
+    mar_log::info($sformatf("vca_oldest_first: output %0d, inputs %0d and %0d", out_port,
+                            inputs[0], inputs[1]));
+
+    // Ages 800 and 1100 lie in adjacent keys across an octave (19 and 20), 1100 and 1700
+    // across a half octave (20 and 21), and 1100 and 1400 share key 20. Each pair runs with
+    // the older head on either input, so the round-robin pointer alone cannot pick the winner.
+    cases = 0;
+    foreach (older_ages[a])
+      for (int swap = 0; swap < 2; swap++) begin
+        tie = age_key(older_ages[a], 0) == age_key(younger_ages[a], 0);
+        block_lane_zero(out_port);
+
+        // Queue both heads behind the blocked VC
+        older = route_between(inputs[swap], out_port, `MAR_CLASS_RSP, 0, 0, 0);
+        younger = route_between(inputs[1-swap], out_port, `MAR_CLASS_RSP, 0, 0, 0);
+        older.link_age = older_ages[a];
+        younger.link_age = younger_ages[a];
+        env.send(older);
+        env.send(younger);
+        env.run(20);
+        if (older.flits_sent == 0 || younger.flits_sent == 0 || older.flits_seen != 0 ||
+            younger.flits_seen != 0) begin
+          mar_log::error("vca_oldest_first: the heads were not both waiting when the VC was freed");
+          env.drain("vca_oldest_first");
+          continue;
+        end
+
+        // Free the VC and wait for both heads
+        freed = env.cycle;
+        release_all();
+        env.wait_flits(older, 1, "vca_oldest_first");
+        env.wait_flits(younger, 1, "vca_oldest_first");
+        if (older.flit_out_cycle[0] < younger.flit_out_cycle[0]) begin
+          first = older;
+          second = younger;
+        end else begin
+          first = younger;
+          second = older;
+        end
+        granted = first.flit_out_cycle[0] - 2;
+        gap = second.flit_out_cycle[0] - first.flit_out_cycle[0];
+
+        // Check that the keys held from the release to the first grant
+        older_keys[0] = age_key(age_at(older, freed), 0);
+        older_keys[1] = age_key(age_at(older, granted), 0);
+        younger_keys[0] = age_key(age_at(younger, freed), 0);
+        younger_keys[1] = age_key(age_at(younger, granted), 0);
+        mar_log::info($sformatf("vca_oldest_first: older age %0d (key %0d) on input %0d left in cycle %0d, younger age %0d (key %0d) on input %0d in cycle %0d",
+                                age_at(older, granted), older_keys[1], older.in_port,
+                                older.flit_out_cycle[0], age_at(younger, granted),
+                                younger_keys[1], younger.in_port, younger.flit_out_cycle[0]));
+        if (older_keys[0] != older_keys[1] || younger_keys[0] != younger_keys[1] ||
+            (older_keys[1] == younger_keys[1]) != tie)
+          mar_log::error($sformatf("vca_oldest_first: keys changed during the wait (older %0d to %0d, younger %0d to %0d)",
+                                   older_keys[0], older_keys[1], younger_keys[0], younger_keys[1]));
+
+        // The larger key takes the VC. On equal keys round robin may pick either head. In both
+        // cases the loser must leave within one zero-load hop (3 cycles) of the winner, because
+        // the winner is a single flit and its leaving frees the VC.
+        if (!tie && first != older)
+          mar_log::error($sformatf("vca_oldest_first: the head of age %0d on input %0d left before the one of age %0d on input %0d",
+                                   age_at(younger, granted), younger.in_port,
+                                   age_at(older, granted), older.in_port));
+        if (gap > follow_limit)
+          mar_log::error($sformatf("vca_oldest_first: the second head left %0d cycles after the first (limit %0d)",
+                                   gap, follow_limit));
+        env.drain("vca_oldest_first");
+        env.run(10);
+        cases++;
+      end
+    mar_log::info($sformatf("vca_oldest_first: %0d cases checked", cases));
+    if (cases != 2 * $size(older_ages))
+      mar_log::error($sformatf("vca_oldest_first: %0d of %0d cases ran", cases,
+                               2 * $size(older_ages)));
   endtask
 
   // Dual-path fallback against the threshold
@@ -1420,6 +1534,7 @@ class mar_router_tests;
       "fallback_straight": fallback_straight();
       "congestion_report": congestion_report();
       "aging_prio_old": aging_prio_old();
+      "vca_oldest_first": vca_oldest_first();
       "fallback_parked": fallback_parked();
       "fallback_parked_other": fallback_parked_other();
       "same_column": same_column();

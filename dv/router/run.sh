@@ -54,6 +54,8 @@ run aging +TEST=aging +X=2 +Y=2 +SEED=5 +verilator+seed+5
 run aging_long +TEST=aging_long +X=3 +Y=3 +SEED=17 +verilator+seed+17
 run aging_prio_old_centre +TEST=aging_prio_old +X=2 +Y=2 +SEED=31 +verilator+seed+31
 run aging_prio_old_odd +TEST=aging_prio_old +X=3 +Y=1 +SEED=32 +verilator+seed+32
+run vca_oldest_first_centre +TEST=vca_oldest_first +X=2 +Y=2 +SEED=46 +verilator+seed+46
+run vca_oldest_first_odd +TEST=vca_oldest_first +X=3 +Y=1 +SEED=47 +verilator+seed+47
 run merge_fairness_centre +TEST=merge_fairness +X=2 +Y=2 +SEED=25 +verilator+seed+25
 run merge_fairness_odd +TEST=merge_fairness +X=3 +Y=1 +SEED=26 +verilator+seed+26
 run local_injection_centre +TEST=local_injection +X=2 +Y=3 +SEED=27 +verilator+seed+27
