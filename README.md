@@ -74,7 +74,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Uniform random writes in XY mode, lanes interleaved (commit 9d21bce) | | 0.391 mean, 0.334 lowest (0.379 and 0.306 before) | `make perf` (`perf_uniform_xy`) |
 | Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up, lanes interleaved (commit 9d21bce) | | 0.498 mean, 0.479 lowest | `make perf` (`perf_uniform_3x3`) |
 | Transpose flow model: best split (dual-path bound), rule with the signed measure on the router's own outputs, rule with the neighbor's flags one hop back, rule with congestion along the whole remaining route | | 0.254, 0.205, 0.220, 0.240 per tile (model figures, not measurements) | `make model` (`model/transpose_flow.py`) |
-| Router testbench | | 74 passed, 0 failed | `make test` |
+| Router testbench | | 76 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 60 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
