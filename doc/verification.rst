@@ -101,9 +101,9 @@ Commit     Lint    Elab   Test      Coverage  Mutants   Formal
 c510186    152 s   27 s   2,355 s   5 s       450 s     619 s
 =========  ======  =====  ========  ========  ========  =======
 
-The CI service ran ``.ci/run`` on commit e0ab37f, the tree landed after
-commit 2429dbd with only documents and a testbench report changed, on an
-8-core machine in 1,020 s. Its stage times were not reported.
+The CI service ran ``.ci/run`` on commit e0ab37f, which differs from commit
+2429dbd only in documents and a testbench report, on the same 8-core machine
+with nothing else running, in 1,020 s. Its stage times were not reported.
 
 On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
 build. Commit c510186 came before the end of isolation under load was

@@ -83,7 +83,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI of the landed commit e0ab37f on an 8-core machine, from a fresh clone | at most 30 minutes | passed in 1,020 s (17.0 minutes) | `.ci/run` |
+| CI of the landed commit e0ab37f on this 8-core machine, run by the CI service from a fresh clone with nothing else running | at most 30 minutes | passed in 1,020 s (17.0 minutes) | `.ci/run` |
 | CI on two cores from a fresh clone, commit 2429dbd (verification guide, section CI runs) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
