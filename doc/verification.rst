@@ -178,8 +178,8 @@ its limits.
 Mutant table
 ------------
 
-Rows 12 and 28 were proved equivalent with eqy and row 18 with a SymbiYosys
-miter, and row 7 is waived. Rows whose line was rewritten left the table and
+Row 12 was proved equivalent with eqy and rows 18 and 28 with SymbiYosys
+miters, and row 7 is waived. Rows whose line was rewritten left the table and
 were replaced by new draws in the same unit: row 9 (with its waiver) by row
 35, rows 13 and 14 by rows 36 and 37 when the request lanes were
 interleaved, and rows 11, 23, 25 and 26 by rows 31 to 34.
