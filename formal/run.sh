@@ -19,7 +19,10 @@ proofs=(
   "rob_bound rob/rob.sby bound"
   "rob_cover rob/rob.sby cover"
   "vca_fair router/allocators.sby vca_fair"
+  "vca_wait router/allocators.sby vca_wait"
+  "vc_release router/input.sby release"
   "vca_exclusive router/allocators.sby vca"
+  "swa_wait router/allocators.sby swa_wait"
   "swa_exclusive router/allocators.sby swa"
 )
 

@@ -196,4 +196,179 @@ module mar_rt_vca_formal (
   end
 `endif
 
+`ifdef WAIT
+  // Take the busy time of an output VC that vc_release proves, and lose at most one
+  // allocation to each other head of the class
+  localparam HOLD_MAX = 477;
+  localparam WAIT_MAX = REQUESTERS * (HOLD_MAX + 1) - 1;
+
+  // Watch one strict head and the output VC it asks for, both chosen during reset
+  reg [`MAR_PORT_W+`MAR_VC_W-1:0] watch_out_reg;
+  reg [3:0] watch_requester_reg;
+  reg [8:0] hold_reg;
+  reg [3:0] lost_reg;
+  reg [12:0] wait_reg;
+  reg waiting_reg;
+  reg [REQUESTERS-1:0] oldest;
+  reg [REQUESTERS-1:0] mask;
+  reg [`MAR_PORTS-1:0] watch_port;
+  reg watch_routing;
+  reg watch_strict;
+  reg granted;
+  reg busy;
+  reg allocated;
+  reg released;
+  wire [REQUESTERS-1:0] oldest_at[0:VCS-1];
+  wire [REQUESTERS-1:0] mask_at[0:VCS-1];
+  integer out_index;
+  integer head_index;
+
+  // Count the requesters that round robin can still serve before the watched head
+  function automatic [3:0] ahead(input [REQUESTERS-1:0] rr_mask, input [3:0] head);
+    integer n;
+    begin
+      ahead = 4'd0;
+      for (n = 0; n < REQUESTERS; n = n + 1) begin
+        if (rr_mask[head] ? (rr_mask[n] && (n < head)) : (rr_mask[n] || (n < head))) begin
+          ahead = ahead + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_out_reg <= start_watch_out;
+      watch_requester_reg <= start_watch_requester;
+    end
+  end
+
+  always @(*) begin
+    assume (start_watch_out < VCS);
+    assume (start_watch_requester < REQUESTERS);
+    assume (start_watch_requester[0] == start_watch_out[0]);
+  end
+
+  // Find the oldest heads that request each output VC
+  genvar k;
+  genvar m;
+  generate
+    for (j = 0; j < VCS; j = j + 1) begin : g_wait
+      localparam OUT_PORT = j / `MAR_NUM_VC;
+      localparam CLASS = (j >> 1) & 1;
+      localparam LANE = j & 1;
+
+      wire [REQUESTERS-1:0] request;
+
+      for (k = 0; k < REQUESTERS; k = k + 1) begin : g_head
+        localparam IN_VC = (k / 2) * `MAR_NUM_VC + CLASS * 2 + (k % 2);
+
+        wire [REQUESTERS-1:0] beaten;
+
+        assign request[k] = dut.vca_request[IN_VC] && route_port[IN_VC*`MAR_PORTS+OUT_PORT]
+            && (cand_lane[IN_VC] == LANE);
+
+        for (m = 0; m < REQUESTERS; m = m + 1) begin : g_other
+          localparam OTHER_VC = (m / 2) * `MAR_NUM_VC + CLASS * 2 + (m % 2);
+
+          if (m == k) begin : g_self
+            assign beaten[m] = 1'b0;
+          end else begin : g_compare
+            assign beaten[m] = request[m] && (vc_key[OTHER_VC*5+:5] > vc_key[IN_VC*5+:5]);
+          end
+        end
+
+        assign oldest_at[j][k] = request[k] && (beaten == {REQUESTERS{1'b0}});
+      end
+
+      // Check every round-robin mask covers the requesters above one index
+      assign mask_at[j] = dut.g_output[j].u_arb.mask_reg;
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert ((mask_at[j] & ~(mask_at[j] >> 1)) == (mask_at[j] & 10'b10_0000_0000));
+        end
+      end
+    end
+  endgenerate
+
+  // Select the watched head and output VC
+  always @(*) begin
+    oldest = {REQUESTERS{1'b0}};
+    mask = {REQUESTERS{1'b0}};
+    watch_port = {`MAR_PORTS{1'b0}};
+    watch_routing = 1'b0;
+    watch_strict = 1'b0;
+    granted = 1'b0;
+    busy = 1'b0;
+    allocated = 1'b0;
+    released = 1'b0;
+    for (out_index = 0; out_index < VCS; out_index = out_index + 1) begin
+      if (watch_out_reg == out_index) begin
+        oldest = oldest_at[out_index];
+        mask = mask_at[out_index];
+        busy = dut.busy_reg[out_index];
+        allocated = dut.allocated[out_index];
+        released = release_vc[out_index];
+        for (head_index = 0; head_index < REQUESTERS; head_index = head_index + 1) begin
+          if (watch_requester_reg == head_index) begin
+            granted = dut.out_grant[out_index*REQUESTERS+head_index];
+            watch_port = route_port[((head_index/2)*`MAR_NUM_VC+((out_index>>1)&1)*2+(head_index%2))*`MAR_PORTS+:`MAR_PORTS];
+            watch_routing = vc_routing[(head_index/2)*`MAR_NUM_VC+((out_index>>1)&1)*2+(head_index%2)];
+            watch_strict = front_strict[(head_index/2)*`MAR_NUM_VC+((out_index>>1)&1)*2+(head_index%2)];
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the watched strict head waiting on its port, and hold the VC at most HOLD_MAX cycles
+  always @(*) begin
+    if (waiting_reg || watch_routing) begin
+      assume (watch_routing && watch_strict);
+      assume (watch_port == (5'b00001 << (watch_out_reg / `MAR_NUM_VC)));
+    end
+    if (released) begin
+      assume (busy || allocated);
+    end
+    if (busy && (hold_reg == HOLD_MAX - 1)) begin
+      assume (released);
+    end
+  end
+
+  // Count busy cycles, lost allocations and waiting cycles
+  always @(posedge clk) begin
+    if (!rst_n || !busy) begin
+      hold_reg <= 9'd0;
+    end else begin
+      hold_reg <= hold_reg + 1'b1;
+    end
+    if (!rst_n) begin
+      waiting_reg <= 1'b0;
+    end else begin
+      waiting_reg <= watch_routing && !granted;
+    end
+    if (!rst_n || !watch_routing || granted || ((oldest != {REQUESTERS{1'b0}}) && !oldest[watch_requester_reg])) begin
+      lost_reg <= 4'd0;
+      wait_reg <= 13'd0;
+    end else begin
+      lost_reg <= lost_reg + allocated;
+      wait_reg <= wait_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (watch_out_reg < VCS);
+      assert (watch_requester_reg < REQUESTERS);
+      assert (watch_requester_reg[0] == watch_out_reg[0]);
+      assert (hold_reg <= HOLD_MAX);
+      assert (!busy || (hold_reg < HOLD_MAX));
+      assert (lost_reg + ahead(mask, watch_requester_reg) < REQUESTERS);
+      assert (wait_reg <= lost_reg * (HOLD_MAX + 1) + hold_reg);
+      assert (wait_reg <= WAIT_MAX);
+    end
+  end
+`endif
+
 endmodule
