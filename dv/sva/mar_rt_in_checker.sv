@@ -21,7 +21,12 @@ module mar_rt_in_checker (
     input logic [            `MAR_CREDIT_W-1:0] write_pointer[`MAR_NUM_VC],
     input logic [            `MAR_CREDIT_W-1:0] read_pointer [`MAR_NUM_VC],
     input logic [`MAR_NUM_VC*`MAR_VC_DEPTH-1:0] head_bits,
-    input logic [`MAR_NUM_VC*`MAR_VC_DEPTH-1:0] tail_bits
+    input logic [`MAR_NUM_VC*`MAR_VC_DEPTH-1:0] tail_bits,
+
+    input logic [           `MAR_NUM_VC-1:0] vca_grant,
+    input logic [           `MAR_NUM_VC-1:0] sa_request,
+    input logic [`MAR_NUM_VC*`MAR_PORTS-1:0] sa_port,
+    input logic [           `MAR_NUM_VC-1:0] sa_lane
 );
 
   localparam int DEPTH = `MAR_VC_DEPTH;
@@ -56,6 +61,14 @@ module mar_rt_in_checker (
       a_front_flit :
       assert property (@(posedge clk) disable iff (!rst_n)
         count != 0 |-> front_head[v] == head_bits[v*DEPTH+front] && front_tail[v] == tail_bits[v*DEPTH+front]);
+
+      // Check that waiting requests and heads stay up until their grants
+      a_request_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        vc_active[v] && sa_request[v] && !sa_grant[v] |=> vc_active[v] && sa_request[v]
+          && $stable(sa_port[v*`MAR_PORTS+:`MAR_PORTS]) && $stable(sa_lane[v]));
+      a_routing_held :
+      assert property (@(posedge clk) disable iff (!rst_n) vc_routing[v] && !vca_grant[v] |=> vc_routing[v]);
 
       // Check that a head follows every buffered tail and only a tail
       for (genvar slot = 0; slot < DEPTH; slot = slot + 1) begin : g_slot
