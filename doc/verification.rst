@@ -172,8 +172,11 @@ invariants. Reorder-buffer release order is proved by k-induction (274 s),
 and ``rob_progress`` (7 s) proves release within 5 cycles with R never
 stalled, unbounded by k-induction with progress invariants. The CI run of an
 earlier tree had 10 proofs, with the router proofs bounded at depth 9 to 10,
-in a 742 s formal stage. The Formal proofs guide gives each proof's time and
-its limits.
+in a 742 s formal stage. Three wait proofs were added later (``swa_wait``,
+``vc_release`` and ``vca_wait``, 38 s together). They bound a strict head's
+wait in the router to 4,832 cycles when every request carries one key and
+the neighbours return credits and send flits within 8 cycles. The Formal
+proofs guide gives each proof's time and its limits.
 
 Mutant table
 ------------

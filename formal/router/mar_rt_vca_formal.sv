@@ -246,6 +246,8 @@ module mar_rt_vca_formal (
   always @(*) begin
     assume (start_watch_out < VCS);
     assume (start_watch_requester < REQUESTERS);
+
+    // Match the lanes, because a strict head keeps the lane of its own VC
     assume (start_watch_requester[0] == start_watch_out[0]);
   end
 
