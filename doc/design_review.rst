@@ -17,7 +17,8 @@ pipelined read issue. Row R7-1 was found later by a top-level test, and
 rows R7-2 onward come from a review of the change it made to the end of a
 tile's isolation. Rows R8-1 onward come from a review of the transpose
 budget and of the next selection and table changes, and rows R9-1 onward
-from a review of those changes as built. A test name refers to the
+from a review of those changes as built. Row R10-1 was found by a
+top-level test. A test name refers to the
 top-level testbench unless the
 router, reorder buffer or clock-crossing testbench is named.
 
@@ -676,3 +677,20 @@ router, reorder buffer or clock-crossing testbench is named.
      - Rows R3-4 and R5-2 point to R8-4, the rows above are added, and the
        guides describe the trigger on free credits.
      - Documentation
+   * - R10-1
+     - Tile 0 offers 40 single-beat reads over two IDs with RREADY held low.
+       The specification allowed 32 outstanding reads, with a transaction in
+       its group until its RLAST handshake on ``s_axi``. All 40 were
+       injected, and with 20 IDs all 20 were injected against 16 IDs in
+       flight. The table entry and the group are freed when the RLAST beat
+       or B enters the clock crossing toward the tile, whose FIFO of eight
+       and output register hold nine more finished responses.
+     - Medium
+     - The specification is corrected, not the RTL, because freeing at the
+       tile handshake would need a return path across the crossing and
+       would lengthen every round trip. The limits apply to the tables, a
+       transaction leaves its group when its last response enters the
+       crossing, and the same-ID stall is released then. Up to 41
+       transactions and 25 IDs per direction can be injected and
+       unanswered.
+     - Top-level ``requester_limits``

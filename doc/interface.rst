@@ -85,7 +85,10 @@ to the mesh clock and to each other, and they can run at any frequency up to
 
 Every AXI channel of both ports crosses between its tile clock and the mesh
 clock through an asynchronous FIFO of eight entries, so a port takes at most
-eight transfers of a channel ahead of the side that drains them.
+eight transfers of a channel ahead of the side that drains them. A channel
+that the interface drives toward the tile (R and B of ``s_axi``, AW, W and AR
+of ``m_axi``) also has an output register in the tile clock behind its FIFO,
+so it holds up to nine transfers that the tile has not taken.
 
 Both reset inputs can be asserted and released at any time, without regard
 to either clock. Each passes through a three-stage synchronizer in the clock
@@ -735,10 +738,13 @@ Same-ID stall
 A request whose AXI ID still has transactions in flight, in the same
 direction, toward a different destination node is held until that ID has
 nothing in flight in that direction. The channel stalls meanwhile, and later
-requests on it wait too. A decode error counts as a separate destination,
-which matches no tile, not even the requester's own. Whether the held request
-has already been accepted on its channel is not defined. The exact extent of
-"in flight" is given under `Group lifetime`_.
+requests on it wait too. The ID is released when its last response enters
+the clock crossing toward the tile, so the held request can issue while that
+response still waits in the crossing for RREADY or BREADY. A decode error
+counts as a separate destination, which matches no tile, not even the
+requester's own. Whether the held request has already been accepted on its
+channel is not defined. The exact extent of "in flight" is given under
+`Group lifetime`_.
 
 Requests that meet
 ------------------
@@ -798,7 +804,27 @@ Reads outstanding at the target memory     4 packets, at most 3 per lane
 A split burst counts as one transaction. A request that would exceed a limit
 waits, and its channel stalls, until an entry frees. AW and AR each accept
 one request per mesh clock cycle while nothing stalls them, and up to two
-accepted requests per channel can wait for an outstanding entry.
+accepted requests per channel can wait for an outstanding entry, behind the
+eight that the crossing of the channel holds.
+
+The transaction and ID limits apply to the tables of the interface. A
+transaction leaves them when it leaves its group (see `Group lifetime`_),
+which is when its RLAST beat or its B enters the clock crossing toward the
+tile, not at the handshake on ``s_axi``. The R and B crossings each hold up
+to nine finished responses beyond the tables. With RREADY or BREADY held
+low, a tile can therefore have more transactions injected and unanswered
+than the tables allow.
+
+=============================================  =====  ======
+Injected and unanswered, READY held low        Reads  Writes
+=============================================  =====  ======
+Single-beat transactions on up to 16 AXI IDs   41     41
+Single-beat transactions, one per AXI ID       25     25
+=============================================  =====  ======
+
+Each R beat takes one place in the crossing, so only the RLAST beats among
+the nine count as finished reads. With bursts of n beats the crossing holds
+at most 1 + 8 / n finished reads, rounded down. A B always takes one place.
 
 The reorder buffer holds 128 slots of one data flit each, 64 in each of two
 banks. A read packet of n data flits reserves n free slots, taken from the
@@ -841,9 +867,13 @@ Group lifetime
 --------------
 
 A transaction joins its group when its first packet issues, and it leaves
-the group when it leaves the AXI port, at the handshake of its RLAST beat or
-of its B. The group is in flight while it holds any transaction. Note that
-the landing of a response in the requester does not end it.
+the group when its last response enters the clock crossing toward the tile.
+A write leaves in the mesh cycle its B enters the crossing FIFO, and a read
+in the mesh cycle after its RLAST beat enters it. The handshake on ``s_axi``
+follows after the latency of the crossing, or later while the tile holds
+RREADY or BREADY low, and the group does not wait for it. The group is in
+flight while it holds any transaction. Note that the landing of a response
+in the requester does not end it.
 
 * When the last transaction of a group leaves in the cycle a new transaction
   of the same group issues, the group stays in flight and keeps its PATH and
@@ -852,8 +882,9 @@ the landing of a response in the requester does not end it.
   destination of the group in flight for the same AXI ID and direction.
 * A group that empties can start again, or its AXI ID can start a group
   toward another destination, from the next cycle. A request held by the
-  same-ID stall therefore issues one cycle after the last RLAST or B
-  handshake of the previous group at the earliest.
+  same-ID stall therefore issues one cycle after the previous group leaves
+  at the earliest, which can be before the tile takes that group's last
+  RLAST beat or B.
 
 Path and lane
 -------------
