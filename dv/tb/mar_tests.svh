@@ -2760,18 +2760,33 @@ class mar_tests;
     end
   endtask
 
+  // Finished responses that the crossing toward the tile holds past the tables, and requests it holds ahead of them
+  localparam int crossing_responses = 9;
+  localparam int crossing_requests = 8;
+  localparam int waiting_requests = 2;
+
   // Offer more requests than a limit with READY low, and compare what was accepted and injected with the limit
   task limit_phase(bit write, int ids, int count, int limit);
     int requester = 0;
     mar_axi_manager manager = env.managers[requester];
     longint accepted_before = write ? manager.aw_handshakes : manager.ar_handshakes;
     longint accepted_after;
+    longint accepted;
     int injected = 0;
+    int expected = limit + crossing_responses;
+    int accepted_most = expected + waiting_requests + crossing_requests;
     bit seen_ids[bit [7:0]];
     bit seen_rids[bit [3:0]];
     bit idle;
     string kind = write ? "writes" : "reads";
     bit [2:0] request_type = write ? `MAR_PKT_WR_REQ : `MAR_PKT_RD_REQ;
+
+    // Offer more than can be injected, or an overrun would go unseen
+    if (count <= expected) begin
+      mar_log::error($sformatf("%0d %s offered, not more than the %0d that can be injected", count, kind, expected));
+      return;
+    end
+    if (accepted_most > count) accepted_most = count;
 
     env.progress($sformatf("offer %0d single-beat %s over %0d IDs with %s low", count, kind, ids, write ? "BREADY" : "RREADY"));
     if (write) manager.bready_percent = 0;
@@ -2786,6 +2801,7 @@ class mar_tests;
       manager.submit(make(write, id, addr, 0, 4));
     end
     settle_handshakes(requester, write, accepted_after);
+    accepted = accepted_after - accepted_before;
     mar_probe::head_log_on = 0;
 
     // Count the request packets injected and the IDs they carry
@@ -2796,17 +2812,28 @@ class mar_tests;
       seen_ids[head[`MAR_H_AXI_ID]] = 1;
       seen_rids[head[`MAR_H_RID]] = 1;
     end
-    env.progress($sformatf("%s: %0d accepted on s_axi, %0d injected over %0d IDs and %0d remapped IDs, limit %0d", kind,
-                           accepted_after - accepted_before, injected, seen_ids.size(), seen_rids.size(), limit));
-    if (ids == 2 && injected != limit)
-      mar_log::error($sformatf("%0d %s of two IDs injected with none answered, expected the limit of %0d", injected,
-                               kind, limit));
-    if (ids > 2 && seen_ids.size() != limit)
-      mar_log::error($sformatf("%s of %0d IDs: %0d IDs in flight with none answered, expected the limit of %0d", kind,
-                               ids, seen_ids.size(), limit));
-    if (accepted_after - accepted_before < limit || accepted_after - accepted_before > limit + 2)
-      mar_log::error($sformatf("%0d %s accepted on s_axi, expected the limit of %0d plus at most two waiting",
-                               accepted_after - accepted_before, kind, limit));
+    env.progress($sformatf("%s: %0d accepted on s_axi, %0d injected over %0d IDs and %0d remapped IDs, limit %0d plus %0d in the crossing",
+                           kind, accepted, injected, seen_ids.size(), seen_rids.size(), limit, crossing_responses));
+
+    // Check the table limit, or the ID limit, plus the finished responses in the crossing
+    if (ids == 2) begin
+      if (injected != expected)
+        mar_log::error($sformatf("%0d %s of two IDs injected with none answered, expected %0d (limit %0d plus %0d)",
+                                 injected, kind, expected, limit, crossing_responses));
+      if (seen_ids.size() != 2)
+        mar_log::error($sformatf("%s of two IDs injected over %0d IDs", kind, seen_ids.size()));
+    end else begin
+      if (seen_ids.size() != expected)
+        mar_log::error($sformatf("%s of %0d IDs: %0d IDs injected with none answered, expected %0d (limit %0d plus %0d)",
+                                 kind, ids, seen_ids.size(), expected, limit, crossing_responses));
+      if (injected != expected)
+        mar_log::error($sformatf("%s of %0d IDs, one each: %0d injected, expected %0d", kind, ids, injected, expected));
+    end
+
+    // Check acceptance against the waiting requests and the request crossing
+    if (accepted < expected || accepted > accepted_most)
+      mar_log::error($sformatf("%0d %s accepted on s_axi, expected %0d to %0d (%0d injected, up to %0d waiting and %0d in the crossing)",
+                               accepted, kind, expected, accepted_most, expected, waiting_requests, crossing_requests));
 
     // Release READY and let every response return through the model
     if (write) manager.bready_percent = 100;
@@ -2816,13 +2843,13 @@ class mar_tests;
 
   // Fill the outstanding tables and the ID remap entries of one requester
   task requester_limits();
-    env.managers[0].max_reads = 48;
-    env.managers[0].max_writes = 48;
+    env.managers[0].max_reads = 64;
+    env.managers[0].max_writes = 64;
     env.managers[0].early_w_percent = 0;
-    limit_phase(0, 2, 40, 32);
-    limit_phase(0, 20, 20, 16);
-    limit_phase(1, 2, 40, 32);
-    limit_phase(1, 20, 20, 16);
+    limit_phase(0, 2, 56, 32);
+    limit_phase(0, 30, 30, 16);
+    limit_phase(1, 2, 56, 32);
+    limit_phase(1, 30, 30, 16);
   endtask
 
   // Check that a port of a tile in reset presents no request to its memory
