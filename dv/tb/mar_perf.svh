@@ -1,11 +1,52 @@
 // Router performance counts
 
+// Stamps of one read, in mesh cycles, from the s_axi AR to the last R beat
+class mar_trip;
+  typedef enum int {
+    AR_ACCEPTED,
+    REQUEST_INJECTED,
+    REQUEST_EJECTED,
+    TARGET_ACCEPTED,
+    MEMORY_AR,
+    MEMORY_LAST,
+    RESPONSE_DONE,
+    RESPONSE_RELEASED,
+    RESPONSE_INJECTED,
+    RESPONSE_EJECTED,
+    R_LAST,
+    STAMPS
+  } stamp_e;
+
+  longint stamp[STAMPS];
+  bit [39:0] address;
+  bit split = 0;
+
+  function new(bit [39:0] address);
+    this.address = address;
+    foreach (stamp[index]) stamp[index] = -1;
+    stamp[AR_ACCEPTED] = mar_probe::mesh_cycle;
+  endfunction
+
+  function void mark(stamp_e which);
+    if (stamp[which] < 0) stamp[which] = mar_probe::mesh_cycle;
+  endfunction
+
+  function bit complete();
+    foreach (stamp[index]) if (stamp[index] < 0) return 0;
+    return !split;
+  endfunction
+endclass
+
 class mar_perf;
 
   // Count loose heads with two admissible outputs, and those off PATH's axis or on the Y axis
   static longint two_way[64];
   static longint off_path[64];
   static longint took_y[64];
+
+  // Split the same counts by the output each head took
+  static longint two_way_out[64][5];
+  static longint off_path_out[64][5];
 
   // Count flit waits beyond the three-cycle hop, per router output and class
   static longint wait_cycles[64][5][2];
@@ -67,8 +108,27 @@ class mar_perf;
   static longint lane_changes[64][256];
   static int last_lane[64][256];
 
+  // Follow reads per tile and AXI ID from s_axi, then by {requester, TAG} through the mesh
+  static bit trips_on = 0;
+  static bit trips_kept = 0;
+  static mar_trip read_order[64][256][$];
+  static mar_trip read_by_tag[bit [31:0]];
+  static mar_trip memory_order[64][bit [13:0]][$];
+  static mar_trip memory_return[64][bit [13:0]][$];
+  static mar_trip target_slot[64][4];
+  static mar_trip finished[64][$];
+  static longint trips_unmatched = 0;
+  static longint trips_split = 0;
+
   // Clear what a measurement window reads, but keep packets already timed
   static function void clear();
+    foreach (finished[node]) finished[node].delete();
+    trips_unmatched = 0;
+    trips_split = 0;
+    foreach (two_way_out[node, port]) begin
+      two_way_out[node][port] = 0;
+      off_path_out[node][port] = 0;
+    end
     foreach (two_way[node]) begin
       two_way[node] = 0;
       off_path[node] = 0;
@@ -116,8 +176,117 @@ class mar_perf;
                          int'(head[`MAR_H_DST_Y]));
     if ($countones(allowed) != 2) return;
     two_way[node]++;
-    if (vertical != (head[`MAR_H_PATH] == 1'b0)) off_path[node]++;
+    two_way_out[node][port]++;
+    if (vertical != (head[`MAR_H_PATH] == 1'b0)) begin
+      off_path[node]++;
+      off_path_out[node][port]++;
+    end
     if (vertical) took_y[node]++;
+  endfunction
+
+  static function bit [31:0] trip_key(int node, bit [`MAR_FLIT_W-1:0] head);
+    return {12'(node), 8'(0), head[`MAR_H_TAG]};
+  endfunction
+
+  static function int coordinate_node(bit [2:0] x, bit [2:0] y);
+    return int'(y) * mar_probe::mesh_x + int'(x);
+  endfunction
+
+  // Open a trip at the s_axi AR handshake
+  static function void note_read_accepted(int tile, bit [7:0] id, bit [39:0] address);
+    mar_trip trip;
+    if (!trips_on) return;
+    trip = new(address);
+    read_order[tile][id].push_back(trip);
+  endfunction
+
+  // Match a read request head on the injection link with the oldest AR of its ID not yet sent.
+  // A burst split into several packets keeps the stamps of its first packet and is left out.
+  static function void note_read_injected(int node, bit [`MAR_FLIT_W-1:0] head);
+    bit [7:0] id = head[`MAR_H_AXI_ID];
+    mar_trip previous = null;
+    if (!trips_on) return;
+    foreach (read_order[node][id][index]) begin
+      mar_trip trip = read_order[node][id][index];
+      if (trip.stamp[mar_trip::REQUEST_INJECTED] >= 0) begin
+        previous = trip;
+        continue;
+      end
+      if (trip.address != head[`MAR_H_ADDR]) break;
+      trip.mark(mar_trip::REQUEST_INJECTED);
+      read_by_tag[trip_key(node, head)] = trip;
+      return;
+    end
+
+    // Mark a later packet of a split burst, or count a head with no AR
+    if (previous != null) previous.split = 1;
+    else trips_unmatched++;
+  endfunction
+
+  // Stamp a read by its head at a point in the mesh; the requester is the source of a
+  // request head and the destination of a response head
+  static function mar_trip trip_of(bit [`MAR_FLIT_W-1:0] head);
+    bit request = head[`MAR_H_TYPE] == `MAR_PKT_RD_REQ;
+    int requester = request ? coordinate_node(head[`MAR_H_SRC_X], head[`MAR_H_SRC_Y]) :
+        coordinate_node(head[`MAR_H_DST_X], head[`MAR_H_DST_Y]);
+    bit [31:0] key = trip_key(requester, head);
+    if (!trips_on || !read_by_tag.exists(key)) return null;
+    return read_by_tag[key];
+  endfunction
+
+  static function void note_read_head(bit [`MAR_FLIT_W-1:0] head, mar_trip::stamp_e which);
+    mar_trip trip = trip_of(head);
+    if (trip == null) return;
+    trip.mark(which);
+    if (which == mar_trip::RESPONSE_EJECTED)
+      read_by_tag.delete(trip_key(coordinate_node(head[`MAR_H_DST_X], head[`MAR_H_DST_Y]), head));
+  endfunction
+
+  // Take a read into a target read table slot, and queue it for the memory port
+  static function void note_target_accepted(int target, int slot, bit [`MAR_FLIT_W-1:0] response_head,
+                                            bit [13:0] memory_id, bit memory);
+    mar_trip trip = trip_of(response_head);
+    target_slot[target][slot] = trip;
+    if (trip == null) return;
+    trip.mark(mar_trip::TARGET_ACCEPTED);
+    if (memory) memory_order[target][memory_id].push_back(trip);
+    else begin
+      trip.mark(mar_trip::MEMORY_AR);
+      trip.mark(mar_trip::MEMORY_LAST);
+      trip.mark(mar_trip::RESPONSE_DONE);
+    end
+  endfunction
+
+  static function void note_target_slot(int target, int slot, mar_trip::stamp_e which);
+    if (target_slot[target][slot] != null) target_slot[target][slot].mark(which);
+  endfunction
+
+  // Follow a read across the memory port, in AXI order per ID
+  static function void note_memory_ar(int target, bit [13:0] memory_id);
+    mar_trip trip;
+    if (!trips_on || !memory_order[target].exists(memory_id) || memory_order[target][memory_id].size() == 0) return;
+    trip = memory_order[target][memory_id].pop_front();
+    trip.mark(mar_trip::MEMORY_AR);
+    memory_return[target][memory_id].push_back(trip);
+  endfunction
+
+  static function void note_memory_last(int target, bit [13:0] memory_id);
+    mar_trip trip;
+    if (!trips_on || !memory_return[target].exists(memory_id) || memory_return[target][memory_id].size() == 0) return;
+    trip = memory_return[target][memory_id].pop_front();
+    trip.mark(mar_trip::MEMORY_LAST);
+  endfunction
+
+  // Close a trip at the last R beat on s_axi, the oldest read of its ID
+  static function void note_read_last(int tile, bit [7:0] id);
+    mar_trip trip;
+    if (!trips_on || read_order[tile][id].size() == 0) return;
+    trip = read_order[tile][id].pop_front();
+    trip.mark(mar_trip::R_LAST);
+    if (!trips_kept) return;
+    if (trip.split) trips_split++;
+    else if (trip.complete()) finished[tile].push_back(trip);
+    else trips_unmatched++;
   endfunction
 
   static function void note_tail(longint tail, longint packet, int hops);

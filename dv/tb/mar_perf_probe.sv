@@ -55,6 +55,11 @@ module mar_perf_probe (
     key_t key = data[`MAR_H_USED_W-1:`MAR_SET_W];
     arrived[port][vc].push_back(mar_probe::mesh_cycle);
     if (head) head_from[key].push_back(port * `MAR_NUM_VC + vc);
+
+    // Stamp read requests and read responses entering from the interface
+    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ) mar_perf::note_read_injected(node, data);
+    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP)
+      mar_perf::note_read_head(data, mar_trip::RESPONSE_INJECTED);
     if (port != `MAR_PORT_LOCAL || vc / 2 != 0) return;
 
     // Count the reorder-buffer slots a read reserves
@@ -74,6 +79,13 @@ module mar_perf_probe (
     key_t key = data[`MAR_H_USED_W-1:`MAR_SET_W];
     int source;
     longint waited;
+
+    // Stamp read requests and read responses leaving to the interface
+    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ)
+      mar_perf::note_read_head(data, mar_trip::REQUEST_EJECTED);
+    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP)
+      mar_perf::note_read_head(data, mar_trip::RESPONSE_EJECTED);
+
     if (head) begin
       if (!head_from.exists(key) || head_from[key].size() == 0) return;
       feeds[port][vc] = head_from[key].pop_front();

@@ -63,6 +63,7 @@ class mar_perf_report;
 
   // Watch s_axi and m_axi reads on every tile, and sample occupancy every mesh cycle
   task start_monitors();
+    mar_perf::trips_on = 1;
     for (int tile = 0; tile < nodes; tile++) begin
       automatic int index = tile;
       fork
@@ -79,10 +80,16 @@ class mar_perf_report;
     virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
     forever begin
       @(posedge port.clk);
-      if (port.arvalid && port.arready) s_reads_issued[tile]++;
+      if (port.arvalid && port.arready) begin
+        s_reads_issued[tile]++;
+        mar_perf::note_read_accepted(tile, port.arid, port.araddr);
+      end
       if (port.rvalid && port.rready) begin
         s_read_beats[tile]++;
-        if (port.rlast) s_reads_done[tile]++;
+        if (port.rlast) begin
+          s_reads_done[tile]++;
+          mar_perf::note_read_last(tile, port.rid);
+        end
       end
     end
   endtask
@@ -91,8 +98,14 @@ class mar_perf_report;
     virtual mar_axi_if #(.ID_W(14)) port = env.memories[tile].vif;
     forever begin
       @(posedge port.clk);
-      if (port.arvalid && port.arready) m_reads_issued[tile]++;
-      if (port.rvalid && port.rready && port.rlast) m_reads_done[tile]++;
+      if (port.arvalid && port.arready) begin
+        m_reads_issued[tile]++;
+        mar_perf::note_memory_ar(tile, port.arid);
+      end
+      if (port.rvalid && port.rready && port.rlast) begin
+        m_reads_done[tile]++;
+        mar_perf::note_memory_last(tile, port.rid);
+      end
     end
   endtask
 
@@ -212,11 +225,13 @@ class mar_perf_report;
     end
     samples = 0;
     sampling = 1;
+    mar_perf::trips_kept = 1;
     start_cycle = mar_probe::mesh_cycle;
   endfunction
 
   function void close_window();
     sampling = 0;
+    mar_perf::trips_kept = 0;
     window = int'(mar_probe::mesh_cycle - start_cycle);
   endfunction
 
@@ -288,20 +303,132 @@ class mar_perf_report;
     line($sformatf("busiest link %5.3f flits per cycle, leaving %s", worst, where));
   endfunction
 
-  // Print the loose heads that had two admissible outputs, per router
+  // Print the loose heads that had two admissible outputs, per router and per output taken
   function void choice_table();
     longint choices = 0;
     longint off = 0;
-    line("loose heads with two admissible outputs, per router");
-    $display("| node | x | y | two-way | off PATH axis | took Y |");
+    string row;
+    string names[5] = '{"local", "north", "east", "south", "west"};
+    line("loose heads with two admissible outputs, per router, and per output taken (two-way heads / of those off their PATH axis)");
+    $display("| node | x | y | two-way | off PATH axis | took Y |     north |      east |     south |      west |");
     for (int tile = 0; tile < nodes; tile++) begin
-      $display("| %4d | %0d | %0d | %7d | %13d | %6d |", tile, tile % env.mesh_x, tile / env.mesh_x,
-               mar_perf::two_way[tile], mar_perf::off_path[tile], mar_perf::took_y[tile]);
+      row = $sformatf("| %4d | %0d | %0d | %7d | %13d | %6d |", tile, tile % env.mesh_x, tile / env.mesh_x,
+                      mar_perf::two_way[tile], mar_perf::off_path[tile], mar_perf::took_y[tile]);
+      for (int port = 1; port < 5; port++)
+        row = {row, $sformatf(" %9s |", $sformatf("%0d/%0d", mar_perf::two_way_out[tile][port],
+                                                   mar_perf::off_path_out[tile][port]))};
+      $display("%s", row);
       choices += mar_perf::two_way[tile];
       off += mar_perf::off_path[tile];
     end
     line($sformatf("%0d two-way loose heads, %0d (%0.1f%%) left off their PATH axis", choices, off,
                    choices == 0 ? 0.0 : 100.0 * off / choices));
+  endfunction
+
+  // Segments of a read's round trip, each between two stamps
+  typedef struct {
+    string name;
+    mar_trip::stamp_e from;
+    mar_trip::stamp_e to;
+  } segment_t;
+
+  function automatic void segments(bit detail, output segment_t list[$]);
+    list.delete();
+    if (!detail) begin
+      list.push_back('{"request", mar_trip::AR_ACCEPTED, mar_trip::REQUEST_EJECTED});
+      list.push_back('{"target", mar_trip::REQUEST_EJECTED, mar_trip::RESPONSE_DONE});
+      list.push_back('{"inject wait", mar_trip::RESPONSE_DONE, mar_trip::RESPONSE_INJECTED});
+      list.push_back('{"response", mar_trip::RESPONSE_INJECTED, mar_trip::RESPONSE_EJECTED});
+      list.push_back('{"release", mar_trip::RESPONSE_EJECTED, mar_trip::R_LAST});
+      list.push_back('{"round trip", mar_trip::AR_ACCEPTED, mar_trip::R_LAST});
+      list.push_back('{"slot trip", mar_trip::REQUEST_INJECTED, mar_trip::R_LAST});
+      return;
+    end
+    list.push_back('{"to link", mar_trip::AR_ACCEPTED, mar_trip::REQUEST_INJECTED});
+    list.push_back('{"req mesh", mar_trip::REQUEST_INJECTED, mar_trip::REQUEST_EJECTED});
+    list.push_back('{"entry", mar_trip::REQUEST_EJECTED, mar_trip::TARGET_ACCEPTED});
+    list.push_back('{"to memory", mar_trip::TARGET_ACCEPTED, mar_trip::MEMORY_AR});
+    list.push_back('{"memory", mar_trip::MEMORY_AR, mar_trip::MEMORY_LAST});
+    list.push_back('{"back", mar_trip::MEMORY_LAST, mar_trip::RESPONSE_DONE});
+    list.push_back('{"in order", mar_trip::RESPONSE_DONE, mar_trip::RESPONSE_RELEASED});
+    list.push_back('{"to router", mar_trip::RESPONSE_RELEASED, mar_trip::RESPONSE_INJECTED});
+    list.push_back('{"rsp mesh", mar_trip::RESPONSE_INJECTED, mar_trip::RESPONSE_EJECTED});
+    list.push_back('{"release", mar_trip::RESPONSE_EJECTED, mar_trip::R_LAST});
+  endfunction
+
+  function automatic real segment_mean(int tile, segment_t segment);
+    longint sum = 0;
+    int count = mar_perf::finished[tile].size();
+    foreach (mar_perf::finished[tile][index])
+      sum += mar_perf::finished[tile][index].stamp[segment.to] - mar_perf::finished[tile][index].stamp[segment.from];
+    return count == 0 ? 0.0 : real'(sum) / count;
+  endfunction
+
+  function automatic longint segment_p95(int tile, segment_t segment);
+    longint values[$];
+    foreach (mar_perf::finished[tile][index])
+      values.push_back(mar_perf::finished[tile][index].stamp[segment.to] - mar_perf::finished[tile][index].stamp[segment.from]);
+    if (values.size() == 0) return 0;
+    values.sort();
+    return values[(values.size() * 95 + 99) / 100 - 1];
+  endfunction
+
+  // Print each tile's read round trip split at the mesh and interface stamps, in mesh cycles.
+  // A read counts when its last R beat leaves s_axi inside the window.
+  function void trip_tables(real rates[64]);
+    segment_t main[$];
+    segment_t detail[$];
+    segment_t shares[$];
+    string row;
+    int order[$];
+    int reads = 0;
+    segments(0, main);
+    segments(1, detail);
+    line("read round trip per tile, mean / 95th percentile in mesh cycles: request (s_axi AR to request head ejected at the target), target (to the last R beat in at the target), inject wait (to the response head on the router input), response (to the response head ejected at the requester), release (to the last R beat on s_axi); the slot trip runs from request injection, when the reorder slots are held");
+    row = "| tile | rate  | reads |";
+    foreach (main[index]) row = {row, $sformatf(" %11s |", main[index].name)};
+    $display("%s", row);
+    for (int tile = 0; tile < nodes; tile++) begin
+      row = $sformatf("| %4d | %5.3f | %5d |", tile, rates[tile], mar_perf::finished[tile].size());
+      foreach (main[index])
+        row = {row, $sformatf(" %11s |", $sformatf("%0.0f/%0d", segment_mean(tile, main[index]), segment_p95(tile, main[index])))};
+      $display("%s", row);
+      reads += mar_perf::finished[tile].size();
+    end
+    line("the same reads split further, mean in mesh cycles: to link (s_axi AR to request injection), req mesh, entry (waiting for a target read slot), to memory (slot to the memory AR handshake), memory (AR to the last R beat at the memory), back (last R beat through the crossing), in order (waiting to be released after older reads and the lane), to router, rsp mesh, release");
+    row = "| tile |";
+    foreach (detail[index]) row = {row, $sformatf(" %9s |", detail[index].name)};
+    $display("%s", row);
+    for (int tile = 0; tile < nodes; tile++) begin
+      row = $sformatf("| %4d |", tile);
+      foreach (detail[index]) row = {row, $sformatf(" %9.1f |", segment_mean(tile, detail[index]))};
+      $display("%s", row);
+    end
+
+    // Name the largest share of the slot trip for the slowest tiles
+    for (int tile = 0; tile < nodes; tile++) order.push_back(tile);
+    order.sort() with (rates[item]);
+    shares.push_back(detail[1]);
+    for (int index = 1; index < 5; index++) shares.push_back(main[index]);
+    for (int rank = 0; rank < 3 && rank < nodes; rank++) begin
+      int tile = order[rank];
+      real total = segment_mean(tile, main[6]);
+      real largest = 0;
+      int which = 0;
+      foreach (shares[index])
+        if (segment_mean(tile, shares[index]) > largest) begin
+          largest = segment_mean(tile, shares[index]);
+          which = index;
+        end
+      line($sformatf("tile %0d at %0.3f: round trip %0.0f, slot trip %0.0f cycles, largest share of the slot trip %s %0.0f cycles (%0.0f%%), 128 reorder flits over the slot trip give %0.3f",
+                     tile, rates[tile], segment_mean(tile, main[5]), total, shares[which].name, largest,
+                     total == 0 ? 0.0 : 100.0 * largest / total, total == 0 ? 0.0 : 128.0 / total));
+    end
+    line($sformatf("%0d reads timed, %0d split bursts left out, %0d heads or reads without a match", reads,
+                   mar_perf::trips_split, mar_perf::trips_unmatched));
+    if (reads == 0) mar_log::error("no read was timed through the mesh");
+    if (mar_perf::trips_unmatched != 0)
+      mar_log::error($sformatf("%0d read heads or reads could not be matched to their AR", mar_perf::trips_unmatched));
   endfunction
 
   // Print reads in flight and reorder-buffer use against the interface limits

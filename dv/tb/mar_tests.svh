@@ -178,7 +178,6 @@ class mar_tests;
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
       "perf_transpose_xy": perf_transpose(`MAR_MODE_XY);
-      "perf_sweep": perf_sweep();
       "perf_uniform": perf_uniform(`MAR_MODE_DP);
       "perf_uniform_oe": perf_uniform(`MAR_MODE_OE);
       "perf_uniform_xy": perf_uniform(`MAR_MODE_XY);
@@ -2006,20 +2005,26 @@ class mar_tests;
     end
   endfunction
 
-  // Measure transpose reads in one routing mode; the target applies to dual-path mode
+  // Measure transpose reads in one routing mode; the target applies to dual-path mode at the
+  // reset THRESH, and +THRESH sets another threshold on every node for a sweep point
   task perf_transpose(int mode);
     int warmup = 5000;
     int window = 12000;
+    int threshold = -1;
     real rates[64];
     real lowest;
     real mean;
     int slowest;
+    longint choices = 0;
+    longint off = 0;
     mar_perf_report report = new(env, label);
     void'($value$plusargs("WARMUP=%d", warmup));
     void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("THRESH=%d", threshold));
     if (mode != `MAR_MODE_DP) env.set_mode_all(mode);
-    env.progress($sformatf("transpose reads in %s mode, warm-up %0d, window %0d cycles", mode_name(mode), warmup,
-                           window));
+    if (threshold >= 0) set_threshold_all(threshold);
+    env.progress($sformatf("transpose reads in %s mode%s, warm-up %0d, window %0d cycles", mode_name(mode),
+                           threshold >= 0 ? $sformatf(" at THRESH %0d", threshold) : "", warmup, window));
     report.start_monitors();
     start_transpose(warmup + window + 2000);
     env.mesh_cycles(warmup);
@@ -2035,58 +2040,24 @@ class mar_tests;
     report.choice_table();
     report.interface_table();
     report.wait_summary(1);
+    report.trip_tables(rates);
+    for (int tile = 0; tile < nodes; tile++) begin
+      choices += mar_perf::two_way[tile];
+      off += mar_perf::off_path[tile];
+    end
+    if (lowest == 0) mar_log::error($sformatf("tile %0d received no read data in the window", slowest));
+
+    // Check a sweep point against the rule, and leave the target to the reset THRESH
+    if (threshold >= 0) begin
+      report.line($sformatf("sweep point: THRESH %0d, lowest tile %0.3f (tile %0d), mean %0.3f, %0d of %0d two-way loose heads off their PATH axis",
+                            threshold, lowest, slowest, mean, off, choices));
+      if (threshold == 0 && off != 0)
+        mar_log::error($sformatf("%0d loose heads left their PATH axis at THRESH 0", off));
+      if (choices == 0) mar_log::error("no loose head had two admissible outputs");
+      return;
+    end
     if (mode == `MAR_MODE_DP && lowest < 0.22)
       mar_log::error($sformatf("transpose rate %0.3f at tile %0d below the 0.22 target", lowest, slowest));
-    if (lowest == 0) mar_log::error($sformatf("tile %0d received no read data in the window", slowest));
-  endtask
-
-  // Sweep the congestion threshold under transpose reads in dual-path mode
-  task perf_sweep();
-    int warmup = 1500;
-    int window = 4000;
-    real rates[64];
-    real lowest;
-    real mean;
-    real best = 0;
-    int best_threshold = 0;
-    int slowest;
-    mar_perf_report report = new(env, label);
-    void'($value$plusargs("WARMUP=%d", warmup));
-    void'($value$plusargs("WINDOW=%d", window));
-    env.progress($sformatf("threshold sweep, warm-up %0d and window %0d cycles per threshold", warmup, window));
-    report.start_monitors();
-    start_transpose(3000 + (`MAR_THRESH_MAX + 1) * (warmup + window + 200) + 2000);
-    env.mesh_cycles(3000);
-    for (int threshold = 0; threshold <= `MAR_THRESH_MAX; threshold++) begin
-      real busiest = 0;
-      longint choices = 0;
-      longint off = 0;
-      for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_THRESH, 32'(threshold));
-      env.mesh_cycles(warmup);
-      report.open_window();
-      env.mesh_cycles(window);
-      report.close_window();
-      ejection_rates(report, rates, lowest, mean, slowest);
-      for (int tile = 0; tile < nodes; tile++) begin
-        choices += mar_perf::two_way[tile];
-        off += mar_perf::off_path[tile];
-        for (int port = 1; port < 5; port++)
-          if (!report.edge_port(tile, port) && report.link_load(tile, port, 0) + report.link_load(tile, port, 1) > busiest)
-            busiest = report.link_load(tile, port, 0) + report.link_load(tile, port, 1);
-      end
-      if (threshold == 0) begin
-        report.line("transpose reads in dual-path mode against THRESH, data flits per cycle");
-        $display("| THRESH | lowest | slowest tile | mean  | busiest link | off PATH axis |");
-      end
-      $display("| %6d | %6.3f | %12d | %5.3f | %12.3f | %12.1f%% |", threshold, lowest, slowest, mean, busiest,
-               choices == 0 ? 0.0 : 100.0 * off / choices);
-      if (lowest > best) begin
-        best = lowest;
-        best_threshold = threshold;
-      end
-    end
-    report.line($sformatf("best lowest tile %0.3f at THRESH %0d, target 0.22", best, best_threshold));
-    if (best < 0.22) mar_log::error($sformatf("no threshold reaches the 0.22 transpose target, best %0.3f", best));
   endtask
 
   // Keep a tile's reads queued for a number of cycles

@@ -83,7 +83,11 @@ perf_tests=(
   "perf_transpose 6 perf_transpose"
   "perf_transpose_oe 6 perf_transpose_oe"
   "perf_transpose_xy 6 perf_transpose_xy"
-  "perf_sweep 6 perf_sweep"
+  "perf_thresh_0 6 perf_transpose +THRESH=0 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_4 6 perf_transpose +THRESH=4 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_6 6 perf_transpose +THRESH=6 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_8 6 perf_transpose +THRESH=8 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_12 6 perf_transpose +THRESH=12 +WARMUP=2000 +WINDOW=5000"
   "perf_uniform 6 perf_uniform"
   "perf_uniform_oe 6 perf_uniform_oe"
   "perf_uniform_xy 6 perf_uniform_xy"
@@ -175,7 +179,7 @@ rtl_sources() {
 # Probes bound inside the interface, which a gate-level build leaves out
 internal_probes() {
   [ -n "${TB_SOURCES:-}" ] && return
-  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv"
+  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_trip_probe.sv"
 
   # The slot and allocation probes reach inside the reorder buffer and the router, which a
   # library build keeps apart
