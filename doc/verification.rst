@@ -193,9 +193,9 @@ Transpose
 ---------
 
 The results table of the README gives the lowest and mean rate of each
-transpose run. In the same runs, 2.5% of two-way loose heads left their PATH
-axis in ``make perf`` and 2.0% on the short window of ``make test``. The
-busiest link carried 0.980 and 0.981 flits per cycle.
+transpose run. In the same runs, 39.5% of two-way loose heads left their PATH
+axis in ``make perf`` and 37.9% on the short window of ``make test``. The
+busiest link carried 0.945 and 0.943 flits per cycle.
 
 Two design changes were made against the missed target. Age arbitration
 (injection time in the head, a 5-bit age key in switch and VC allocation)
@@ -221,9 +221,74 @@ predicts for any rule that sees only the router's own outputs. The model
 (``make model``) reaches 0.220 with the neighbor's flags one hop back and
 0.240 with congestion along the whole remaining route, against a dual-path
 bound of 0.254. It leaves out packets, queues, wormhole blocking and the
-credit loop, so it is optimistic about the measured rates. The ``THRESH``
-reset value (6) was not chosen from a sweep of the new trigger, and
-``perf_sweep`` has not been run with it.
+credit loop, so it is optimistic about the measured rates.
+
+Round trip of a read
+~~~~~~~~~~~~~~~~~~~~
+
+``make perf`` times every transpose read at the stamps listed in the Mesh
+testbench guide (section Measurements) and prints the split per tile, as
+mean and 95th percentile. The table below gives the means on commit 4ede5a8
+for the lowest tile and for a tile near the mean rate, in mesh cycles. Every
+tile kept its 128 reorder slots full, so its rate is 128 flits over the slot
+trip, from request injection to the last R beat on ``s_axi`` (0.126 and
+0.208 by that rule).
+
+=========================================  ================  ================
+Segment                                    Tile 14 (2,2)     Tile 23 (5,3)
+=========================================  ================  ================
+Rate, data flits per cycle                 0.125             0.209
+AR to request injection (reorder slots)    699               421
+Request injection to target ejection       122               86
+Waiting for a target read slot             472               209
+Slot to memory AR                          5                 5
+Memory AR to last R beat                   56                58
+Last R beat back through the crossing      3                 3
+Waiting for release in ID and lane order   155               43
+Release to the router input                9                 11
+Response head through the mesh             152               159
+Response ejection to the last R beat       40                42
+Slot trip (95th percentile)                1,015 (1,452)     616 (743)
+=========================================  ================  ================
+
+The lowest tiles, the requesters of column 2, lose about 60% of the slot
+trip at the target, waiting for one of its four read slots and then for
+release behind the previous response on the same lane. The memory takes 56
+cycles. A read slot is held until the last flit of its response has moved
+to the three-flit output queue in front of the router, so these waits are
+backpressure from the response network. The target of tile 14 drains at
+0.125 flits per cycle, and the response head needs 152 cycles for its two
+hops. These responses leave column 3 westward, where the odd-even rules give
+one admissible output, so each has exactly one path and a selection rule
+can only move other flows off its links. XY mode gives 0.155 lowest and
+0.224 mean with the vertical links of columns 2 and 3 at 0.71 or less, and
+its lowest tiles still spend 61% of the slot trip at the target. The
+measurements therefore point at how the routers share the middle links and
+their VCs with these short flows, rather than at the selection rule, the
+memory or the sizes of the reorder window and the read table. A larger
+window or table would hold a longer queue at the same drain rate, unless it
+also changed that share.
+
+Threshold sweep
+~~~~~~~~~~~~~~~
+
+The ``perf_thresh_*`` runs of ``make perf`` write ``THRESH`` on every node
+and measure 5,000 cycles after 2,000 of warm-up in dual-path mode.
+
+=============  ============  =====  ========================  ============
+THRESH         Lowest tile   Mean   Two-way heads off PATH    Busiest link
+=============  ============  =====  ========================  ============
+0              0.117 (13)    0.212  0 of 10,272               0.988
+4              0.123 (20)    0.199  3,386 of 9,695 (34.9%)    0.949
+6 (reset)      0.130 (14)    0.207  3,845 of 9,945 (38.7%)    0.938
+8              0.129 (20)    0.205  4,089 of 9,891 (41.3%)    0.944
+12             0.122 (20)    0.201  3,848 of 9,617 (40.0%)    0.941
+=============  ============  =====  ========================  ============
+
+No threshold reaches the target. Without fallback (0) the mean is highest and
+the lowest tile is lowest. From 4 to 12 the lowest tile stays within 0.008,
+near the 0.005 by which the 5,000- and 12,000-cycle windows differ at the
+reset value, so the sweep gives no reason to change the reset value of 6.
 
 Uniform random writes
 ---------------------
