@@ -61,18 +61,20 @@ Every figure below names the make target that measured it. Simulation figures ar
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, with fallback on free credits below `THRESH` (commit 0cf3298, before the lane interleaving) | at least 0.22 data flits per cycle | 0.124 lowest (tile 14), 0.201 mean, missed. Busiest middle-row link 0.941 (column 3), 39.3% of two-way loose heads off their PATH axis | `make perf` (`perf_transpose`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, 12,000 cycles after 5,000 of warm-up (testbench commit 4ede5a8, RTL as commit e0ab37f) | at least 0.22 data flits per cycle | 0.125 lowest (tile 14), 0.202 mean, missed. Busiest link 0.945 (north out of (3,2)), 39.5% of two-way loose heads off their PATH axis | `make perf` (`perf_transpose`) |
 | The same on the short window of `make test` | at least 0.22 | 0.123 lowest (tile 20), 0.202 mean, missed. Busiest link 0.943 (north out of (3,2)), 37.9% of two-way loose heads off their PATH axis | `make test` (`target_transpose_6x6`) |
 | Transpose with the earlier fallback rule (commit 9c11354) | at least 0.22 | 0.112 lowest (tile 13), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose with age arbitration only, before the room report (commit ea56df4) | at least 0.22 | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`) |
-| Transpose in odd-even mode, before age arbitration | | 0.054 lowest, 0.174 mean (3,000-cycle window) | `make perf` (`perf_transpose_oe`) |
-| Transpose in XY mode, before age arbitration | | 0.131 lowest, 0.191 mean (3,000-cycle window) | `make perf` (`perf_transpose_xy`) |
-| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, request lanes interleaved (commit 9d21bce, before the fallback change) | at least 0.40 | 0.315 mean, 0.211 lowest (tile 28), missed | `make perf` (`perf_uniform`) |
+| Transpose at `THRESH` 0, 4, 6 (reset value), 8 and 12, 5,000 cycles after 2,000 of warm-up (same commit) | | lowest 0.117, 0.123, 0.130, 0.129, 0.122, mean 0.212, 0.199, 0.207, 0.205, 0.201. No value reaches 0.22, and 4 to 12 lie within the window noise of about 0.005 | `make perf` (`perf_thresh_0` to `perf_thresh_12`) |
+| Read round trip of the lowest tile (14) against a fast one (23), mean mesh cycles from request injection to the last R beat (same commit) | | 1,015 against 616. Tile 14 waits 472 for one of the target's four read slots and 155 for release behind an earlier response, against 209 and 43, with 56 in the memory and 152 for the response in the mesh | `make perf` (`perf_transpose`) |
+| Transpose in odd-even mode (same commit) | | 0.128 lowest (tile 20), 0.207 mean, busiest link 0.921 | `make perf` (`perf_transpose_oe`) |
+| Transpose in XY mode (same commit) | | 0.155 lowest (tile 21), 0.224 mean, the links of columns 0 and 5 saturate | `make perf` (`perf_transpose_xy`) |
+| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, request lanes interleaved (testbench commit 4ede5a8, RTL as commit e0ab37f) | at least 0.40 | 0.319 mean, 0.222 lowest (tile 10), missed | `make perf` (`perf_uniform`) |
 | The same on the short window of `make test` | at least 0.40 | 0.304 mean, 0.160 lowest (tile 28), missed. Busiest link 0.628 | `make test` (`target_uniform_6x6`) |
 | Uniform random writes before the lane interleaving (commit 9c11354) | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed | `make perf` (`perf_uniform`) |
-| Uniform random writes in odd-even mode, lanes interleaved (commit 9d21bce) | | 0.314 mean, 0.139 lowest (0.317 and 0.137 before) | `make perf` (`perf_uniform_oe`) |
-| Uniform random writes in XY mode, lanes interleaved (commit 9d21bce) | | 0.391 mean, 0.334 lowest (0.379 and 0.306 before) | `make perf` (`perf_uniform_xy`) |
-| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up, lanes interleaved (commit 9d21bce) | | 0.498 mean, 0.479 lowest | `make perf` (`perf_uniform_3x3`) |
+| Uniform random writes in odd-even mode (same commit) | | 0.311 mean, 0.141 lowest | `make perf` (`perf_uniform_oe`) |
+| Uniform random writes in XY mode (same commit) | | 0.390 mean, 0.344 lowest | `make perf` (`perf_uniform_xy`) |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up (same commit) | | 0.497 mean, 0.487 lowest | `make perf` (`perf_uniform_3x3`) |
 | Transpose flow model: best split (dual-path bound), rule with the signed measure on the router's own outputs, rule with the neighbor's flags one hop back, rule with congestion along the whole remaining route | | 0.254, 0.205, 0.220, 0.240 per tile (model figures, not measurements) | `make model` (`model/transpose_flow.py`) |
 | Router testbench | | 76 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
@@ -110,7 +112,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | Age arbitration, the room report and fallback on free credits below `THRESH` each fell short, and a VC rule for traffic passing a busy output lowered the rate (design review R8-2). The transpose flow model finds that no rule which sees only the router's own outputs reaches 0.22 at every tile, so congestion must be carried back from further along the route (verification guide, section Transpose). |
+| Transpose target missed | Age arbitration, the room report and fallback on free credits below `THRESH` each fell short, a VC rule for traffic passing a busy output lowered the rate (design review R8-2), and no `THRESH` from 0 to 12 reaches 0.22. The lowest tiles spend about 60% of their round trip waiting at the target, whose read slots stay held until the response network takes their responses, and those responses have a single odd-even path west out of column 3. The flow model finds that no rule which sees only the router's own outputs reaches 0.22 (verification guide, section Transpose). Where inside the routers those responses wait was not measured. |
 | Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, where 0.40 flits per cycle needs one under about 495. Interleaving the request lanes on the injection link raised XY mode but not dual-path mode (verification guide, section Uniform random writes). |
 | Interface is about 1.9 times its planned cell count | The lane interleaving doubled the request side's packing stage. Its write strobes now sit in register files beside the data banks, which took it from 26,847 to 16,861 cells with the request side synthesized alone (design review R9-3). The whole interface has not been synthesized again since. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
