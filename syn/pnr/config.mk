@@ -75,3 +75,17 @@ ifeq ($(PNR_UNIT),mar_cdc)
   export CORE_UTILIZATION = 28
   export PLACE_DENSITY = 0.50
 endif
+
+# The interface's large units with register-file macros get the input port's wider halo
+# and a larger die. The request side's first layout at 40% stopped in global routing with
+# 55 overflows; the clock crossing needed 28% and 0.50 to route.
+ifneq ($(filter mar_ni_rob mar_ni_tgt,$(PNR_UNIT)),)
+  export MACRO_PLACE_HALO = 5 5
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.55
+endif
+ifeq ($(PNR_UNIT),mar_ni_req)
+  export MACRO_PLACE_HALO = 5 5
+  export CORE_UTILIZATION = 28
+  export PLACE_DENSITY = 0.50
+endif
