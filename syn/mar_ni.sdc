@@ -93,8 +93,16 @@ if {[llength $tile_clock]} {
 }
 
 # Local link to the router
-set link_inputs [get_ports -quiet {s_flit_* m_credit_*}]
-set link_outputs [get_ports -quiet {m_flit_* s_credit_* cfg_threshold*}]
+# Only the block and its local link unit own the link ports. The reorder buffer and the target
+# use the same names on their side of the local link unit, which registers them, so laid out
+# alone they keep the unit budget.
+set link_inputs {}
+set link_outputs {}
+set unit_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "mar_ni"}]
+if {$unit_name eq "mar_ni" || $unit_name eq "mar_ni_port"} {
+  set link_inputs [get_ports -quiet {s_flit_* m_credit_*}]
+  set link_outputs [get_ports -quiet {m_flit_* s_credit_* cfg_threshold*}]
+}
 if {[llength $link_inputs]} {
   set_input_delay -max [expr {$send_max + $wire_max}] {*}$mesh_clock $link_inputs
 }
