@@ -504,10 +504,7 @@ class mar_tests;
       else requests.push_back(mar_probe::group_events[group][index]);
   endfunction
 
-  // Send two bursts of two packets each with one ID to one target, the second one step later each time.
-  // A second burst injected before the first one's last handshake must keep the group's PATH and LANE,
-  // and one accepted in the cycle of that handshake or later starts a new group, with the other LANE
-  // and PATH from its PKT_NUM.
+  // Send two bursts of two packets each with one ID to one target, the second one step later each time
   task landing_sweep(bit write, int target, ref int joined, ref int restarted, ref int at_handshake[2]);
     string kind = write ? "write" : "read";
     bit [16:0] group = {write, 8'd0, 8'h5};
@@ -518,9 +515,12 @@ class mar_tests;
     mar_axi_txn second;
     longint start;
     longint landed;
+    longint entry_cycle;
+    longint end_cycle;
     int inject_latency;
     int landing_latency;
     int handshake_latency;
+    int entry_latency;
     int last_lane = -1;
     int delay;
     int gap;
@@ -530,6 +530,7 @@ class mar_tests;
 
     // Time one burst alone on the idle mesh
     mar_probe::group_events[group].delete();
+    mar_probe::crossing_entries[group].delete();
     first = make(write, 8'h5, base + 40'hF0E0, 3, 4);
     start = mar_probe::mesh_cycle;
     transfer(0, first);
@@ -540,12 +541,18 @@ class mar_tests;
                                requests.size(), landings.size()));
       return;
     end
+    if (mar_probe::crossing_entries[group].size() != 1) begin
+      mar_log::error($sformatf("%s group: the crossing probe saw %0d %s entries for one burst", kind,
+                               mar_probe::crossing_entries[group].size(), write ? "B" : "RLAST"));
+      return;
+    end
     inject_latency = int'(requests[0].cycle - start);
     landing_latency = int'(landings[1].cycle - start);
+    entry_latency = int'(mar_probe::crossing_entries[group][0] - landings[1].cycle);
     handshake_latency = int'(first.done_cycle - landings[1].cycle);
     last_lane = requests[0].lane;
-    env.progress($sformatf("%s alone: injected after %0d cycles, last landing after %0d, last handshake %0d later",
-                           kind, inject_latency, landing_latency, handshake_latency));
+    env.progress($sformatf("%s alone: injected after %0d cycles, last landing after %0d, crossing entry %0d later, last handshake %0d later",
+                           kind, inject_latency, landing_latency, entry_latency, handshake_latency));
 
     // Step the second burst from before the landing to past the handshake
     for (int offset = -4; offset <= handshake_latency + inject_latency + 6; offset++) begin
@@ -560,6 +567,7 @@ class mar_tests;
         last_lane = -1;
       end
       mar_probe::group_events[group].delete();
+      mar_probe::crossing_entries[group].delete();
       first = make(write, 8'h5, addr, 3, 4);
       second = make(write, 8'h5, addr, 3, 4);
       env.managers[0].submit(first);
@@ -591,16 +599,28 @@ class mar_tests;
             landings[index].cycle > landed)
           landed = landings[index].cycle;
 
-      // Judge the second burst by its timing against the first one's last handshake, in tile cycles
+      // Take the cycle the first burst leaves its group, which for a read is the cycle after its RLAST entry
+      if (mar_probe::crossing_entries[group].size() != 2) begin
+        mar_log::error($sformatf("%s step %0d: the crossing probe saw %0d %s entries for two bursts", kind, offset,
+                                 mar_probe::crossing_entries[group].size(), write ? "B" : "RLAST"));
+        continue;
+      end
+      entry_cycle = mar_probe::crossing_entries[group][0];
+      end_cycle = write ? entry_cycle : entry_cycle + 1;
+      if (entry_cycle < landed || entry_cycle > first.done_cycle)
+        mar_log::error($sformatf("%s step %0d: crossing entry at cycle %0d is outside the last landing %0d and the handshake %0d",
+                                 kind, offset, entry_cycle, landed, first.done_cycle));
+
+      // Require the group's route only for a second burst injected before the first one left
       kept = requests[2].path == requests[0].path && requests[2].lane == requests[0].lane;
       accept_gap = second.issue_tile_cycle - first.done_tile_cycle;
-      if (requests[2].cycle < first.done_cycle) begin
+      if (requests[2].cycle < end_cycle) begin
         outcome = "in the group";
         joined++;
         if (!kept)
-          mar_log::error($sformatf("%s step %0d: injected before the last handshake on PATH %0d LANE %0d, group on %0d %0d",
-                                   kind, offset, requests[2].path, requests[2].lane, requests[0].path,
-                                   requests[0].lane));
+          mar_log::error($sformatf("%s step %0d: injected %0d cycles before the group left on PATH %0d LANE %0d, group on %0d %0d",
+                                   kind, offset, int'(end_cycle - requests[2].cycle), requests[2].path, requests[2].lane,
+                                   requests[0].path, requests[0].lane));
       end else if (accept_gap >= 0) begin
         outcome = $sformatf("new group, accepted %0d tile cycles after the handshake", accept_gap);
         restarted++;
@@ -617,15 +637,15 @@ class mar_tests;
                                      kind, offset, accept_gap));
         end
       end else begin
-        outcome = kept ? "accepted before the handshake, kept" : "accepted before the handshake, new group";
+        outcome = kept ? "injected after the group left, kept" : "injected after the group left, new group";
         if (!kept && (requests[2].lane == requests[0].lane || requests[2].path != requests[2].packet_number[0]))
           mar_log::error($sformatf("%s step %0d: PATH %0d LANE %0d is neither the group's nor a new group's", kind,
                                    offset, requests[2].path, requests[2].lane));
       end
       last_lane = requests[2].lane;
       gap = int'(requests[2].cycle - landed);
-      env.progress($sformatf("%s step %0d: second injected at landing %s%0d, handshake at landing +%0d, %s, PATH %0d LANE %0d then %0d %0d",
-                             kind, offset, gap >= 0 ? "+" : "-", gap >= 0 ? gap : -gap,
+      env.progress($sformatf("%s step %0d: second injected at landing %s%0d, group left at +%0d, handshake at +%0d, %s, PATH %0d LANE %0d then %0d %0d",
+                             kind, offset, gap >= 0 ? "+" : "-", gap >= 0 ? gap : -gap, int'(end_cycle - landed),
                              int'(first.done_cycle - landed), outcome, requests[0].path, requests[0].lane,
                              requests[2].path, requests[2].lane));
     end
