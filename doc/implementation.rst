@@ -135,6 +135,15 @@ therefore timed as the flop-to-flop path it is in the chip, for hold as well
 as setup. Before the clock tree is built the two references are the same,
 so the budgets and ``make synth`` are unchanged.
 
+The link budget of ``syn/mar_ni.sdc`` (out within 250 ps of the edge, in
+750 ps after it) holds only for the block and for ``mar_ni_port``, which own
+the link ports. The reorder buffer and the target name their side of the
+local link unit the same way (``s_flit_*``, ``s_credit_*``, ``m_flit_*``),
+but that unit registers those signals, so they keep the unit budget. The SDC
+tells the cases apart by ``DESIGN_NAME``, which the layout flow and
+``syn/synth.sh`` set to the unit. Without this, the first layout of
+``mar_ni_rob`` met -591 ps at ``s_credit_lane`` after clock tree synthesis.
+
 The skew between the clock trees of two blocks is not modelled in a unit
 layout, which assumes that the mesh clock tree balances the blocks.
 

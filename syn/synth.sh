@@ -93,7 +93,8 @@ source $here/timing.tcl
 report_block $top $out/$top.lib
 exit
 TCL
-openroad -no_init -no_splash -exit "$out/timing.tcl" >"$out/timing.txt" 2>&1 || {
+# Name the unit for its constraints, as the layout flow does
+DESIGN_NAME=$top openroad -no_init -no_splash -exit "$out/timing.tcl" >"$out/timing.txt" 2>&1 || {
   tail -n 20 "$out/timing.txt" >&2
   echo "synth: $top: timing run failed" >&2
   exit 1
