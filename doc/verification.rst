@@ -96,6 +96,7 @@ unit libraries, and its 6x6 testbench built in 810 s.
 =========  ======  =====  ========  ========  ========  =======
 Commit     Lint    Elab   Test      Coverage  Mutants   Formal
 =========  ======  =====  ========  ========  ========  =======
+6171b96    149 s   29 s   1,994 s   4 s       434 s     961 s
 2429dbd    166 s   36 s   2,302 s   5 s       392 s     1,306 s
 86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s
 c510186    152 s   27 s   2,355 s   5 s       450 s     619 s

@@ -79,14 +79,15 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Router testbench | | 76 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
 | Clock-crossing testbenches | | 140 passed, 0 failed | `make test` |
-| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 60 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 65 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | `rob_fast_group`, R beats per cycle of one ID from a fast tile, alone and beside 64 reorder slots held by another ID | beside at least 0.95 of alone | 0.583 alone, 0.583 beside, passes | `make test` |
-| Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 99.9% of lines (1,945 of 1,947), 99.0% of branches (4,861 of 4,909), all 68 cover properties and cover points hit | `make coverage` (the CI run below) |
-| SymbiYosys proofs | | 9 passed, one at a time on the loaded machine (1,125 s wall, 744 s CPU), with no cycle bound for a waiting head in the router (see known issues) | `make formal` |
+| Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 100.0% of lines (1,907 of 1,907), 99.0% of branches (4,843 of 4,891), all 68 cover properties and cover points hit | `make coverage` (the CI run below) |
+| SymbiYosys proofs | | 12 passed, one at a time in the CI run below (961 s wall, 605 s CPU), among them the cycle bounds of a waiting strict head (see known issues) | `make formal` |
 | Murphi models | | both pass: ordering 2,806,379 states in about 150 s, request pipeline 100,811 states in about 12 s | `make model` |
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI of the landed commit e0ab37f on this 8-core machine, run by the CI service from a fresh clone with nothing else running | at most 30 minutes | passed in 1,020 s (17.0 minutes) | `.ci/run` |
-| CI on two cores from a fresh clone, commit 2429dbd (verification guide, section CI runs) | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
+| CI on two cores from a fresh clone, commit 6171b96 (verification guide, section CI runs) | under two hours on 2 cores, aiming at half an hour | passed in 43.1 minutes wall, 83.8 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
+| The same on commit 2429dbd | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
