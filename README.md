@@ -87,7 +87,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI of the landed commit e0ab37f on this 8-core machine, run by the CI service from a fresh clone with nothing else running | at most 30 minutes | passed in 1,020 s (17.0 minutes) | `.ci/run` |
 | CI on two cores from a fresh clone, commit 6171b96 (verification guide, section CI runs) | under two hours on 2 cores, aiming at half an hour | passed in 43.1 minutes wall, 83.8 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
-| The same on commit 2429dbd | under two hours on 2 cores, aiming at half an hour | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak. The half-hour aim is missed on two cores | `make ci` (`.ci/run`) |
+| The same on commit 2429dbd | | passed in 48.0 minutes wall, 93.3 CPU-minutes (user and sys), 2.5 GB peak | `make ci` (`.ci/run`) |
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
