@@ -223,6 +223,19 @@ at the fast corner.
        routing at 12.7 GB left 7,817 violations after its first pass (26
        minutes) and 472 after its second, and was stopped for lack of time
        at 314 in its third, 95 minutes into the flow.
+   * - ``mar_ni_rob``
+     - First attempt, 5 um macro halo, 30% core utilization and 0.55
+       placement density (commit c31f816)
+     - Met every check: 49,133 cells, every net routed, 0 DRC violations,
+       +122 ps setup (slow corner), +22 ps hold (fast corner). The unit
+       budget of its local link ports gave +150 ps after clock tree
+       synthesis. Detailed routing left 10,304 violations after its first
+       pass, 849, 552 and 7 after the next three and none after the fifth.
+       It was stopped once by the machine running out of memory in
+       detailed routing at 18.3 GB on 3 threads and resumed from global
+       routing on 2 threads, which took 89 minutes at a peak of 18.6 GB.
+       The reorder buffer's RTL has since changed only by the shared grant
+       index of its round-robin arbiter, which eqy proves equivalent.
    * - ``mar_ni_req``
      - First attempt
      - 61,286 cells after synthesis. Worst setup slack was -313 ps and total
@@ -232,10 +245,11 @@ at the fast corner.
 The request side's late paths were in the burst split (depth 44 to 49, from
 the AR stage's head pointer through the wrap mask and the first piece). They
 now take the next piece address from the burst type and the wrap mask from
-acceptance, and ``mar_ni_req`` alone gives +760 ps flop to flop, but it was not
-laid out again. The reorder buffer (90,420 cells before, 42,446 now) and the
-target (65,490 before, 43,109 now) were not attempted, because the flow needs
-about 18 GB at 60,000 cells beside the other work on this machine.
+acceptance, and ``mar_ni_req`` alone gives +760 ps flop to flop. With its
+write strobes in register files it is 44,155 cells alone, but it was not laid
+out again, and the target (43,109 cells, 18 macros) was not attempted. The
+detailed routing of a unit of this size needs about 18 GB, so only one such
+layout fits beside other work on this machine.
 
 Gate-level checks
 =================

@@ -1,6 +1,6 @@
 # Marostica-NoC
 
-Version 0.9. Release 1.0 waits for the layouts of the interface units `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt`, which have not been completed (see Known issues). The transpose and uniform-write targets are missed, as the results table states.
+Version 0.9. Release 1.0 waits for the layouts of the interface units `mar_ni_req` and `mar_ni_tgt`, which have not been completed (see Known issues). The transpose and uniform-write targets are missed, as the results table states.
 
 Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerator. Every node holds one router and one network interface. A tile reaches the fabric through a 128-bit AXI4 subordinate port, the fabric reaches the tile's memory through a 128-bit AXI4 manager port, and software configures each node through an APB4 port. Packets travel as 288-bit flits (256 data bits and 32 byte strobes) in two message classes of two virtual channels each, routed by dual-path odd-even adaptive routing, and the interfaces restore AXI per-ID order.
 
@@ -33,7 +33,7 @@ The design is hand-written Verilog-2005. Everything seen at the ports and regist
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | flow built. Every router unit and `mar_cdc`, `mar_ni_port`, `mar_regs` and `mar_qos` meet every check, the other interface units do not yet, see known issues |
+| Layout of each unit (`make pnr`) | flow built. Every router unit and `mar_ni_rob`, `mar_cdc`, `mar_ni_port`, `mar_regs` and `mar_qos` meet every check, the other interface units do not yet, see known issues |
 
 ## Using the repository
 
@@ -105,6 +105,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Layout of `mar_rt_swa` (commit f079835) | the same | met: +41 ps setup, +31 ps hold | `make pnr PNR_UNITS=mar_rt_swa` |
 | Layout of `mar_rt_in` with its register-file buffers (commit 46eb167) | the same | met: +89 ps setup, +2 ps hold | `make pnr PNR_UNITS=mar_rt_in` |
 | Layout of `mar_cdc` (commit 627422f, third attempt, 28% core utilization) | the same | met: 44,585 cells, 0 DRC violations, +146 ps setup (slow corner), +27 ps hold (fast corner) | `make pnr PNR_UNITS=mar_cdc` |
+| Layout of `mar_ni_rob` (commit c31f816, first attempt, 30% core utilization, 5 um macro halo) | the same | met: 49,133 cells, 0 DRC violations, +122 ps setup (slow corner), +22 ps hold (fast corner) | `make pnr PNR_UNITS=mar_ni_rob` |
 | Layout of `mar_ni_req` (commit eb211cb, first attempt) | the same | failed: -313 ps worst setup slack after clock tree synthesis, 55 global routing overflows | `make pnr PNR_UNITS=mar_ni_req` |
 | Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 86586dc) | every control output known after reset | passed | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed | `make gates` |
@@ -117,7 +118,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, where 0.40 flits per cycle needs one under about 495. Interleaving the request lanes on the injection link raised XY mode but not dual-path mode (verification guide, section Uniform random writes). |
 | Interface is about 1.9 times its planned cell count | The lane interleaving doubled the request side's packing stage. Its write strobes now sit in register files beside the data banks, which took it from 26,847 to 16,861 cells with the request side synthesized alone (design review R9-3). The whole interface has not been synthesized again since. |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
-| Layouts of `mar_ni_req`, `mar_ni_rob` and `mar_ni_tgt` missing or failing | The request side was not laid out again after its late paths were fixed in the RTL, and the reorder buffer and the target were not attempted (implementation guide, section Layout runs). Release 1.0 waits for them. |
+| Layouts of `mar_ni_req` and `mar_ni_tgt` missing | The reorder buffer now lays out. The request side was not laid out again after its late paths were fixed and its strobes moved into register files, and the target was not attempted, because one layout of this size needs about 18 GB (implementation guide, section Layout runs). Release 1.0 waits for them. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
 | A new group's PATH can repeat the previous group's | PATH is taken from the parity of the destination's packet count when a group is admitted, so groups admitted before the previous packet toward that destination issues share a PATH and the split between the two paths is uneven (design review R9-4). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles when every request carries the same key and the neighbours return credits and send within 8 cycles. A head that older packets keep outranking, and a loose head, have no cycle bound (Formal proofs, section Wait bounds). |
