@@ -59,12 +59,9 @@ the interface with 44,925 flop bits.
 Cells per unit
 --------------
 
-The cells of each unit below come from ``make synth`` on commit b932389 (slow
+The cells of each unit below come from ``make synth`` on commit 48e3ffa (slow
 ASAP7 corner, before placement). A unit's cells include its submodules. The
-``mar_ni_req`` row comes from synthesizing that unit alone with the same
-script on commit f29be2e, after its write strobes moved into register files.
-Alone, the unit gave 54,004 cells before the move, against 54,204 inside the
-block.
+router's RTL is unchanged since commit b932389.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
@@ -79,15 +76,15 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 ``mar_rt_route``  1       4,086        76           0       Selection flags in four variants per output
                                                             pair, free credits, signed measures and report,
                                                             next-hop set
-``mar_ni_req``    1       44,155       7,441        6       Packing with a packet in progress per request
+``mar_ni_req``    1       43,966       7,441        6       Packing with a packet in progress per request
                                                             lane and its write strobes in 32x46 register
-                                                            files (16,861), outstanding tables with their
+                                                            files (16,612), outstanding tables with their
                                                             address and node in 32x46 register files
-                                                            (two copies, 16,560), remap groups
-``mar_ni_tgt``    1       43,109       7,333        18      Ejection lanes and response heads in 32x46
+                                                            (two copies, 16,633), remap groups
+``mar_ni_tgt``    1       42,695       7,350        18      Ejection lanes and response heads in 32x46
                                                             register files, read and write tables, write
                                                             store, per-lane response queues
-``mar_ni_rob``    1       42,446       7,117        5       Ejection buffers, free lists, release lists, R
+``mar_ni_rob``    1       41,949       7,117        5       Ejection buffers, free lists, release lists, R
                                                             unpacking, packet descriptors and slot lists in
                                                             128x64 register files
 ``mar_cdc``       1       39,267       8,514        0       Ten depth-8 FIFOs with their data in flops
@@ -97,15 +94,17 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 ``mar_qos``       1       821          94           0       Priority mapping and token buckets
 ================  ======  ===========  ===========  ======  ==================================================
 
-The interface is about 1.9 times its planned cell count (185,089 cells, against
-254,215 on commit 86586dc before the tables moved into register files). The
+The interface is about 1.8 times its planned cell count (173,940 cells with
+``make synth`` on commit 48e3ffa, against 185,089 on commit b932389 and 254,215
+on commit 86586dc before the tables moved into register files). The
 request side's packing stage doubled when the two request lanes were
 interleaved. Its write strobes have since moved from flops into two 32x46
 register files, one beside each write data bank, which took the packing
 stage from 26,847 to 16,861 cells and the request side from 54,004 to 44,155
 when the unit is synthesized alone. Its slack at 2.353 ns stayed at +143 ps
 worst (from a flop to ``m_flit_valid``), and flop to flop went from +741 ps
-to +733 ps. The interface has not been synthesized whole since then. The
+to +733 ps. In the whole interface the request side is 43,966 cells, the
+target 42,695 and the reorder buffer 41,949. The
 router is within its plan, since its flit buffers moved onto register-file
 macros.
 

@@ -91,12 +91,12 @@ Every figure below names the make target that measured it. Simulation figures ar
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit b932389) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
-| Interface (`mar_ni`), mesh clock (commit b932389) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +239 ps flop to flop, 185,089 cells (254,215 at commit 86586dc), 33,542 flop bits | `make synth` |
-| Interface (`mar_ni`), tile clock (commit b932389) | 2.353 ns | +312 ps | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 48e3ffa, RTL as commit 6171b96) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
+| Interface (`mar_ni`), mesh clock (same commit) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +166 ps flop to flop (inside the reorder buffer), 173,940 cells (185,089 at commit b932389, 254,215 at commit 86586dc), 31,478 flop bits | `make synth` |
+| Interface (`mar_ni`), tile clock (same commit) | 2.353 ns | +312 ps | `make synth` |
 | Request side (`mar_ni_req`) synthesized alone, with its write strobes in register files (commit f29be2e) | 2.353 ns | +143 ps worst (flop to link output), +733 ps flop to flop, 44,155 cells (54,004 and +741 ps before) | `syn/synth.sh` on the unit (implementation guide, section Synthesis) |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit b932389) | 2.353 ns, 500 ps wire charged | +871 ps, +1,071 ps, +776 ps | `make synth` |
-| 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (commit b932389) | | +614 ps, +141 ps, +350 ps, +3 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +871 ps, +1,057 ps, +776 ps | `make synth` |
+| 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (same commit) | | +620 ps, +141 ps, +350 ps, +3 ps | `make synth` |
 | Layout of `mar_rt_vca` (commit eb211cb) | every net routed, no DRC violation, no negative slack | met: +119 ps setup (slow corner), +20 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_vca` |
 | Layout of `mar_rt_route` (commit d15b358) | the same | met: +243 ps setup, +44 ps hold | `make pnr PNR_UNITS=mar_rt_route` |
 | Layout of `mar_ni_port` (commit 8e56428) | the same | met: +98 ps setup, +24 ps hold | `make pnr PNR_UNITS=mar_ni_port` |
@@ -116,7 +116,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | --- | --- |
 | Transpose target missed | Age arbitration, the room report and fallback on free credits below `THRESH` each fell short, a VC rule for traffic passing a busy output lowered the rate (design review R8-2), and no `THRESH` from 0 to 12 reaches 0.22. The lowest tiles spend about 60% of their round trip waiting at the target, whose read slots stay held until the response network takes their responses, and those responses have a single odd-even path west out of column 3. The flow model finds that no rule which sees only the router's own outputs reaches 0.22 (verification guide, section Transpose). Where inside the routers those responses wait was not measured. |
 | Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 656 cycles, where 0.40 flits per cycle needs one under about 495. Interleaving the request lanes on the injection link raised XY mode but not dual-path mode (verification guide, section Uniform random writes). |
-| Interface is about 1.9 times its planned cell count | The lane interleaving doubled the request side's packing stage. Its write strobes now sit in register files beside the data banks, which took it from 26,847 to 16,861 cells with the request side synthesized alone (design review R9-3). The whole interface has not been synthesized again since. |
+| Interface is about 1.8 times its planned cell count | It synthesizes to 173,940 cells. The request side (43,966), the target (42,695) and the reorder buffer (41,949) keep their indexed fields in register files, and the rest is mostly flops that are searched or updated every cycle (implementation guide, section Synthesis). |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
 | Layouts of `mar_ni_req` and `mar_ni_tgt` missing | The reorder buffer now lays out. The request side was not laid out again after its late paths were fixed and its strobes moved into register files, and the target was not attempted, because one layout of this size needs about 18 GB (implementation guide, section Layout runs). Release 1.0 waits for them. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
