@@ -122,6 +122,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
 | A new group's PATH can repeat the previous group's | PATH is taken from the parity of the destination's packet count when a group is admitted, so groups admitted before the previous packet toward that destination issues share a PATH and the split between the two paths is uneven (design review R9-4). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles when every request carries the same key and the neighbours return credits and send within 8 cycles. A head that older packets keep outranking, and a loose head, have no cycle bound (Formal proofs, section Wait bounds). |
+| `group_flip_landing` was not run against a planted fault since it was rebased | It now judges group continuity from the time a response enters the clock crossing, by a new probe, and passes at three seeds, but no faulty design has been shown to fail it. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it. The specification states the minimum and the design does not detect a shorter pulse. |
