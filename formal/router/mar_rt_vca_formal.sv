@@ -106,12 +106,16 @@ module mar_rt_vca_formal (
   endgenerate
 
 `ifdef FAIR
+`define MAR_VCA_WATCH
+`endif
+`ifdef WAIT
+`define MAR_VCA_WATCH
+`endif
+
+`ifdef MAR_VCA_WATCH
   // Watch one output VC and one head of its class, both chosen during reset
   reg [`MAR_PORT_W+`MAR_VC_W-1:0] watch_out_reg;
   reg [3:0] watch_requester_reg;
-  reg [3:0] lost_reg;
-  reg [REQUESTERS-1:0] oldest;
-  reg granted;
   wire [REQUESTERS-1:0] oldest_at[0:VCS-1];
   integer out_index;
   integer head_index;
@@ -132,7 +136,7 @@ module mar_rt_vca_formal (
   genvar k;
   genvar m;
   generate
-    for (j = 0; j < VCS; j = j + 1) begin : g_fair
+    for (j = 0; j < VCS; j = j + 1) begin : g_oldest
       localparam OUT_PORT = j / `MAR_NUM_VC;
       localparam CLASS = (j >> 1) & 1;
       localparam LANE = j & 1;
@@ -161,6 +165,12 @@ module mar_rt_vca_formal (
       end
     end
   endgenerate
+`endif
+
+`ifdef FAIR
+  reg [3:0] lost_reg;
+  reg [REQUESTERS-1:0] oldest;
+  reg granted;
 
   // Select the watched output VC and head
   always @(*) begin
@@ -202,9 +212,7 @@ module mar_rt_vca_formal (
   localparam HOLD_MAX = 477;
   localparam WAIT_MAX = REQUESTERS * (HOLD_MAX + 1) - 1;
 
-  // Watch one strict head and the output VC it asks for, both chosen during reset
-  reg [`MAR_PORT_W+`MAR_VC_W-1:0] watch_out_reg;
-  reg [3:0] watch_requester_reg;
+  // Watch a strict head and the output VC it asks for
   reg [8:0] hold_reg;
   reg [3:0] lost_reg;
   reg [12:0] wait_reg;
@@ -218,10 +226,7 @@ module mar_rt_vca_formal (
   reg busy;
   reg allocated;
   reg released;
-  wire [REQUESTERS-1:0] oldest_at[0:VCS-1];
   wire [REQUESTERS-1:0] mask_at[0:VCS-1];
-  integer out_index;
-  integer head_index;
 
   // Count the requesters that round robin can still serve before the watched head
   function automatic [3:0] ahead(input [REQUESTERS-1:0] rr_mask, input [3:0] head);
@@ -236,53 +241,13 @@ module mar_rt_vca_formal (
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      watch_out_reg <= start_watch_out;
-      watch_requester_reg <= start_watch_requester;
-    end
-  end
-
+  // Match the lanes, because a strict head keeps the lane of its own VC
   always @(*) begin
-    assume (start_watch_out < VCS);
-    assume (start_watch_requester < REQUESTERS);
-
-    // Match the lanes, because a strict head keeps the lane of its own VC
     assume (start_watch_requester[0] == start_watch_out[0]);
   end
 
-  // Find the oldest heads that request each output VC
-  genvar k;
-  genvar m;
   generate
-    for (j = 0; j < VCS; j = j + 1) begin : g_wait
-      localparam OUT_PORT = j / `MAR_NUM_VC;
-      localparam CLASS = (j >> 1) & 1;
-      localparam LANE = j & 1;
-
-      wire [REQUESTERS-1:0] request;
-
-      for (k = 0; k < REQUESTERS; k = k + 1) begin : g_head
-        localparam IN_VC = (k / 2) * `MAR_NUM_VC + CLASS * 2 + (k % 2);
-
-        wire [REQUESTERS-1:0] beaten;
-
-        assign request[k] = dut.vca_request[IN_VC] && route_port[IN_VC*`MAR_PORTS+OUT_PORT]
-            && (cand_lane[IN_VC] == LANE);
-
-        for (m = 0; m < REQUESTERS; m = m + 1) begin : g_other
-          localparam OTHER_VC = (m / 2) * `MAR_NUM_VC + CLASS * 2 + (m % 2);
-
-          if (m == k) begin : g_self
-            assign beaten[m] = 1'b0;
-          end else begin : g_compare
-            assign beaten[m] = request[m] && (vc_key[OTHER_VC*5+:5] > vc_key[IN_VC*5+:5]);
-          end
-        end
-
-        assign oldest_at[j][k] = request[k] && (beaten == {REQUESTERS{1'b0}});
-      end
-
+    for (j = 0; j < VCS; j = j + 1) begin : g_mask
       // Check every round-robin mask covers the requesters above one index
       assign mask_at[j] = dut.g_output[j].u_arb.mask_reg;
 
