@@ -132,6 +132,13 @@ module mar_rt_vca_formal (
     assume (start_watch_requester < REQUESTERS);
   end
 
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (watch_out_reg < VCS);
+      assert (watch_requester_reg < REQUESTERS);
+    end
+  end
+
   // Find the oldest heads that request each output VC
   genvar k;
   genvar m;
@@ -199,8 +206,6 @@ module mar_rt_vca_formal (
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (watch_out_reg < VCS);
-      assert (watch_requester_reg < REQUESTERS);
       assert (lost_reg < REQUESTERS);
     end
   end
@@ -326,8 +331,6 @@ module mar_rt_vca_formal (
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (watch_out_reg < VCS);
-      assert (watch_requester_reg < REQUESTERS);
       assert (watch_requester_reg[0] == watch_out_reg[0]);
       assert (hold_reg <= HOLD_MAX);
       assert (!busy || (hold_reg < HOLD_MAX));
