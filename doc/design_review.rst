@@ -2,25 +2,13 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who worked
-concrete cases through it and recomputed its budgets. Each row below is a
-fault they showed with a failing case, and the fix now in the design. Rows
-DR-1 to DR-15 come from the review of the first plan, rows R2-1 to R2-4
-from the review of the revised plan, and rows R3-1 onward from the review of
-the changes after the first build. Rows R4-1 onward come from a review of
-the changes that followed: age arbitration, the loose selection rule, the
-target's write store and lane queues, the request side and reorder buffer,
-and the clock-crossing reset corrections. Rows R5-1 onward come from a
-review of the congestion report on the mesh links, and rows R6-1 onward
-from a review of the router's flit buffers on register files and of the
-pipelined read issue. Row R7-1 was found later by a top-level test, and
-rows R7-2 onward come from a review of the change it made to the end of a
-tile's isolation. Rows R8-1 onward come from a review of the transpose
-budget and of the next selection and table changes, and rows R9-1 onward
-from a review of those changes as built. Row R10-1 was found by a
-top-level test. A test name refers to the
-top-level testbench unless the
-router, reorder buffer or clock-crossing testbench is named.
+Each row below is a fault that a review showed with a failing case, with
+its severity, the fix now in the design or the reason for none, and the test
+or run that covers it. Rows DR-1 to DR-15 come from the review of the plan
+before any design work, and rows R2-1 onward from the reviews of later
+changes, numbered by review. Rows R7-1 and R10-1 were found by top-level
+tests. A test name refers to the top-level testbench unless the router,
+reorder buffer, request-side loopback or clock-crossing testbench is named.
 
 .. list-table::
    :header-rows: 1
@@ -40,8 +28,8 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - Loose packets can fall back at every router, the source included.
        The budget states the load of each cut link.
-     - Top-level ``perf_transpose``, which still misses its target (see
-       the known issues in the README)
+     - Top-level ``perf_transpose``, which still misses its target (README,
+       section Known issues)
    * - DR-2
      - An exclusive read and its exclusive write get different remapped
        IDs. The memory monitor sees two IDs, answers OKAY and drops the
@@ -66,7 +54,9 @@ router, reorder buffer or clock-crossing testbench is named.
      - The target injects write responses through a FIFO in the order the
        memory returned them, and the requester releases the Bs of one ID
        in issue order.
-     - Top-level ``stalled_write_responses`` and ``same_id_b_order``
+     - Top-level ``stalled_write_responses`` and ``same_id_b_order``,
+       which check the B order of each ID. Neither checks that the
+       target's response injection stalled between the two Bs.
    * - DR-5
      - Two saturating high-priority streams share an output with a
        low-priority read. Priority outranks age, and the read never wins.
@@ -141,8 +131,11 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - The other side freezes its half and acknowledges before both
        pointer sets are cleared together.
-     - Clock-crossing FIFO reset steps (``long_read_reset``,
-       ``long_write_reset``, ``overlapping_resets``)
+     - Clock-crossing FIFO steps ``write_reset_<n>``, ``read_reset_<n>``,
+       ``long_read_reset``, ``long_write_reset`` and
+       ``overlapping_resets`` at five clock ratios, each with the FIFO
+       filled first. The testbench fails a pop of an entry that was never
+       pushed.
    * - DR-14
      - A same-ID write to the tile's own aperture is pending at the memory
        when the next write goes to an unmapped address. Its DECERR
@@ -157,7 +150,8 @@ router, reorder buffer or clock-crossing testbench is named.
      - Medium
      - The requester's mode travels in the request and is copied into the
        response.
-     - Top-level ``target_mode_change``
+     - Top-level ``target_mode_change``, which checks the order of every
+       response but not that two Bs of one group straddle the change
    * - R2-1
      - A mesh reset comes while the tile memory has taken a write's W
        beats but not its AW. AWVALID drops without a handshake, and the
@@ -178,8 +172,8 @@ router, reorder buffer or clock-crossing testbench is named.
        that output, and a packet falls back only when the other output is
        less congested.
      - Router ``fallback_parked`` and ``fallback_parked_other``,
-       top-level ``perf_transpose``, which still misses its target (see
-       the known issues in the README)
+       top-level ``perf_transpose``, which still misses its target (README,
+       section Known issues)
    * - R2-3
      - The AXI port reopens while the mesh is still held in reset, because
        the crossing's handshake completes before the reset ends.
@@ -225,9 +219,12 @@ router, reorder buffer or clock-crossing testbench is named.
        pointer. The interface specification states the window in which
        the other side can still accept, and what happens to such a
        transfer.
-     - Clock crossing ``cdc.short_mesh_reset_1``, ``_2``,
-       ``cdc.short_tile_reset_1``, ``_2`` and the ``cdc.window_*`` sweeps.
-       Top-level ``reset_short_pulses``
+     - Clock crossing ``cdc.short_mesh_reset_1``,
+       ``cdc.short_mesh_reset_2``, ``cdc.short_tile_reset_1``,
+       ``cdc.short_tile_reset_2`` and the sweeps
+       ``cdc.window_mesh_reset.<channel>`` and
+       ``cdc.window_tile_reset.<channel>``, top-level
+       ``reset_short_pulses``
    * - R3-3
      - Age counted as hops travelled ranks a local injection at a
        saturated merge last every time, so its ordering group never
@@ -320,9 +317,10 @@ router, reorder buffer or clock-crossing testbench is named.
        domain alone at two rising edges of that domain's clock, or one
        cycle for an input driven from that clock, and explains why. The
        design is unchanged.
-     - Clock crossing ``cdc.short_tile_reset_1`` and ``_2`` (pulses driven
-       from the tile clock), top-level ``reset_short_pulses`` (tile pulses
-       of two and three edges). No test pulses a reset below the minimum.
+     - Clock crossing ``cdc.short_tile_reset_1`` and
+       ``cdc.short_tile_reset_2`` (pulses driven from the tile clock),
+       top-level ``reset_short_pulses`` (tile pulses of two and three
+       edges). No test pulses a reset below the minimum.
    * - R4-5
      - The target's write table registers a B taken from the crossing in
        the cycle before the tile is isolated. The match is gated by the
@@ -334,13 +332,10 @@ router, reorder buffer or clock-crossing testbench is named.
      - Fixed. The target's write and read tables match a registered B or R
        beat whatever the isolation, and a matched B or last R beat takes
        precedence over the SLVERR that isolation gives the entry.
-     - Top-level ``isolation_edge``: a single-beat write and then a
-       single-beat read to a target whose reset is swept in quarter cycles
-       over 120 cycles, at a tile clock ratio of 1.7.
-       A probe notes the step whose B or last R beat is registered in the
-       cycle isolation rises, and the test checks that the response carries
-       the memory's RESP. On the design before the fix the same steps return
-       SLVERR and the test fails.
+     - Top-level ``isolation_edge``, which sweeps the target's reset until a
+       B or a last R beat is registered in the cycle isolation rises, and
+       checks that the response carries the memory's RESP. It fails on the
+       design before the fix.
    * - R5-1
      - Dual-path, ``THRESH`` 6, a loose PATH 0 read response at (2,1) from
        (2,1) to (3,4). North has a room of 3, so Y measures 3. East has a
@@ -354,10 +349,9 @@ router, reorder buffer or clock-crossing testbench is named.
        of every output pair in four variants, with and without each report.
        Each input VC registers two straight-ahead bits with its front flit,
        and they pick the variant.
-     - Router ``fallback_straight_even`` and ``_edge`` (turning heads ignore
-       the report on either axis, straight heads take it into account). The
-       6x6 transpose was run with the fix later, and the README gives its
-       result.
+     - Router ``fallback_straight_even`` and ``fallback_straight_edge``
+       (turning heads ignore the report on either axis, straight heads take
+       it into account)
    * - R5-2
      - The requirements ask for fallback when downstream free credits drop
        below a threshold. The Selection section described the measure as a
@@ -379,8 +373,9 @@ router, reorder buffer or clock-crossing testbench is named.
      - Both sections corrected. An output at the mesh edge has no neighbor
        and reads its report as 12, and the report a router sends for its
        own edge output is always 12.
-     - Router ``congestion_report_centre`` and ``_corner``, and the link
-       checker's report bounds in the top-level set
+     - Router ``congestion_report_centre`` and
+       ``congestion_report_corner``, and the link checker's report bounds
+       in the top-level set
    * - R5-4
      - The router constraints matched the link ports with
        ``{s_flit_* m_credit_*}`` and ``{m_flit_* s_credit_*}``, so
@@ -398,8 +393,9 @@ router, reorder buffer or clock-crossing testbench is named.
      - Area
      - The ``congestion`` wire carries the class-1 room only, in 4 bits.
        Class-0 selection uses the local room.
-     - Router ``congestion_report_centre`` and ``_corner``, ``make lint``,
-       ``make elab`` and the 3x3 top-level set
+     - Router ``congestion_report_centre`` and
+       ``congestion_report_corner``, ``make lint``, ``make elab`` and the
+       3x3 top-level set
    * - R6-1
      - After the router's flit buffers moved onto register-file macros, the
        gate-level flow had no model for the macro, and its own router
@@ -466,20 +462,14 @@ router, reorder buffer or clock-crossing testbench is named.
        isolation as R4-5 asks. The request side's B merge and the reorder
        buffer take one RESP per landing packet, with no second assignment
        in the same cycle.
-     - Top-level ``isolation_edge``, whose third pass sends an
-       exclusive INCR read of two 16-byte beats from the start of a
-       256-byte window while the reset is swept in quarter cycles. The
-       probe notes a step whose beat 0 (EXOKAY) is matched in the first
-       cycle of isolation (cover point ``rresp_exokay_beat_at_isolation``),
-       the test checks SLVERR with zero data on both beats, and it fails
-       when no step reaches the case. One step of 480 reaches it (reset 30
-       and 2/4 cycles after the read), at the fixed seed and at
-       ``SEED_OFFSET=1``, and both beats return SLVERR. The target
-       checker's ``a_read_cut_slverr`` checks the RESP of every entry cut
-       off by isolation. On a copy of the RTL with the old lines behind a
-       plusarg, the assertion fails at that step (RESP 1 where 2 is
-       expected), and with the run let past it the test fails as this row
-       describes: both beats EXOKAY, beat 0 with data the read never wrote.
+     - Top-level ``isolation_edge``, whose third pass sweeps the reset
+       under an exclusive two-beat read until beat 0 (EXOKAY) is matched in
+       the first cycle of isolation (cover point
+       ``rresp_exokay_beat_at_isolation``), and checks SLVERR with zero
+       data on both beats. It fails when no step reaches the case. The
+       target checker's ``a_read_cut_slverr`` checks the RESP of every
+       entry cut off by isolation, and both fail on a copy of the RTL with
+       the old lines.
    * - R7-3
      - A write head from another tile reaches the target's ejection buffer
        in the last cycle of isolation, or waits there during the isolation
@@ -499,35 +489,26 @@ router, reorder buffer or clock-crossing testbench is named.
        the isolation ends is served normally. A request that reaches the
        tile near the end of the isolation, or waits there across it, can
        therefore get either outcome.
-     - Top-level ``tile_reset_lengths`` and its ``_slow`` and ``_fast``
-       runs, whose model accepts SLVERR or the memory's response for a
-       transaction that overlaps the isolation window
+     - Top-level ``tile_reset_lengths``, ``tile_reset_lengths_slow`` and
+       ``tile_reset_lengths_fast``, whose model accepts SLVERR or the
+       memory's response for a transaction that overlaps the isolation
+       window
    * - R7-4
      - A copy of the target whose ``memory_clear`` flag never rises, which
-       is the fault the change removes, passes every assertion, because
+       is the fault R7-1 removes, passes every assertion, because
        ``a_memory_clear_holds`` checks only that a raised flag means nothing
-       is owed to the memory. The only tests that measure the end of the
-       isolation under load (``tile_reset_lengths``, ``_slow`` and
-       ``_fast``) are still listed as known failures, so their failure does
-       not fail CI, and the README still lists the tile left isolated under
-       load as an open issue. No result of these tests on the changed
-       design is recorded.
+       is owed to the memory. The tests that measure the end of the
+       isolation under load were known failures at the time, so their
+       failure did not fail CI.
      - Verification
      - The target checker's ``a_memory_clear_rises`` asserts the converse.
        The flag must be set within two cycles after one in which the tile
-       is isolated and the read and write tables (their per-entry memory
-       flags), the AR and AW queues and the write store's packet queue hold
-       nothing for the memory. A copy of the RTL with the flag tied to 0
-       behind a plusarg fails it in ``tile_reset_reads``, in the isolation
-       that follows power-on. ``tile_reset_lengths_slow`` then failed with
-       495 protocol errors on the reset tile's ``m_axi`` W (W presented
-       before its AW, WLAST on the wrong beat). The protocol checker had
-       counted an AW that the interface withdrew in its own reset, and the
-       AXI manager model had recorded an AR taken on the edge after its
-       reset input fell, which the specification lets the interface drop.
-       With both testbench faults fixed the three tests pass at their fixed
-       seeds and at ``SEED_OFFSET`` 1 to 3, every isolation ending within
-       709 mesh cycles of the reset, and they are no longer known failures.
+       is isolated and the read and write tables, the AR and AW queues and
+       the write store's packet queue hold nothing for the memory. A copy
+       of the RTL with the flag tied to 0 fails it in ``tile_reset_reads``.
+       The two testbench faults that these tests then exposed are fixed
+       (verification guide, section Testbench faults found by short
+       resets), and the three tests are no longer known failures.
      - Target checker ``a_memory_clear_rises``, top-level
        ``tile_reset_lengths``, ``tile_reset_lengths_slow`` and
        ``tile_reset_lengths_fast``
@@ -540,7 +521,7 @@ router, reorder buffer or clock-crossing testbench is named.
      - High
      - The VC allocator ranks the heads asking for one output VC by the
        same age key as the switch allocator, QoS bonus included, with round
-       robin only on ties. The RTL already did so, and the plan now says so.
+       robin only on ties. The RTL already did so.
      - Router ``aging_prio_old`` and ``vca_oldest_first``, proof
        ``vca_fair``
    * - R8-2
@@ -551,18 +532,15 @@ router, reorder buffer or clock-crossing testbench is named.
        take VC1, so both class-1 VCs of that input hold north-bound packets
        and P waits behind them.
      - High
-     - Built and measured, then left out of the design. The rule: a loose
-       class-1 head whose every admissible output at the next router is
-       flagged busy takes an output VC only while the other class-1 VC there
-       stays clean (unallocated, all credits back), for at most 64 cycles of
-       waiting, with the busy flags from the neighbor on a new reverse wire.
-       Once it met the clock (row R9-1) it passed the router testbench (76
-       tests, among them a west-bound head passing two north-bound heads),
-       the router proofs and the 3x3 set, but it lowered the transpose on the
-       short window of ``make test`` from 0.123 to 0.096 at the lowest tile
-       and from 0.202 to 0.170 mean, with uniform writes unchanged at
-       0.304 mean. Bound heads wait out the 64 cycles when neither VC of a
-       loaded output is ever clean.
+     - Not fixed. A rule was built in which a loose class-1 head whose
+       every admissible output at the next router is flagged busy takes an
+       output VC only while the other class-1 VC there stays clean
+       (unallocated, all credits back), for at most 64 cycles of waiting.
+       It passed the router testbench, the router proofs and the 3x3 set,
+       but it lowered the transpose on the short window of ``make test``
+       from 0.123 to 0.096 at the lowest tile and from 0.202 to 0.170 mean,
+       because bound heads wait out the 64 cycles when neither VC of a
+       loaded output is ever clean. The rule was left out.
      - None, the rule is not in the design
    * - R8-3
      - Two Bs of one split write (SLVERR, then OKAY) arrive in consecutive
@@ -599,8 +577,8 @@ router, reorder buffer or clock-crossing testbench is named.
      - Fallback at (2,y) sends column 2's PATH 0 halves east, onto column
        3's cut links, which then saturate in their turn. The parity split of
        strict requests puts the column-2 vertical cut links at 3.94 flits
-       per unit of per-tile rate, so the dual-path bound is 0.254, not the
-       0.267 the plan gave.
+       per unit of per-tile rate, so the dual-path bound is 0.254, not
+       0.267 as first budgeted.
      - High
      - Budget corrected. The transpose flow model (``make model``) compares
        selection rules. It finds that no rule that sees only the router's
