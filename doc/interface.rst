@@ -117,15 +117,13 @@ completed by the handshake however short it is, as long as the domain's own
 synchronizer samples it. Any later reset of both domains together must also
 meet the power-on length.
 
-The reset of one domain alone must be seen by its own synchronizer because
-the other domain samples the same input through a synchronizer of its own.
-A tile reset input, for example, also reaches the mesh side, which isolates
-the tile. An asynchronous pulse that spans one rising edge of the tile clock
-can be missed by the tile synchronizer when that edge falls on the pulse edge,
-while the faster mesh clock still samples it. The tile half then never
-enters reset, no crossing half freezes, and the tile stays isolated with its
-``s_axi`` port closed until the next reset. A pulse that spans two rising
-edges is sampled cleanly by at least one of them.
+A reset of one domain alone must be seen by that domain's own synchronizer,
+because the other domain samples the same input through a synchronizer of
+its own. A pulse that spans a single rising edge can be missed by its own
+domain while the other domain samples it. A tile reset missed this way
+leaves the tile isolated, with its ``s_axi`` port closed, until the next
+reset. A pulse that spans two rising edges is sampled by at least one of
+them.
 
 AXI subordinate port
 --------------------
@@ -737,14 +735,11 @@ Same-ID stall
 
 A request whose AXI ID still has transactions in flight, in the same
 direction, toward a different destination node is held until that ID has
-nothing in flight in that direction. The channel stalls meanwhile, and later
-requests on it wait too. The ID is released when its last response enters
-the clock crossing toward the tile, so the held request can issue while that
-response still waits in the crossing for RREADY or BREADY. A decode error
-counts as a separate destination, which matches no tile, not even the
+nothing in flight in that direction, as defined under `Group lifetime`_.
+The channel stalls meanwhile, and later requests on it wait too. A decode
+error counts as a separate destination, which matches no tile, not even the
 requester's own. Whether the held request has already been accepted on its
-channel is not defined. The exact extent of "in flight" is given under
-`Group lifetime`_.
+channel is not defined.
 
 Requests that meet
 ------------------
@@ -809,8 +804,7 @@ eight that the crossing of the channel holds.
 
 The transaction and ID limits apply to the tables of the interface. A
 transaction leaves them when it leaves its group (see `Group lifetime`_),
-which is when its RLAST beat or its B enters the clock crossing toward the
-tile, not at the handshake on ``s_axi``. The R and B crossings each hold up
+not at the handshake on ``s_axi``. The R and B crossings each hold up
 to nine finished responses beyond the tables. With RREADY or BREADY held
 low, a tile can therefore have more transactions injected and unanswered
 than the tables allow.
@@ -1025,11 +1019,10 @@ Resets
 No port accepts a transfer while the logic behind it is in reset. The
 asynchronous FIFOs between the domains are never cleared from one side
 alone. When either domain enters reset, the other side freezes its half and
-acknowledges, and only then are both halves cleared. The side that was reset
-keeps its ports closed after its reset ends until it has the acknowledgement
-and sees the other side's cleared pointer, so a one-cycle reset is as safe as
-a long one. The handshake itself keeps running through a reset of one domain
-alone, and it is reset only while both domains are in reset.
+acknowledges, and only then are both halves cleared. The ports reopen as
+given under `Reopening the ports`_. The handshake itself keeps running
+through a reset of one domain alone, and it is reset only while both
+domains are in reset.
 
 Mesh reset alone
 ----------------
@@ -1080,12 +1073,11 @@ interface. On the request side, every response to the tile's own
 transactions must have landed and been dropped. On the target side, every
 request taken for the memory before the isolation must be finished with it:
 its AR or AW accepted or flushed, its write data sent or discarded, and its
-response received or set to SLVERR. A request taken during the isolation
-never reaches the memory and is answered with SLVERR, so the traffic that
-other tiles keep sending does not delay the end of the isolation. SLVERR
-responses can still leave the target after the isolation ends, in group
-order with later responses. A request that reaches the tile near the end of
-the isolation can get either outcome (see `Isolated tiles`_).
+response received or set to SLVERR. Requests taken during the isolation
+never reach the memory (see `Isolated tiles`_), so the traffic that other
+tiles keep sending does not delay the end of the isolation. SLVERR responses
+can still leave the target after the isolation ends, in group order with
+later responses.
 
 Both domains
 ------------

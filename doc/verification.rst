@@ -88,23 +88,26 @@ CI runs
 -------
 
 The runs below were made with ``taskset -c 0,1 .ci/run`` on two cores of
-the shared 8-core machine, from a fresh clone with an empty HOME and
-compiler cache, beside layouts, builds and tests on the other cores. The
-README gives the total of each run. Commit 2429dbd is the first with the
-unit libraries, and its 6x6 testbench built in 810 s.
+an 8-core machine, from a fresh clone with an empty HOME and compiler cache,
+beside layouts, builds and tests on the other cores. Every run passed. The
+wall time is that of the whole run, and the CPU time is user plus system
+time. Commit 2429dbd is the first with the unit libraries, and its 6x6
+testbench built in 810 s. The peak memory of the run on commit c510186 was
+not recorded.
 
-=========  ======  =====  ========  ========  ========  =======
-Commit     Lint    Elab   Test      Coverage  Mutants   Formal
-=========  ======  =====  ========  ========  ========  =======
-6171b96    149 s   29 s   1,994 s   4 s       434 s     961 s
-2429dbd    166 s   36 s   2,302 s   5 s       392 s     1,306 s
-86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s
-c510186    152 s   27 s   2,355 s   5 s       450 s     619 s
-=========  ======  =====  ========  ========  ========  =======
+=========  ======  =====  ========  ========  ========  =======  ========  =========  ======
+Commit     Lint    Elab   Test      Coverage  Mutants   Formal   Wall      CPU        Peak
+=========  ======  =====  ========  ========  ========  =======  ========  =========  ======
+6171b96    149 s   29 s   1,994 s   4 s       434 s     961 s    43.1 min  83.8 min   2.5 GB
+2429dbd    166 s   36 s   2,302 s   5 s       392 s     1,306 s  48.0 min  93.3 min   2.5 GB
+86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s    54.1 min  104 min    4.7 GB
+c510186    152 s   27 s   2,355 s   5 s       450 s     619 s    49.5 min  90 min
+=========  ======  =====  ========  ========  ========  =======  ========  =========  ======
 
-The CI service ran ``.ci/run`` on commit e0ab37f, which differs from commit
-2429dbd only in documents and a testbench report, on the same 8-core machine
-with nothing else running, in 1,020 s. Its stage times were not reported.
+The half-hour aim is therefore missed on two cores. On all eight cores of
+the same machine with nothing else running, ``.ci/run`` passed on commit
+e0ab37f, which differs from commit 2429dbd only in documents and a
+testbench report, in 1,020 s. Its stage times were not reported.
 
 On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
 build. Commit c510186 came before the end of isolation under load was
@@ -124,7 +127,7 @@ Coverage
 --------
 
 The README gives the line, branch and cover figures of the CI run on
-commit 2429dbd. The hits of each point in that run were not recorded. In the
+commit 6171b96. The hits of each point in that run were not recorded. In the
 CI run on commit 86586dc, over the same suites, the corner-case points were
 hit as follows. No file is excluded.
 
@@ -167,30 +170,19 @@ tests at a time hit every corner-case point.
 Proofs
 ------
 
-The nine proofs passed one at a time on the loaded machine (``JOBS=1 bash
-formal/run.sh``). Allocator exclusivity is unbounded (pdr). ``vca_fair``
-shows, unbounded (pdr, 139 s), that a head among the oldest requesters loses
-at most nine allocations of an output VC in a row.
-``router_credit_order`` (568 s) proves whole-router credit conservation, one
-holder per output VC and flit order, unbounded by k-induction with buffer
-invariants. Reorder-buffer release order is proved by k-induction (274 s),
-and ``rob_progress`` (7 s) proves release within 5 cycles with R never
-stalled, unbounded by k-induction with progress invariants. The CI run of an
-earlier tree had 10 proofs, with the router proofs bounded at depth 9 to 10,
-in a 742 s formal stage. Three wait proofs were added later (``swa_wait``,
-``vc_release`` and ``vca_wait``, 38 s together). They bound a strict head's
-wait in the router to 4,832 cycles when every request carries one key and
-the neighbours return credits and send flits within 8 cycles. The Formal
-proofs guide gives each proof's time and its limits.
+The Formal proofs guide lists the twelve proofs with their depths, times,
+limits and the planted faults that each one was shown to catch. The formal
+stage of the CI run on commit 6171b96 passed all twelve in 961 s, one proof
+at a time. The three wait proofs (``swa_wait``, ``vc_release`` and
+``vca_wait``) bound a strict head's wait in the router to 4,832 cycles only
+when every request carries one key and the neighbours return credits and
+send flits within 8 cycles.
 
 Mutant table
 ------------
 
-Row 12 was proved equivalent with eqy and rows 18 and 28 with SymbiYosys
-miters, and row 7 is waived. Rows whose line was rewritten left the table and
-were replaced by new draws in the same unit: row 9 (with its waiver) by row
-35, rows 13 and 14 by rows 36 and 37 when the request lanes were
-interleaved, and rows 11, 23, 25 and 26 by rows 31 to 34.
+The Mutants guide gives the outcome of each row that is not killed. Rows
+12, 18 and 28 are proved equivalent and row 7 is waived.
 
 Performance
 ===========
