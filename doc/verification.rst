@@ -194,38 +194,37 @@ from the fixed seeds in the test scripts.
 Transpose
 ---------
 
-The results table of the README gives the lowest and mean rate of each
-transpose run. In the same runs, 39.5% of two-way loose heads left their PATH
-axis in ``make perf`` and 37.9% on the short window of ``make test``. The
-busiest link carried 0.945 and 0.943 flits per cycle. With the earlier
-fallback rule (commit 9c11354), 2.5% and 2.0% of those heads left their PATH
-axis, and the busiest link carried 0.980 and 0.981.
+The README gives the figures of the current tree. Three design changes
+were made against the missed target, and ``perf_transpose`` (``make perf``)
+gave these figures after each. The share counts the two-way loose heads that
+left their PATH axis.
 
-Two design changes were made against the missed target. Age arbitration
-(injection time in the head, a 5-bit age key in switch and VC allocation)
-raised the lowest tile from 0.071 to 0.127. The room report did not raise it
-further. In it each router tells its upstream neighbor the class-1 room of
-the output straight ahead, and a loose head that goes on straight takes the
-smaller of that and its own room.
+============================================  =======  ===========  =====  =========  ============
+Design                                        Commit   Lowest tile  Mean   Off PATH   Busiest link
+============================================  =======  ===========  =====  =========  ============
+Age arbitration                               ea56df4  0.127 (19)   0.209
+Room report, fallback on a floored measure    9c11354  0.112 (13)   0.209  2.5%       0.980
+Fallback on free credits below ``THRESH``     0cf3298  0.124 (14)   0.201  39.3%      0.941
+============================================  =======  ===========  =====  =========  ============
 
-With those rules the busiest links were those of columns 2 and 3 across
-the middle rows, and few two-way loose heads left their PATH axis, because a
-measure floored at zero read zero on both outputs of the column-2 and
-column-3 routers.
+Age arbitration (injection time in the head, a 5-bit age key in switch and
+VC allocation) raised the lowest tile from 0.071 to 0.127. In the room
+report each router tells its upstream neighbor the class-1 room of the
+output straight ahead, and a loose head that goes on straight takes the
+smaller of that and its own room. It did not raise the lowest tile. The
+busiest links were then those of columns 2 and 3 across the middle rows, and
+few loose heads left their PATH axis, because a measure floored at zero read
+zero on both outputs of the column-2 and column-3 routers.
 
 The third change triggers fallback when the preferred output's free class
 credits are below ``THRESH`` and judges the other output on the signed
 measure (free credits less the flits allocated to the output, not floored).
-On commit 0cf3298 ``perf_transpose`` then gave 0.124 at the lowest tile and
-0.201 mean, 39.3% of two-way loose heads left their PATH axis (458 of 1,210
-at (2,2), against 5 of 243 before), and the busiest link moved to the north
-link out of (3,2) at 0.941, with the column-2 links at 0.865 and 0.851. The
-saturation therefore moved one column east, as the transpose flow model
-predicts for any rule that sees only the router's own outputs. The model
-(``make model``) reaches 0.220 with the neighbor's flags one hop back and
-0.240 with congestion along the whole remaining route, against a dual-path
-bound of 0.254. It leaves out packets, queues, wormhole blocking and the
-credit loop, so it is optimistic about the measured rates.
+At (2,2) 458 of 1,210 two-way loose heads then left their PATH axis, against
+5 of 243 before, and the busiest link moved to the north link out of (3,2),
+with the column-2 links at 0.865 and 0.851. The saturation therefore moved
+one column east, as the transpose flow model predicts for any rule that sees
+only the router's own outputs (Ordering models, section Transpose flow
+model).
 
 Round trip of a read
 ~~~~~~~~~~~~~~~~~~~~
@@ -297,9 +296,10 @@ reset value, so the sweep gives no reason to change the reset value of 6.
 Uniform random writes
 ---------------------
 
-The results table of the README gives the mean and lowest rate of each
-uniform run. Before the lane interleaving (commit 9c11354), the injection
-link of a tile was busy in 0.89 of cycles in ``make perf`` and a write packet
+The README gives the figures of the current tree. Before the lane
+interleaving (commit 9c11354), ``perf_uniform`` gave 0.331 mean and 0.244 at
+the lowest tile (16). The injection link of a tile was then busy in 0.89 of
+cycles in ``make perf`` and a write packet
 had gaps in 0.63 of them, and commit 8ba8c67 gave the same figures. On the
 short window of ``make test`` the busiest link then carried 0.592 flits per
 cycle.
