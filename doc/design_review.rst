@@ -621,9 +621,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        it is written. The packet records stay in flops, because the next head
        is formed from them in the cycle it is sent and they are written in
        the same cycle as the packet's last strobes. Synthesized alone,
-       ``mar_ni_req_pack`` fell from 26,847 to 16,861 cells and
-       ``mar_ni_req`` from 54,004 to 44,155, with +143 ps worst and +733 ps
-       flop to flop at 2.353 ns (+741 ps before).
+       ``mar_ni_req`` fell from 54,004 to 44,155 cells and still meets
+       2.353 ns (implementation guide, section Cells per unit).
      - Request-side loopback testbench (``back_to_back_accept`` with 64 W
        beats in 64 cycles, ``lane_stall_passing``) with the bound assertion
        that no strobe row is read as it is written, the 3x3 set

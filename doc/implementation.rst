@@ -35,8 +35,8 @@ unit on either side.
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
 The results table of the README gives the worst slack and the cell count of
-each run. The runs on commit b932389, at the slow ASAP7 corner before
-placement, also gave these paths:
+each run. The ``make synth`` runs on commit b932389, at the slow ASAP7
+corner before placement, also gave these paths:
 
 =================================  =============================================
 Run                                Further results
@@ -101,9 +101,9 @@ request side's packing stage doubled when the two request lanes were
 interleaved. Its write strobes have since moved from flops into two 32x46
 register files, one beside each write data bank, which took the packing
 stage from 26,847 to 16,861 cells and the request side from 54,004 to 44,155
-when the unit is synthesized alone. Its slack at 2.353 ns stayed at +143 ps
-worst (from a flop to ``m_flit_valid``), and flop to flop went from +741 ps
-to +733 ps. In the whole interface the request side is 43,966 cells, the
+when the unit is synthesized alone (commit f29be2e, with the command above).
+Its slack at 2.353 ns stayed at +143 ps worst (from a flop to
+``m_flit_valid``), and flop to flop went from +741 ps to +733 ps. In the whole interface the request side is 43,966 cells, the
 target 42,695 and the reorder buffer 41,949. The
 router is within its plan, since its flit buffers moved onto register-file
 macros.
@@ -244,11 +244,11 @@ at the fast corner.
 The request side's late paths were in the burst split (depth 44 to 49, from
 the AR stage's head pointer through the wrap mask and the first piece). They
 now take the next piece address from the burst type and the wrap mask from
-acceptance, and ``mar_ni_req`` alone gives +760 ps flop to flop. With its
-write strobes in register files it is 44,155 cells alone, but it was not laid
-out again, and the target (43,109 cells, 18 macros) was not attempted. The
-detailed routing of a unit of this size needs about 18 GB, so only one such
-layout fits beside other work on this machine.
+acceptance. The unit was not laid out again after that change and the move
+of its write strobes into register files (see `Cells per unit`_), and the
+target (43,109 cells, 18 macros) was not attempted. The detailed routing of
+a unit of this size needs about 18 GB, so only one such layout fits beside
+other work on a 24 GB machine.
 
 Gate-level checks
 =================
@@ -342,7 +342,7 @@ of INCR and WRAP reads.
 
 The build was measured from an empty build folder and compiler cache with
 ``taskset -c 2-7 make gates JOBS=3``, under ``/usr/bin/time`` and a sampler
-of process memory, on the shared 8-core machine beside layouts and a CI run.
+of process memory, on an 8-core machine beside layouts and a CI run.
 
 ==================================  ===========  ==============
 Step                                Time         Peak memory

@@ -62,9 +62,10 @@ stage only reads the data of that run. These settings keep the builds short:
 Where the CPU time goes
 -----------------------
 
-The builds below were measured under ``/usr/bin/time`` on this 8-core
-machine at a load average of about 21, beside a layout and other builds, so
-the CPU times (user and sys) are the figures to compare.
+The mesh testbench builds of ``dv/tb/run.sh`` below were measured under
+``/usr/bin/time`` on an 8-core machine at a load average of about 21, beside
+a layout and other builds, so the CPU times (user and sys) are the figures
+to compare.
 
 =====================================  ======================  ======================
 Build                                  Flat (before)           Libraries (now)
