@@ -191,8 +191,10 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - Every tile is in XY mode or none is. The fabric stays drained until
        every tile's change has applied, which ``STATUS.CHANGE_PENDING``
        shows.
-     - Top-level ``registers`` checks CHANGE_PENDING. The drain rule
-       is a software rule, and no test mixes the modes.
+     - Top-level ``address_map_windows`` checks that
+       ``STATUS.CHANGE_PENDING`` reads 1 while a change waits, and
+       ``registers`` that it clears. The drain rule is a software rule, and
+       no test mixes the modes.
    * - R3-1
      - The tile memory holds AWREADY low after it has taken a write's W
        beats, and the mesh alone resets. If the crossing froze its output,
