@@ -340,15 +340,17 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        design before the fix.
    * - R5-1
      - Dual-path, ``THRESH`` 6, a loose PATH 0 read response at (2,1) from
-       (2,1) to (3,4). North has a room of 3, so Y measures 3. East has a
-       room of 12, but the report of (3,1) for its east output is 2, so X
-       measures 2 and the packet stays on the congested column-2 link,
-       although it turns north at (3,1) and never uses that east output.
+       (2,1) to (3,4). North has a local measure of 3, so Y measures 3. East
+       has a local measure of 12, but the report of (3,1) for its east
+       output is 2, so X measures 2 and the packet stays on the congested
+       column-2 link, although it turns north at (3,1) and never uses that
+       east output.
      - Performance
      - A report counts toward the measure of an output only when the
-       packet has two or more hops left on that output's axis, and the room
-       alone counts otherwise. The route unit registers the class-1 flags
-       of every output pair in four variants, with and without each report.
+       packet has two or more hops left on that output's axis, and the
+       local measure alone counts otherwise. The route unit registers the
+       class-1 flags of every output pair in four variants, with and without
+       each report.
        Each input VC registers two straight-ahead bits with its front flit,
        and they pick the variant.
      - Router ``fallback_straight_even`` and ``fallback_straight_edge``
@@ -393,8 +395,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        the class-0 half of the 8-bit report never affected a choice and
        cost four wires and four flops per link.
      - Area
-     - The ``congestion`` wire carries the class-1 room only, in 4 bits.
-       Class-0 selection uses the local room.
+     - The ``congestion`` wire carries the class-1 local measure only, in
+       4 bits. Class-0 selection uses the local measure.
      - Router ``congestion_report_centre`` and
        ``congestion_report_corner``, ``make lint``, ``make elab`` and the
        3x3 top-level set
