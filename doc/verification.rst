@@ -14,6 +14,8 @@ Check                       Guide
 ==========================  ==================================================
 Top-level tests             Mesh testbench
 Router tests                Router testbench
+Reorder buffer tests        Reorder buffer and request side
+Clock-crossing tests        Clock-crossing testbenches
 Coverage                    Coverage
 Proofs                      Formal proofs
 Mutant table                Mutants
