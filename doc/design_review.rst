@@ -104,7 +104,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - High
      - A pending change stops only the acceptance of new AW and AR.
        Accepted requests finish.
-     - Top-level ``mode_change_mid_burst``
+     - Top-level ``mode_change_mid_burst``, which fails when the change
+       never applies but does not check that it was written mid-burst
    * - DR-11
      - The requester tile resets during the W beats of a write's second
        packet. The partial packet is never injected and its entry never
@@ -112,7 +113,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - High
      - On isolation the request side drops everything not yet injected
        and counts those packets as answered.
-     - Top-level ``tile_reset_mid_write``
+     - Top-level ``tile_reset_mid_write``, which does not check that the
+       reset fell inside the W beats
    * - DR-12
      - After a mesh reset the memory still waits for 12 W beats of an old
        AW, and an old R with a reused ID is taken as new data.
@@ -121,9 +123,10 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        only a tile reset clears. They finish owed W bursts with zero
        strobes, absorb old responses and drop owed ``s_axi`` W beats
        through WLAST.
-     - Top-level ``mesh_reset_mid_burst``, clock crossing
-       ``cdc.mesh_reset_w_owed``, ``cdc.mesh_reset_r_absorbed`` and
-       ``cdc.mesh_reset_s_w_dropped``
+     - Clock crossing ``cdc.mesh_reset_w_owed``,
+       ``cdc.mesh_reset_r_absorbed`` and ``cdc.mesh_reset_s_w_dropped``,
+       top-level ``mesh_reset_mid_burst``, which does not check that the
+       reset fell inside the bursts
    * - DR-13
      - One side of an asynchronous FIFO clears its Gray pointer, so two
        bits change at once. The other side samples a torn value and pops
