@@ -199,6 +199,19 @@ The Mesh testbench guide, section Measurements, says how each figure is
 taken. Simulation figures are in mesh cycles, with 40-cycle tile memories,
 from the fixed seeds in the test scripts.
 
+The ``make perf`` figures below were measured on commit 7de2a50 unless
+another commit is named. The test summaries match those of commit 4ede5a8
+(RTL as commit e0ab37f) line for line. The request side's write strobes in
+register files, its single isolation register and the target's shared fetch
+arbiter therefore changed no rate, link load or round trip. Only the target
+checker's count of flits sent while both response lanes could send moved, by
+one or two in 4,000 to 9,000.
+
+With ``JOBS=2`` on the shared 8-core machine, beside other builds and a
+layout, the two flat testbenches of ``make perf`` built in 1,458 s (2,381 s
+CPU, 4.8 GB peak), and the 13 runs took 1,911 s (3,505 s CPU). One of the
+6x6 runs reached 4.5 GB, so you should keep them clear of other large jobs.
+
 Transpose
 ---------
 
@@ -240,7 +253,7 @@ Round trip of a read
 
 ``make perf`` times every transpose read at the stamps listed in the Mesh
 testbench guide (section Measurements) and prints the split per tile, as
-mean and 95th percentile. The table below gives the means on commit 4ede5a8
+mean and 95th percentile. The table below gives the means on commit 7de2a50
 for the lowest tile and for a tile near the mean rate, in mesh cycles. Every
 tile kept its 128 reorder slots full, so its rate is 128 flits over the slot
 trip, from request injection to the last R beat on ``s_axi`` (0.126 and
@@ -285,7 +298,8 @@ Threshold sweep
 ~~~~~~~~~~~~~~~
 
 The ``perf_thresh_*`` runs of ``make perf`` write ``THRESH`` on every node
-and measure 5,000 cycles after 2,000 of warm-up in dual-path mode.
+and measure 5,000 cycles after 2,000 of warm-up in dual-path mode. The table
+gives commit 7de2a50.
 
 =============  ============  =====  ========================  ============
 THRESH         Lowest tile   Mean   Two-way heads off PATH    Busiest link

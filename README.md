@@ -60,21 +60,21 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
-| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, 12,000 cycles after 5,000 of warm-up (testbench commit 4ede5a8, RTL as commit e0ab37f) | at least 0.22 data flits per cycle | 0.125 lowest (tile 14), 0.202 mean, missed. Busiest link 0.945 (north out of (3,2)), 39.5% of two-way loose heads off their PATH axis | `make perf` (`perf_transpose`) |
+| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 7de2a50 as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, 12,000 cycles after 5,000 of warm-up (commit 7de2a50) | at least 0.22 data flits per cycle | 0.125 lowest (tile 14), 0.202 mean, missed. Busiest link 0.945 (north out of (3,2)), 39.5% of two-way loose heads off their PATH axis | `make perf` (`perf_transpose`) |
 | The same on the short window of `make test` | at least 0.22 | 0.123 lowest (tile 20), 0.202 mean, missed. Busiest link 0.943 (north out of (3,2)), 37.9% of two-way loose heads off their PATH axis | `make test` (`target_transpose_6x6`) |
+| Transpose at `THRESH` 0, 4, 6 (reset value), 8 and 12, 5,000 cycles after 2,000 of warm-up (commit 7de2a50) | | lowest 0.117, 0.123, 0.130, 0.129, 0.122, mean 0.212, 0.199, 0.207, 0.205, 0.201. No value reaches 0.22, and 4 to 12 lie within the window noise of about 0.005 | `make perf` (`perf_thresh_0` to `perf_thresh_12`) |
+| Read round trip of the lowest tile (14) against a fast one (23), mean mesh cycles from request injection to the last R beat (commit 7de2a50) | | 1,015 against 616. Tile 14 waits 472 for one of the target's four read slots and 155 for release behind an earlier response, against 209 and 43, with 56 in the memory and 152 for the response in the mesh | `make perf` (`perf_transpose`) |
+| Transpose in odd-even mode (commit 7de2a50) | | 0.128 lowest (tile 20), 0.207 mean, busiest link 0.921 | `make perf` (`perf_transpose_oe`) |
+| Transpose in XY mode (commit 7de2a50) | | 0.155 lowest (tile 21), 0.224 mean, the links of columns 0 and 5 saturate | `make perf` (`perf_transpose_xy`) |
 | Transpose with the earlier fallback rule (commit 9c11354) | at least 0.22 | 0.112 lowest (tile 13), 0.209 mean, missed | `make perf` (`perf_transpose`) |
 | Transpose with age arbitration only, before the room report (commit ea56df4) | at least 0.22 | 0.127 lowest (tile 19), 0.209 mean, missed | `make perf` (`perf_transpose`) |
-| Transpose at `THRESH` 0, 4, 6 (reset value), 8 and 12, 5,000 cycles after 2,000 of warm-up (same commit) | | lowest 0.117, 0.123, 0.130, 0.129, 0.122, mean 0.212, 0.199, 0.207, 0.205, 0.201. No value reaches 0.22, and 4 to 12 lie within the window noise of about 0.005 | `make perf` (`perf_thresh_0` to `perf_thresh_12`) |
-| Read round trip of the lowest tile (14) against a fast one (23), mean mesh cycles from request injection to the last R beat (same commit) | | 1,015 against 616. Tile 14 waits 472 for one of the target's four read slots and 155 for release behind an earlier response, against 209 and 43, with 56 in the memory and 152 for the response in the mesh | `make perf` (`perf_transpose`) |
-| Transpose in odd-even mode (same commit) | | 0.128 lowest (tile 20), 0.207 mean, busiest link 0.921 | `make perf` (`perf_transpose_oe`) |
-| Transpose in XY mode (same commit) | | 0.155 lowest (tile 21), 0.224 mean, the links of columns 0 and 5 saturate | `make perf` (`perf_transpose_xy`) |
-| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, request lanes interleaved (testbench commit 4ede5a8, RTL as commit e0ab37f) | at least 0.40 | 0.319 mean, 0.222 lowest (tile 10), missed | `make perf` (`perf_uniform`) |
+| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode, request lanes interleaved (commit 7de2a50) | at least 0.40 | 0.319 mean, 0.222 lowest (tile 10), missed | `make perf` (`perf_uniform`) |
 | The same on the short window of `make test` | at least 0.40 | 0.304 mean, 0.160 lowest (tile 28), missed. Busiest link 0.628 | `make test` (`target_uniform_6x6`) |
+| Uniform random writes in odd-even mode (commit 7de2a50) | | 0.311 mean, 0.141 lowest | `make perf` (`perf_uniform_oe`) |
+| Uniform random writes in XY mode (commit 7de2a50) | | 0.390 mean, 0.344 lowest | `make perf` (`perf_uniform_xy`) |
+| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up (commit 7de2a50) | | 0.497 mean, 0.487 lowest | `make perf` (`perf_uniform_3x3`) |
 | Uniform random writes before the lane interleaving (commit 9c11354) | at least 0.40 | 0.331 mean, 0.244 lowest (tile 16), missed | `make perf` (`perf_uniform`) |
-| Uniform random writes in odd-even mode (same commit) | | 0.311 mean, 0.141 lowest | `make perf` (`perf_uniform_oe`) |
-| Uniform random writes in XY mode (same commit) | | 0.390 mean, 0.344 lowest | `make perf` (`perf_uniform_xy`) |
-| Uniform random writes on the 3x3 mesh, 4,000 cycles after 2,000 of warm-up (same commit) | | 0.497 mean, 0.487 lowest | `make perf` (`perf_uniform_3x3`) |
 | Transpose flow model: best split (dual-path bound), rule with the signed measure on the router's own outputs, rule with the neighbor's flags one hop back, rule with congestion along the whole remaining route | | 0.254, 0.205, 0.220, 0.240 per tile (model figures, not measurements) | `make model` (`model/transpose_flow.py`) |
 | Router testbench | | 76 passed, 0 failed | `make test` |
 | Reorder buffer and request-side loopback testbenches | | 33 passed, 0 failed | `make test` |
