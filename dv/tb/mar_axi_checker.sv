@@ -51,6 +51,9 @@ module mar_axi_checker #(
   typedef struct {
     int len;
     longint cycle;
+    logic [39:0] addr;
+    logic [2:0] size;
+    logic [1:0] burst;
   } open_t;
 
   // Outstanding work per ID with its mesh cycle, and W bursts owed in AW order
@@ -60,6 +63,11 @@ module mar_axi_checker #(
   int w_lengths[$];
   int w_beat = 0;
   bit aw_counted = 0;
+
+  // W beats that s_axi may take, per accepted AW, and the read whose packet R is in
+  int w_owed[$];
+  bit r_in_packet = 0;
+  logic [ID_W-1:0] r_packet_id;
 
   // Reset bookkeeping for the cover points
   bit mesh_was_low = 0;
@@ -109,6 +117,7 @@ module mar_axi_checker #(
       reads_open[id] = kept;
       if (dropped_reads.exists(id)) read_beat[id] = 0;
     end
+    if (r_in_packet && dropped_reads.exists(r_packet_id)) r_in_packet = 0;
     foreach (writes_open[id]) begin
       kept.delete();
       foreach (writes_open[id][index])
@@ -137,6 +146,8 @@ module mar_axi_checker #(
     w_lengths.delete();
     w_beat = 0;
     aw_counted = 0;
+    w_owed.delete();
+    r_in_packet = 0;
     stale_r = 0;
     stale_b = 0;
   endfunction
@@ -187,10 +198,21 @@ module mar_axi_checker #(
       aw_counted = 1;
     end
     if (port.awvalid === 1'b1 && port.awready === 1'b1) begin
-      open_t entry = '{int'(port.awlen), mar_probe::mesh_cycle};
+      open_t entry = '{int'(port.awlen), mar_probe::mesh_cycle, port.awaddr, port.awsize, port.awburst};
       mar_probe::axi_handshakes++;
       writes_open[port.awid].push_back(entry);
       aw_counted = 0;
+      if (!MANAGER_PORT) w_owed.push_back(int'(port.awlen) + 1);
+    end
+
+    // Take no W beat on s_axi ahead of its AW, which may be accepted on the same edge
+    if (!MANAGER_PORT && port.wvalid === 1'b1 && port.wready === 1'b1) begin
+      if (w_owed.size() == 0) begin
+        fail("W beat taken before its AW was accepted");
+      end else begin
+        w_owed[0]--;
+        if (w_owed[0] == 0) void'(w_owed.pop_front());
+      end
     end
     // The reset input clears the AW record, but the interface keeps presenting the W beats of
     // accepted bursts until its own synchronized reset, three tile cycles later
@@ -210,7 +232,7 @@ module mar_axi_checker #(
       end
     end
     if (port.arvalid === 1'b1 && port.arready === 1'b1) begin
-      open_t entry = '{int'(port.arlen), mar_probe::mesh_cycle};
+      open_t entry = '{int'(port.arlen), mar_probe::mesh_cycle, port.araddr, port.arsize, port.arburst};
       mar_probe::axi_handshakes++;
       reads_open[port.arid].push_back(entry);
     end
@@ -221,7 +243,19 @@ module mar_axi_checker #(
       end else if (!reads_open.exists(port.rid) || reads_open[port.rid].size() == 0) begin
         fail($sformatf("R for ID 0x%0h with no read outstanding", port.rid));
       end else begin
+        open_t read = reads_open[port.rid][0];
         if (!read_beat.exists(port.rid)) read_beat[port.rid] = 0;
+
+        // Keep the beats of one packet together on s_axi
+        if (!MANAGER_PORT) begin
+          int beat = read_beat[port.rid];
+          if (r_in_packet && port.rid != r_packet_id)
+            fail($sformatf("R beat of ID 0x%0h between two beats of one packet of ID 0x%0h", port.rid, r_packet_id));
+          r_packet_id = port.rid;
+          r_in_packet = port.rlast !== 1'b1 && beat < read.len &&
+              mar_axi_txn::packet_of_beat(read.addr, read.size, 8'(read.len), read.burst, beat + 1) ==
+              mar_axi_txn::packet_of_beat(read.addr, read.size, 8'(read.len), read.burst, beat);
+        end
         if (port.rlast !== (read_beat[port.rid] == reads_open[port.rid][0].len))
           fail($sformatf("RLAST %b on beat %0d of a burst of %0d for ID 0x%0h", port.rlast, read_beat[port.rid],
                          reads_open[port.rid][0].len + 1, port.rid));

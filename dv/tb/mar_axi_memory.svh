@@ -10,6 +10,8 @@ typedef struct {
   longint ready_cycle;
   int beat;
   longint serial;
+  bit [1:0] worst;
+  bit mixed;
 } mar_mem_request_t;
 
 typedef struct {
@@ -58,6 +60,9 @@ class mar_axi_memory;
   int most_writes = 0;
   longint rready_low_cycles = 0;
   longint bready_low_cycles = 0;
+
+  // Count read pieces whose beats mix OKAY and SLVERR, which only precise errors give
+  int mixed_read_pieces = 0;
 
   longint cycle = 0;
   longint request_serial = 0;
@@ -210,7 +215,9 @@ class mar_axi_memory;
         end
         if (perform) mem[address] = beat_data.data[lane*8+:8];
       end
-      if (model.window_has_error(tile, txn.beat_address(beat))) response.resp = `MAR_RESP_SLVERR;
+      if (model.precise_errors[tile] ? model.beat_has_error(tile, txn, beat)
+                                     : model.window_has_error(tile, txn.beat_address(beat)))
+        response.resp = `MAR_RESP_SLVERR;
     end
     response.due_cycle = cycle + latency;
     b_queue.push_back(response);
@@ -311,12 +318,19 @@ class mar_axi_memory;
     for (int word = 0; word < 4; word++) data[word*32+:32] = $urandom();
     txn.beat_lanes(beat, lower, upper);
     resp = reads[index].lock ? `MAR_RESP_EXOKAY : `MAR_RESP_OKAY;
-    if (model.window_has_error(tile, txn.beat_address(beat))) begin
+
+    // Send the stored bytes with a precise error, so that the target must clear them
+    if (model.precise_errors[tile]) begin
+      for (int lane = lower; lane <= upper; lane++) data[lane*8+:8] = read_byte(txn.lane_address(beat, lane));
+      if (model.beat_has_error(tile, txn, beat)) resp = `MAR_RESP_SLVERR;
+    end else if (model.window_has_error(tile, txn.beat_address(beat))) begin
       resp = `MAR_RESP_SLVERR;
       data = 0;
     end else begin
       for (int lane = lower; lane <= upper; lane++) data[lane*8+:8] = read_byte(txn.lane_address(beat, lane));
     end
+    if (beat > 0 && resp != reads[index].worst) reads[index].mixed = 1;
+    if (resp > reads[index].worst) reads[index].worst = resp;
     vif.rid <= reads[index].id;
     vif.rdata <= data;
     vif.rresp <= resp;
@@ -365,6 +379,8 @@ class mar_axi_memory;
         request.beat = 0;
         request.serial = request_serial++;
         check_request(request, 1);
+        model.piece_taken(tile, 1, vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awlock,
+                          vif.awcache, vif.awprot, vif.awqos, vif.awregion);
         aw_queue.push_back(request);
         aw_accepted++;
         writes_at_memory++;
@@ -394,7 +410,11 @@ class mar_axi_memory;
         request.beat = 0;
         request.ready_cycle = cycle + latency;
         request.serial = request_serial++;
+        request.worst = `MAR_RESP_OKAY;
+        request.mixed = 0;
         check_request(request, 0);
+        model.piece_taken(tile, 0, vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arlock,
+                          vif.arcache, vif.arprot, vif.arqos, vif.arregion);
         if (request.lock) monitor[request.id] = request;
         reads.push_back(request);
         read_bursts++;
@@ -413,6 +433,7 @@ class mar_axi_memory;
       if (presented_read >= 0 && vif.rvalid && vif.rready) begin
         reads[presented_read].beat++;
         if (reads[presented_read].beat == int'(reads[presented_read].len) + 1) begin
+          if (reads[presented_read].mixed) mixed_read_pieces++;
           reads.delete(presented_read);
           reads_at_memory--;
         end

@@ -47,6 +47,7 @@ class mar_axi_txn;
   bit issued;
   bit done;
   bit abandoned;
+  bit exclusive_fails;
   mar_write_state_e write_state = WRITE_PENDING;
 
   function new();
@@ -136,6 +137,25 @@ class mar_axi_txn;
     end
     byte_range(lowest, highest);
     return int'(highest >> 8) - int'(lowest >> 8) + 1;
+  endfunction
+
+  // Number the packet that carries a beat. INCR pieces follow the 256-byte windows, a WRAP
+  // burst that starts off its boundary splits where it wraps, and FIXED takes eight beats a packet.
+  static function int packet_of_beat(bit [39:0] start, bit [2:0] beat_size, bit [7:0] length,
+                                     bit [1:0] kind, int beat);
+    bit [39:0] bytes = 40'(1) << beat_size;
+    bit [39:0] total = bytes * (40'(length) + 1);
+    if (kind == `MAR_BURST_FIXED) return beat / 8;
+    if (kind == `MAR_BURST_WRAP) begin
+      if (start % total == 0) return 0;
+      return start + 40'(beat) * bytes >= (start / total) * total + total ? 1 : 0;
+    end
+    if (beat == 0) return 0;
+    return int'((((start & ~(bytes - 1)) + 40'(beat) * bytes) >> 8) - (start >> 8));
+  endfunction
+
+  function int packet_of(int beat);
+    return packet_of_beat(addr, size, len, burst, beat);
   endfunction
 
   // Find a strobe low inside the active lanes of a beat

@@ -236,12 +236,14 @@ class mar_env;
   task reset_mesh(int hold_cycles);
     resets.mesh_rst_n <= 1'b0;
     mar_probe::forget_all();
+    model.mesh_reset_cutoff = 64'h7FFF_FFFF_FFFF_FFFF;
     if (hold_cycles >= 12) begin
       mesh_cycles(12);
       foreach (managers[tile]) managers[tile].abandon_issued();
       mesh_cycles(hold_cycles - 12);
       for (int tile = 0; tile < nodes; tile++) model.reset_registers(tile);
       resets.mesh_rst_n <= 1'b1;
+      model.mesh_reset_cutoff = $time;
     end else begin
       time asserted = $time;
       time released;
@@ -264,6 +266,7 @@ class mar_env;
           mesh_cycles(12 - hold_cycles);
           while ($time <= window_end) mesh_cycles(1);
           foreach (managers[tile]) managers[tile].abandon_issued(window_end);
+          model.mesh_reset_cutoff = window_end;
         end
       join_none
     end

@@ -25,6 +25,13 @@ typedef struct {
   time finish;
 } mar_window_t;
 
+typedef struct {
+  mar_axi_txn txn;
+  bit [39:0] addr;
+  bit [7:0] len;
+  bit [1:0] burst;
+} mar_piece_t;
+
 class mar_ref_model;
   int mesh_x;
   int mesh_y;
@@ -40,9 +47,18 @@ class mar_ref_model;
   mar_byte_write_t history[bit [47:0]][$];
   longint sequence_counter = 0;
 
-  // Keep error ranges and isolation windows per tile
+  // Keep error ranges and isolation windows per tile. A memory with precise errors fails only
+  // the beats that touch a range, in place of every beat of a 256-byte window that meets one.
   mar_range_t error_ranges[64][$];
+  bit precise_errors[64];
   mar_window_t isolation[64][$];
+
+  // Keep the m_axi pieces each memory is owed, keyed by {tile, write, m_axi ID}
+  mar_piece_t pieces_owed[bit [22:0]][$];
+  longint pieces_checked = 0;
+
+  // Requests accepted before this time may be lost to a mesh reset
+  time mesh_reset_cutoff = 0;
 
   function new(int mesh_x, int mesh_y);
     this.mesh_x = mesh_x;
@@ -229,16 +245,34 @@ class mar_ref_model;
     return 0;
   endfunction
 
+  function bit beat_has_error(int tile, mar_axi_txn txn, int beat);
+    int lower;
+    int upper;
+    txn.beat_lanes(beat, lower, upper);
+    for (int lane = lower; lane <= upper; lane++) if (in_error_range(tile, txn.lane_address(beat, lane))) return 1;
+    return 0;
+  endfunction
+
+  // Find an error beat in the packet that carries a beat
+  function bit packet_has_error(int tile, mar_axi_txn txn, int beat);
+    int packet = txn.packet_of(beat);
+    for (int other = 0; other < txn.beats(); other++)
+      if (txn.packet_of(other) == packet && beat_has_error(tile, txn, other)) return 1;
+    return 0;
+  endfunction
+
   // Predict responses
 
   function bit [1:0] expected_beat_resp(mar_axi_txn txn, int beat);
     if (txn.dest < 0) return `MAR_RESP_DECERR;
-    if (window_has_error(txn.dest, txn.beat_address(beat))) return `MAR_RESP_SLVERR;
+    if (precise_errors[txn.dest] ? packet_has_error(txn.dest, txn, beat)
+                                 : window_has_error(txn.dest, txn.beat_address(beat)))
+      return `MAR_RESP_SLVERR;
     return txn.lock ? `MAR_RESP_EXOKAY : `MAR_RESP_OKAY;
   endfunction
 
   function bit [1:0] expected_write_resp(mar_axi_txn txn);
-    bit [1:0] worst = txn.lock ? `MAR_RESP_EXOKAY : `MAR_RESP_OKAY;
+    bit [1:0] worst = txn.lock && !txn.exclusive_fails ? `MAR_RESP_EXOKAY : `MAR_RESP_OKAY;
     if (txn.dest < 0) return `MAR_RESP_DECERR;
     for (int beat = 0; beat < txn.beats(); beat++)
       if (expected_beat_resp(txn, beat) == `MAR_RESP_SLVERR) worst = `MAR_RESP_SLVERR;
@@ -270,12 +304,14 @@ class mar_ref_model;
     record.done = 0;
     record.state = txn.lock ? WRITE_MAYBE : WRITE_PENDING;
     records[txn.serial] = record;
+    expect_pieces(txn);
     for (int beat = 0; beat < txn.beats(); beat++) begin
       txn.beat_lanes(beat, lower, upper);
       for (int lane = lower; lane <= upper; lane++) begin
         if (!txn.wstrb[beat][lane]) continue;
         address = txn.lane_address(beat, lane);
-        if (window_has_error(txn.dest, address)) continue;
+        if (precise_errors[txn.dest] ? in_error_range(txn.dest, address) : window_has_error(txn.dest, address))
+          continue;
         entry.record = txn.serial;
         entry.sequence_number = sequence_counter++;
         entry.value = txn.wdata[beat][lane*8+:8];
@@ -287,6 +323,89 @@ class mar_ref_model;
   function void read_issued(mar_axi_txn txn);
     txn.dest = decode(txn.tile, txn.addr);
     txn.expected_resp = txn.dest < 0 ? `MAR_RESP_DECERR : expected_beat_resp(txn, 0);
+    if (txn.dest >= 0) expect_pieces(txn);
+  endfunction
+
+  // Check the pieces at m_axi
+
+  function bit [22:0] piece_key(int tile, bit write, bit [13:0] id);
+    return {8'(tile), write, id};
+  endfunction
+
+  // Queue the pieces of a burst for its memory, one for each packet
+  function void expect_pieces(mar_axi_txn txn);
+    mar_piece_t piece;
+    bit [22:0] key = piece_key(txn.dest, txn.write, {6'(txn.tile), txn.id});
+    int beat = 0;
+    while (beat < txn.beats()) begin
+      int first = beat;
+      while (beat < txn.beats() && txn.packet_of(beat) == txn.packet_of(first)) beat++;
+      piece.txn = txn;
+      piece.addr = txn.beat_address(first);
+      piece.len = 8'(beat - first - 1);
+      piece.burst = txn.burst == `MAR_BURST_FIXED ? `MAR_BURST_FIXED : `MAR_BURST_INCR;
+      pieces_owed[key].push_back(piece);
+    end
+  endfunction
+
+  // A piece may go missing when its transaction was abandoned, or its target isolated before
+  // the answer
+  function bit piece_may_vanish(mar_piece_t piece);
+    mar_axi_txn txn = piece.txn;
+    return txn.abandoned || txn.issue_time < mesh_reset_cutoff ||
+        overlaps_isolation(txn.dest, txn.issue_time, txn.done ? txn.done_time : $time);
+  endfunction
+
+  function string piece_text(bit [39:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst, bit lock,
+                             bit [3:0] cache, bit [2:0] prot, bit [3:0] qos, bit [3:0] region);
+    return $sformatf("0x%010h len %0d size %0d burst %0d lock %0d cache %0d prot %0d qos %0d region %0d", addr, len,
+                     size, burst, lock, cache, prot, qos, region);
+  endfunction
+
+  // Match a request taken by a memory with the oldest piece owed for its ID. Older pieces that
+  // may have vanished are passed over.
+  function void piece_taken(int tile, bit write, bit [13:0] id, bit [39:0] addr, bit [7:0] len, bit [2:0] size,
+                            bit [1:0] burst, bit lock, bit [3:0] cache, bit [2:0] prot, bit [3:0] qos,
+                            bit [3:0] region);
+    bit [22:0] key = piece_key(tile, write, id);
+    string seen = piece_text(addr, len, size, burst, lock, cache, prot, qos, region);
+    pieces_checked++;
+    if (!pieces_owed.exists(key) || pieces_owed[key].size() == 0) begin
+      mar_log::error($sformatf("tile %0d m_axi %s ID 0x%04h %s: no request of that ID owes a piece here", tile,
+                               write ? "AW" : "AR", id, seen));
+      return;
+    end
+    foreach (pieces_owed[key][index]) begin
+      mar_piece_t piece = pieces_owed[key][index];
+      mar_axi_txn txn = piece.txn;
+      string expected = piece_text(piece.addr, piece.len, txn.size, piece.burst, txn.lock, txn.cache, txn.prot,
+                                   txn.qos, txn.region);
+      if (expected == seen) begin
+        for (int skipped = 0; skipped <= index; skipped++) void'(pieces_owed[key].pop_front());
+        return;
+      end
+      if (!piece_may_vanish(piece)) begin
+        mar_log::error($sformatf("tile %0d m_axi %s ID 0x%04h: %s, expected the next piece of %s: %s", tile,
+                                 write ? "AW" : "AR", id, seen, txn.describe(), expected));
+        for (int skipped = 0; skipped <= index; skipped++) void'(pieces_owed[key].pop_front());
+        return;
+      end
+    end
+    mar_log::error($sformatf("tile %0d m_axi %s ID 0x%04h %s matches no piece owed", tile, write ? "AW" : "AR", id,
+                             seen));
+  endfunction
+
+  // Report pieces of answered transactions that never reached their memory
+  function void check_pieces_done();
+    int reported = 0;
+    foreach (pieces_owed[key])
+      foreach (pieces_owed[key][index]) begin
+        mar_piece_t piece = pieces_owed[key][index];
+        if (piece_may_vanish(piece) || piece.txn.dest < 0) continue;
+        if (reported++ < 8)
+          mar_log::error($sformatf("%s: the piece at 0x%010h len %0d never reached tile %0d", piece.txn.describe(),
+                                   piece.addr, piece.len, piece.txn.dest));
+      end
   endfunction
 
   function void write_done(mar_axi_txn txn, bit loose);

@@ -105,6 +105,8 @@ class mar_tests;
                                  mar_probe::router_credits[tile]));
     end
     env.check_memories();
+    env.model.check_pieces_done();
+    env.progress($sformatf("%0d m_axi requests matched with their s_axi bursts", env.model.pieces_checked));
     env.progress($sformatf("%0d heads checked by the route checkers", mar_probe::heads_checked));
     env.progress($sformatf("%0d AXI handshakes checked by the protocol checkers", mar_probe::axi_handshakes));
     mar_cover::report();
@@ -179,6 +181,8 @@ class mar_tests;
       "isolated_tile_slverr": isolated_tile_slverr();
       "both_resets_mid_traffic": both_resets_mid_traffic();
       "address_map_windows": address_map_windows();
+      "error_beat_in_packet": error_beat_in_packet();
+      "exclusive_lost": exclusive_lost();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -3341,6 +3345,164 @@ class mar_tests;
                                new_read.describe(), new_read.done_time, last_old));
     env.wait_change_applied(0);
     env.memories[slow].latency = 40;
+  endtask
+
+  // Add an error range of a tile memory
+  function void add_error_range(int tile, bit [39:0] lowest, bit [39:0] highest);
+    mar_range_t range;
+    range.lowest = lowest;
+    range.highest = highest;
+    env.model.error_ranges[tile].push_back(range);
+  endfunction
+
+  // Check the codes of a read beat by beat against a list of expected codes
+  function void check_read_codes(mar_axi_txn txn, bit [1:0] expected[$]);
+    if (txn.rresp.size() != expected.size()) begin
+      mar_log::error($sformatf("%s: %0d R beats, expected %0d", txn.describe(), txn.rresp.size(), expected.size()));
+      return;
+    end
+    foreach (expected[beat])
+      if (txn.rresp[beat] != expected[beat]) begin
+        mar_log::error($sformatf("%s: beat %0d RRESP %0d, expected %0d", txn.describe(), beat, txn.rresp[beat],
+                                 expected[beat]));
+        return;
+      end
+  endfunction
+
+  // Read packets in which the memory fails some beats and not others
+  task error_beat_in_packet();
+    int target = nodes - 1;
+    int second = nodes / 2;
+    bit [39:0] base = mar_ref_model::tile_address(target, 40'h5_0000);
+    bit [1:0] codes[$];
+    mar_axi_txn whole_read;
+    mar_axi_txn txn;
+    mar_axi_txn shapes[$];
+    bit idle;
+
+    // Fail one 16-byte beat mid-window, the first 4 bytes of a window and its last 4 bytes
+    env.model.precise_errors[target] = 1;
+    add_error_range(target, base + 40'h1C0, base + 40'h1CF);
+    add_error_range(target, base + 40'h300, base + 40'h303);
+    add_error_range(target, base + 40'h5FC, base + 40'h5FF);
+
+    env.progress("write 1.5 KB over the three error ranges, then read it back in one burst");
+    txn = make(1, 8'h21, base, 95, 4);
+    transfer(0, txn);
+    if (txn.bresp != `MAR_RESP_SLVERR)
+      mar_log::error($sformatf("%s over three failing beats: BRESP %0d, expected SLVERR", txn.describe(), txn.bresp));
+    whole_read = make(0, 8'h21, base, 63, 4);
+    transfer(0, whole_read);
+
+    // Windows 0 and 2 return data, windows 1 and 3 fail whole
+    for (int beat = 0; beat < 64; beat++)
+      codes.push_back(beat / 16 == 1 || beat / 16 == 3 ? `MAR_RESP_SLVERR : `MAR_RESP_OKAY);
+    check_read_codes(whole_read, codes);
+
+    // Bursts whose failing beat sits at the start, middle or end of a packet, or in one piece of a WRAP
+    shapes.push_back(make(0, 8'h22, base + 40'h100, 15, 4));
+    shapes.push_back(make(0, 8'h23, base + 40'h500, 15, 4));
+    shapes.push_back(make(0, 8'h24, base + 40'h300, 15, 4));
+    shapes.push_back(make(0, 8'h25, base + 40'h1B0, 31, 2));
+    shapes.push_back(make(0, 8'h26, base + 40'h2F5, 3, 4));
+    shapes.push_back(make(0, 8'h27, base + 40'h180, 15, 4, `MAR_BURST_WRAP));
+    shapes.push_back(make(0, 8'h28, base + 40'h1D0, 15, 4, `MAR_BURST_WRAP));
+    shapes.push_back(make(0, 8'h29, base + 40'h5F0, 7, 1));
+    shapes.push_back(make(0, 8'h2A, base + 40'h1C8, 0, 3));
+    shapes.push_back(make(0, 8'h2B, base + 40'h1BF, 0, 0));
+    shapes.push_back(make(0, 8'h2C, base + 40'h1C4, 15, 2, `MAR_BURST_FIXED));
+    shapes.push_back(make(0, 8'h2D, base + 40'h0F0, 47, 4));
+    env.progress("read each shape alone from tile 0");
+    foreach (shapes[index]) transfer(0, make(0, shapes[index].id, shapes[index].addr, shapes[index].len,
+                                              shapes[index].size, shapes[index].burst));
+
+    // Repeat them from two tiles at once with RREADY at 50%, so that packets of several IDs interleave
+    env.progress($sformatf("read every shape from tiles 0 and %0d together, RREADY at 50%%", second));
+    env.managers[0].rready_percent = 50;
+    env.managers[second].rready_percent = 50;
+    for (int round = 0; round < 3; round++)
+      foreach (shapes[index]) begin
+        env.managers[0].submit(make(0, shapes[index].id, shapes[index].addr, shapes[index].len, shapes[index].size,
+                                    shapes[index].burst));
+        env.managers[second].submit(make(0, 8'(shapes[index].id + round), shapes[index].addr, shapes[index].len,
+                                         shapes[index].size, shapes[index].burst));
+      end
+    env.wait_idle(idle_limit, idle);
+    env.managers[0].rready_percent = 100;
+    env.managers[second].rready_percent = 100;
+
+    // The case is reached only if the memory answered pieces with both codes
+    env.progress($sformatf("%0d read pieces at the memory mixed OKAY and SLVERR beats",
+                           env.memories[target].mixed_read_pieces));
+    if (env.memories[target].mixed_read_pieces < 20)
+      mar_log::error($sformatf("only %0d read pieces mixed OKAY and SLVERR beats, so the case was not reached",
+                               env.memories[target].mixed_read_pieces));
+  endtask
+
+  // Run one exclusive access and compare its response
+  task exclusive_access(int tile, bit write, bit [7:0] id, bit [39:0] addr, int len, bit [1:0] expected,
+                        string step);
+    mar_axi_txn txn = make(write, id, addr, len, 4);
+    txn.lock = 1;
+    txn.exclusive_fails = write && expected == `MAR_RESP_OKAY;
+    transfer(tile, txn);
+    if (write && txn.bresp != expected)
+      mar_log::error($sformatf("%s: exclusive write of tile %0d BRESP %0d, expected %0d", step, tile, txn.bresp,
+                               expected));
+    if (!write) foreach (txn.rresp[beat])
+      if (txn.rresp[beat] != expected) begin
+        mar_log::error($sformatf("%s: exclusive read of tile %0d beat %0d RRESP %0d, expected %0d", step, tile, beat,
+                                 txn.rresp[beat], expected));
+        break;
+      end
+  endtask
+
+  // Exclusive writes that lose their reservation, next to ones that keep it
+  task exclusive_lost();
+    int target = nodes - 1;
+    int first = 0;
+    int second = nodes / 2;
+    bit [39:0] addr = mar_ref_model::tile_address(target, 40'h6_0040);
+    bit [39:0] other = addr + 40'h40;
+    mar_axi_txn check;
+
+    for (int round = 0; round < 3; round++) begin
+      env.progress($sformatf("round %0d: an exclusive pair keeps its reservation", round));
+      exclusive_access(first, 0, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "pair alone");
+      exclusive_access(first, 1, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "pair alone");
+
+      env.progress($sformatf("round %0d: a plain write of another tile takes the reservation", round));
+      exclusive_access(first, 0, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "plain write between");
+      transfer(second, make(1, 8'h12, addr, 1, 4));
+      exclusive_access(first, 1, 8'h12, addr, 1, `MAR_RESP_OKAY, "plain write between");
+      check = make(0, 8'h13, addr, 1, 4);
+      transfer(first, check);
+
+      env.progress($sformatf("round %0d: two tiles with one AXI ID reserve one address", round));
+      exclusive_access(first, 0, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "two tiles, one address");
+      exclusive_access(second, 0, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "two tiles, one address");
+      exclusive_access(first, 1, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "two tiles, one address");
+      exclusive_access(second, 1, 8'h12, addr, 1, `MAR_RESP_OKAY, "two tiles, one address");
+
+      env.progress($sformatf("round %0d: two tiles with one AXI ID reserve two addresses", round));
+      exclusive_access(first, 0, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "two tiles, two addresses");
+      exclusive_access(second, 0, 8'h12, other, 1, `MAR_RESP_EXOKAY, "two tiles, two addresses");
+      exclusive_access(first, 1, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "two tiles, two addresses");
+      exclusive_access(second, 1, 8'h12, other, 1, `MAR_RESP_EXOKAY, "two tiles, two addresses");
+
+      env.progress($sformatf("round %0d: one tile, two IDs on one address", round));
+      exclusive_access(first, 0, 8'h12, addr, 1, `MAR_RESP_EXOKAY, "two IDs");
+      exclusive_access(first, 0, 8'h14, addr, 1, `MAR_RESP_EXOKAY, "two IDs");
+      exclusive_access(first, 1, 8'h14, addr, 1, `MAR_RESP_EXOKAY, "two IDs");
+      exclusive_access(first, 1, 8'h12, addr, 1, `MAR_RESP_OKAY, "two IDs");
+
+      env.progress($sformatf("round %0d: an exclusive write with no reservation or another length", round));
+      exclusive_access(first, 1, 8'h15, addr, 1, `MAR_RESP_OKAY, "no reservation");
+      exclusive_access(first, 0, 8'h15, addr, 1, `MAR_RESP_EXOKAY, "other length");
+      exclusive_access(first, 1, 8'h15, addr, 0, `MAR_RESP_OKAY, "other length");
+      check = make(0, 8'h13, addr, 1, 4);
+      transfer(second, check);
+    end
   endtask
 
 endclass

@@ -78,6 +78,8 @@ quick_tests=(
   "isolated_tile_slverr 3 isolated_tile_slverr"
   "both_resets_mid_traffic 3 both_resets_mid_traffic"
   "address_map_windows 3 address_map_windows"
+  "error_beat_in_packet 3 error_beat_in_packet"
+  "exclusive_lost 3 exclusive_lost"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
