@@ -160,11 +160,10 @@ module mar_ni_req #(
   wire [`MAR_LANES-1:0] data_send;
   wire [`MAR_LANES-1:0] drain_pop;
   wire [BACKLOG_W-1:0] backlog[0:`MAR_LANES-1];
-  wire [`MAR_COORD_W-1:0] head_dst_x;
-  wire [`MAR_COORD_W-1:0] head_dst_y;
-  wire [`MAR_NODE_W-1:0] head_node;
-  wire [`MAR_SET_W-1:0] head_set;
-  wire [`MAR_PKT_NUM_W-1:0] head_pkt_num;
+  wire [`MAR_SET_W-1:0] rd_head_set;
+  wire [`MAR_SET_W-1:0] wr_head_set;
+  wire [`MAR_PKT_NUM_W-1:0] rd_pkt_num;
+  wire [`MAR_PKT_NUM_W-1:0] wr_pkt_num;
   wire [`MAR_PKT_NUM_W-1:0] rd_next_pkt_num;
   wire [`MAR_PKT_NUM_W-1:0] wr_next_pkt_num;
   wire rd_err_valid;
@@ -235,8 +234,8 @@ module mar_ni_req #(
       .rd_ready(rd_ready),
       .rd_send(rd_send),
       .rd_head(rd_head),
-      .head_set(head_set),
-      .head_pkt_num(head_pkt_num),
+      .head_set(rd_head_set),
+      .head_pkt_num(rd_pkt_num),
       .rd_head_lane(rd_head_lane),
       .rd_dst_x(rd_dst_x),
       .rd_dst_y(rd_dst_y),
@@ -319,8 +318,8 @@ module mar_ni_req #(
       .wr_send(wr_send),
       .wr_drop(wr_drop),
       .wr_head(wr_head),
-      .head_set(head_set),
-      .head_pkt_num(head_pkt_num),
+      .head_set(wr_head_set),
+      .head_pkt_num(wr_pkt_num),
       .pkt_lane(pkt_lane),
       .pkt_dst_x(pkt_dst_x),
       .pkt_dst_y(pkt_dst_y),
@@ -379,20 +378,28 @@ module mar_ni_req #(
   assign rd_send = rd_go && (!wr_go || last_write_reg);
   assign wr_send = wr_go && !rd_send;
 
-  // Number the head and route it from this node
-  assign head_dst_x = rd_send ? rd_dst_x : pkt_dst_x;
-  assign head_dst_y = rd_send ? rd_dst_y : pkt_dst_y;
-  assign head_node = rd_send ? rd_node : pkt_node;
-  assign head_pkt_num = pkt_num_reg[head_node];
+  // Number and route both heads from registers, so the send decision only selects one
+  assign rd_pkt_num = pkt_num_reg[rd_node];
+  assign wr_pkt_num = pkt_num_reg[pkt_node];
 
-  mar_route_set u_route_set (
+  mar_route_set u_rd_route_set (
       .mode(cfg_mode),
       .cur_x(node_x),
       .cur_y(node_y),
       .src_x(node_x),
-      .dst_x(head_dst_x),
-      .dst_y(head_dst_y),
-      .route_set(head_set)
+      .dst_x(rd_dst_x),
+      .dst_y(rd_dst_y),
+      .route_set(rd_head_set)
+  );
+
+  mar_route_set u_wr_route_set (
+      .mode(cfg_mode),
+      .cur_x(node_x),
+      .cur_y(node_y),
+      .src_x(node_x),
+      .dst_x(pkt_dst_x),
+      .dst_y(pkt_dst_y),
+      .route_set(wr_head_set)
   );
 
   // Step each lane's packet
@@ -462,10 +469,9 @@ module mar_ni_req #(
   assign m_flit_tail = out_tail_reg;
   assign m_flit_data = {out_data_reg[1], out_data_reg[0]};
 
-  // Number packets per destination.
-  // Both next numbers are formed from registers, so the send decision only selects one.
-  assign rd_next_pkt_num = pkt_num_reg[rd_node] + 1'b1;
-  assign wr_next_pkt_num = pkt_num_reg[pkt_node] + 1'b1;
+  // Number packets per destination
+  assign rd_next_pkt_num = rd_pkt_num + 1'b1;
+  assign wr_next_pkt_num = wr_pkt_num + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin

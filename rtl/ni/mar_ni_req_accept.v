@@ -5,7 +5,8 @@
 module mar_ni_req_accept #(
     parameter MESH_X  = 6,
     parameter MESH_Y  = 6,
-    parameter SHIFT_W = 6
+    parameter SHIFT_W = 6,
+    parameter FIRST_PIECE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,6 +52,11 @@ module mar_ni_req_accept #(
     output wire [`MAR_COORD_W-1:0] m_dst_y,
     output wire [`MAR_NODE_W-1:0] m_node,
     output wire m_decerr,
+    output wire [`MAR_LEN_W-1:0] m_piece_len,
+    output wire [`MAR_FLITS_W-1:0] m_piece_flits,
+    output wire m_piece_last,
+    output wire [`MAR_ADDR_W-1:0] m_after_addr,
+    output wire [`MAR_LEN_W:0] m_after_left,
     output wire busy
 );
 
@@ -88,6 +94,9 @@ module mar_ni_req_accept #(
   wire [STAGE_W-1:0] stage_in;
   wire stage_push;
   wire stage_pop;
+  wire head_load;
+  wire head_from_spare;
+  wire spare_load;
 
   // Decode on acceptance, the map cannot change while a request is staged
   mar_ni_req_decode #(
@@ -153,16 +162,82 @@ module mar_ni_req_accept #(
     end
   end
 
+  assign head_load = stage_pop || (stage_push && !head_valid_reg);
+  assign head_from_spare = stage_pop && spare_valid_reg;
+  assign spare_load = stage_push && head_valid_reg && !stage_pop;
+
   always @(posedge clk) begin
-    if (stage_pop) begin
-      head_reg <= spare_valid_reg ? spare_reg : stage_in;
-    end else if (stage_push && !head_valid_reg) begin
-      head_reg <= stage_in;
+    if (head_load) begin
+      head_reg <= head_from_spare ? spare_reg : stage_in;
     end
-    if (stage_push && head_valid_reg && !stage_pop) begin
+    if (spare_load) begin
       spare_reg <= stage_in;
     end
   end
+
+  // Cut the first piece on acceptance and stage it with the request.
+  // Admission is decided late in the cycle, so it only selects the staged piece and never
+  // waits for the split.
+  generate
+    if (FIRST_PIECE != 0) begin : g_piece
+      localparam P_AFTER_LEFT = 0;
+      localparam P_AFTER_ADDR = P_AFTER_LEFT + `MAR_LEN_W + 1;
+      localparam P_LAST = P_AFTER_ADDR + `MAR_ADDR_W;
+      localparam P_FLITS = P_LAST + 1;
+      localparam P_LEN = P_FLITS + `MAR_FLITS_W;
+      localparam PIECE_W = P_LEN + `MAR_LEN_W;
+
+      reg [PIECE_W-1:0] head_piece_reg;
+      reg [PIECE_W-1:0] spare_piece_reg;
+      wire [`MAR_LEN_W:0] left;
+      wire [`MAR_LEN_W:0] beats;
+      wire [`MAR_LEN_W-1:0] len;
+      wire [`MAR_FLITS_W-1:0] flits;
+      wire [`MAR_ADDR_W-1:0] next_addr;
+      wire last;
+      wire [PIECE_W-1:0] piece_in;
+
+      assign left = {1'b0, s_axi_axlen} + 1'b1;
+
+      mar_ni_req_split #(
+          .WINDOW_W(WINDOW_W)
+      ) u_split (
+          .addr(s_axi_axaddr),
+          .left(left),
+          .size(s_axi_axsize),
+          .burst(s_axi_axburst),
+          .wrap_mask(wrap_mask),
+          .beats(beats),
+          .len(len),
+          .flits(flits),
+          .next_addr(next_addr),
+          .last(last)
+      );
+
+      assign piece_in = {len, flits, last, next_addr, left - beats};
+
+      always @(posedge clk) begin
+        if (head_load) begin
+          head_piece_reg <= head_from_spare ? spare_piece_reg : piece_in;
+        end
+        if (spare_load) begin
+          spare_piece_reg <= piece_in;
+        end
+      end
+
+      assign m_piece_len = head_piece_reg[P_LEN+:`MAR_LEN_W];
+      assign m_piece_flits = head_piece_reg[P_FLITS+:`MAR_FLITS_W];
+      assign m_piece_last = head_piece_reg[P_LAST];
+      assign m_after_addr = head_piece_reg[P_AFTER_ADDR+:`MAR_ADDR_W];
+      assign m_after_left = head_piece_reg[P_AFTER_LEFT+:`MAR_LEN_W+1];
+    end else begin : g_no_piece
+      assign m_piece_len = {`MAR_LEN_W{1'b0}};
+      assign m_piece_flits = {`MAR_FLITS_W{1'b0}};
+      assign m_piece_last = 1'b0;
+      assign m_after_addr = {`MAR_ADDR_W{1'b0}};
+      assign m_after_left = {(`MAR_LEN_W + 1) {1'b0}};
+    end
+  endgenerate
 
   // Drop staged requests while the tile is isolated
   assign m_valid = head_valid_reg && !tile_was_isolated;

@@ -114,7 +114,10 @@ module mar_ni_req_rd #(
   wire ar_valid;
   wire [`MAR_AXI_ID_W-1:0] ar_id;
   wire [`MAR_ADDR_W-1:0] ar_addr;
+  // The staged first piece replaces the request's length
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`MAR_LEN_W-1:0] ar_len;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`MAR_SIZE_W-1:0] ar_size;
   wire [`MAR_BURST_W-1:0] ar_burst;
   wire ar_lock;
@@ -143,12 +146,12 @@ module mar_ni_req_rd #(
   wire [`MAR_ADDR_W-1:0] rd_next_addr;
   wire rd_last;
   wire [WINDOW_W-1:0] ar_wrap;
-  wire [`MAR_LEN_W:0] ar_left;
-  wire [`MAR_LEN_W:0] ar_beats;
   wire [`MAR_LEN_W-1:0] ar_piece_len;
   wire [`MAR_FLITS_W-1:0] ar_flits;
-  wire [`MAR_ADDR_W-1:0] ar_next_addr;
+  wire [`MAR_FLITS_W-1:0] ar_slots;
   wire ar_last;
+  wire [`MAR_ADDR_W-1:0] ar_after_addr;
+  wire [`MAR_LEN_W:0] ar_after_left;
   wire rd_advance;
   wire [`MAR_BURST_W-1:0] rd_piece_burst;
   wire rd_drop;
@@ -162,7 +165,8 @@ module mar_ni_req_rd #(
   mar_ni_req_accept #(
       .MESH_X (MESH_X),
       .MESH_Y (MESH_Y),
-      .SHIFT_W(SHIFT_W)
+      .SHIFT_W(SHIFT_W),
+      .FIRST_PIECE(1)
   ) u_ar_accept (
       .clk(clk),
       .rst_n(rst_n),
@@ -208,6 +212,11 @@ module mar_ni_req_rd #(
       .m_dst_y(ar_dst_y),
       .m_node(ar_node),
       .m_decerr(ar_decerr),
+      .m_piece_len(ar_piece_len),
+      .m_piece_flits(ar_flits),
+      .m_piece_last(ar_last),
+      .m_after_addr(ar_after_addr),
+      .m_after_left(ar_after_left),
       .busy(ar_busy)
   );
 
@@ -280,23 +289,8 @@ module mar_ni_req_rd #(
     end
   end
 
-  // Cut the first piece straight from the request
-  assign ar_left = {1'b0, ar_len} + 1'b1;
-
-  mar_ni_req_split #(
-      .WINDOW_W(WINDOW_W)
-  ) u_ar_split (
-      .addr(ar_addr),
-      .left(ar_left),
-      .size(ar_size),
-      .burst(ar_burst),
-      .wrap_mask(ar_wrap),
-      .beats(ar_beats),
-      .len(ar_piece_len),
-      .flits(ar_flits),
-      .next_addr(ar_next_addr),
-      .last(ar_last)
-  );
+  // Reserve no reorder slots for a decode error
+  assign ar_slots = ar_decerr ? {`MAR_FLITS_W{1'b0}} : ar_flits;
 
   // Cut the piece after the one at the head
   mar_ni_req_split #(
@@ -320,11 +314,11 @@ module mar_ni_req_rd #(
   always @(posedge clk) begin
     if (rd_admit) begin
       rd_addr_reg <= ar_addr;
-      rd_after_addr_reg <= ar_next_addr;
-      rd_after_left_reg <= ar_left - ar_beats;
+      rd_after_addr_reg <= ar_after_addr;
+      rd_after_left_reg <= ar_after_left;
       rd_len_reg <= ar_piece_len;
       rd_flits_reg <= ar_flits;
-      rd_slots_reg <= ar_decerr ? {`MAR_FLITS_W{1'b0}} : ar_flits;
+      rd_slots_reg <= ar_slots;
       rd_last_reg <= ar_last;
       rd_size_reg <= ar_size;
       rd_burst_reg <= ar_burst;

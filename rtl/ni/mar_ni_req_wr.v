@@ -146,6 +146,14 @@ module mar_ni_req_wr #(
   wire [`MAR_NODE_W-1:0] aw_node;
   wire aw_decerr;
   wire aw_busy;
+  // The write side cuts every piece from its own registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_LEN_W-1:0] aw_piece_len;
+  wire [`MAR_FLITS_W-1:0] aw_piece_flits;
+  wire aw_piece_last;
+  wire [`MAR_ADDR_W-1:0] aw_after_addr;
+  wire [`MAR_LEN_W:0] aw_after_left;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wr_admit_allowed;
   wire [`MAR_OST_W-1:0] wr_admit_entry;
   wire [`MAR_RID_W-1:0] wr_admit_rid;
@@ -224,6 +232,11 @@ module mar_ni_req_wr #(
       .m_dst_y(aw_dst_y),
       .m_node(aw_node),
       .m_decerr(aw_decerr),
+      .m_piece_len(aw_piece_len),
+      .m_piece_flits(aw_piece_flits),
+      .m_piece_last(aw_piece_last),
+      .m_after_addr(aw_after_addr),
+      .m_after_left(aw_after_left),
       .busy(aw_busy)
   );
 
