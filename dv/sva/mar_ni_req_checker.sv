@@ -35,6 +35,17 @@ module mar_ni_req_checker (
     input logic [`MAR_LANES-1:0] lane_drain,
     input logic rd_admit,
     input logic rd_admit_allowed,
+    input logic ar_valid,
+    input logic [`MAR_ADDR_W-1:0] ar_addr,
+    input logic [`MAR_LEN_W-1:0] ar_len,
+    input logic [`MAR_SIZE_W-1:0] ar_size,
+    input logic [`MAR_BURST_W-1:0] ar_burst,
+    input logic [$clog2(`MAR_PKT_BYTES)-1:0] ar_wrap,
+    input logic [`MAR_LEN_W-1:0] ar_piece_len,
+    input logic [`MAR_FLITS_W-1:0] ar_piece_flits,
+    input logic ar_piece_last,
+    input logic [`MAR_ADDR_W-1:0] ar_after_addr,
+    input logic [`MAR_LEN_W:0] ar_after_left,
     input logic wr_admit,
     input logic wr_admit_allowed,
     input logic rd_issue_valid,
@@ -203,6 +214,34 @@ module mar_ni_req_checker (
   assert property (rd_admit |-> rd_admit_allowed)
   else $error("read admitted without a free entry");
 
+  // Cut the staged AR again, to check the first piece staged with it
+  logic [`MAR_LEN_W:0] ar_left;
+  logic [`MAR_LEN_W:0] ar_beats;
+  logic [`MAR_LEN_W-1:0] ar_cut_len;
+  logic [`MAR_FLITS_W-1:0] ar_cut_flits;
+  logic [`MAR_ADDR_W-1:0] ar_cut_next;
+  logic ar_cut_last;
+
+  assign ar_left = {1'b0, ar_len} + 1'b1;
+
+  mar_ni_req_split u_ar_cut (
+      .addr(ar_addr),
+      .left(ar_left),
+      .size(ar_size),
+      .burst(ar_burst),
+      .wrap_mask(ar_wrap),
+      .beats(ar_beats),
+      .len(ar_cut_len),
+      .flits(ar_cut_flits),
+      .next_addr(ar_cut_next),
+      .last(ar_cut_last)
+  );
+
+  a_ar_first_piece :
+  assert property (ar_valid |-> ar_piece_len == ar_cut_len && ar_piece_flits == ar_cut_flits &&
+      ar_piece_last == ar_cut_last && ar_after_addr == ar_cut_next && ar_after_left == ar_left - ar_beats)
+  else $error("first piece staged with the AR differs from the AR's own split");
+
   a_wr_admit :
   assert property (wr_admit |-> wr_admit_allowed)
   else $error("write admitted without a free entry");
@@ -310,6 +349,17 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .lane_drain(drain_reg),
     .rd_admit(u_rd.rd_admit),
     .rd_admit_allowed(u_rd.rd_admit_allowed),
+    .ar_valid(u_rd.ar_valid),
+    .ar_addr(u_rd.ar_addr),
+    .ar_len(u_rd.ar_len),
+    .ar_size(u_rd.ar_size),
+    .ar_burst(u_rd.ar_burst),
+    .ar_wrap(u_rd.ar_wrap),
+    .ar_piece_len(u_rd.ar_piece_len),
+    .ar_piece_flits(u_rd.ar_flits),
+    .ar_piece_last(u_rd.ar_last),
+    .ar_after_addr(u_rd.ar_after_addr),
+    .ar_after_left(u_rd.ar_after_left),
     .wr_admit(u_wr.wr_admit),
     .wr_admit_allowed(u_wr.wr_admit_allowed),
     .rd_issue_valid(rd_issue_valid),
