@@ -250,6 +250,16 @@ out again, and the target (43,109 cells, 18 macros) was not attempted. The
 detailed routing of a unit of this size needs about 18 GB, so only one such
 layout fits beside other work on this machine.
 
+Placement of ``mar_ni_req`` then left its worst paths between the send
+decision and the registers of the read piece at the head (-160 ps from the
+link credits with ideal clocks). The first piece of a read was cut from the
+staged AR in the cycle of its admission, and the admission that selects it
+waits for the send decision. The AR stage now cuts the first piece when it
+accepts the AR and stages it beside the request, and the two head flits are
+numbered and routed apart, so the send decision only selects values formed
+from registers. The request side's outputs are unchanged cycle for cycle in
+the loopback testbench.
+
 Gate-level checks
 =================
 
