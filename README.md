@@ -91,11 +91,11 @@ Every figure below names the make target that measured it. Simulation figures ar
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 48e3ffa, RTL as commit 6171b96) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 7de2a50, RTL as commit 6171b96) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock (same commit) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +166 ps flop to flop (inside the reorder buffer), 173,940 cells (185,089 at commit b932389, 254,215 at commit 86586dc), 31,478 flop bits | `make synth` |
 | Interface (`mar_ni`), tile clock (same commit) | 2.353 ns | +312 ps | `make synth` |
 | Request side (`mar_ni_req`) synthesized alone, with its write strobes in register files (commit f29be2e) | 2.353 ns | +143 ps worst (flop to link output), +733 ps flop to flop, 44,155 cells (54,004 and +741 ps before) | `syn/synth.sh` on the unit (implementation guide, section Synthesis) |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +871 ps, +1,057 ps, +776 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit 7de2a50) | 2.353 ns, 500 ps wire charged | +871 ps, +1,057 ps, +776 ps | `make synth` |
 | 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (same commit) | | +620 ps, +141 ps, +350 ps, +3 ps | `make synth` |
 | Layout of `mar_rt_vca` (commit eb211cb) | every net routed, no DRC violation, no negative slack | met: +119 ps setup (slow corner), +20 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_vca` |
 | Layout of `mar_rt_route` (commit d15b358) | the same | met: +243 ps setup, +44 ps hold | `make pnr PNR_UNITS=mar_rt_route` |
