@@ -273,10 +273,10 @@ in the build folder:
 * The fakeram models get a write that stores the word, because the shipped
   model ORs it into the old one. Their zero-delay specify block is removed
   for Icarus, and the 64x256 model is derived from the 256x256 one.
-* The register-file model of the router's flit buffers
-  (``fakeregfile_32x46``) does not compile as shipped, so its copy also gets
-  a repaired port list and read block, and its write stores the bits that
-  ``wmask_in`` selects.
+* The model of the 32x46 register file (``fakeregfile_32x46``), which holds
+  the router's flit buffers and the interface's tables, does not compile as
+  shipped, so its copy also gets a repaired port list and read block, and
+  its write stores the bits that ``wmask_in`` selects.
 * The shipped model of the reorder buffer's register file
   (``fakeregfile_128x64``) has a single port and not the pins of its Liberty
   file, so its model is made from the repaired 32x46 copy with the width,
@@ -329,35 +329,45 @@ outputs of every link, the local link included, are 0 or 1, and it reads the
 Results
 -------
 
-On commit 86586dc, with the router netlist on its 35 register-file macros
-and the 2x2 interface netlist, the Icarus test saw 25 control outputs known
-on all 393 clock edges of 200 idle mesh cycles and two register reads after a 16-cycle
-power-on reset, and read ``ID`` and ``NODE`` correctly. ``burst_kinds`` on
-the 2x2 mesh (router 246,686 cells and interface 1,000,712 once flattened)
-saw no read data error, and no AXI protocol, route or link checker fired
-over 13,898 handshakes and 2,304 heads. The memory image (10,879 bytes)
-matched the model. The run before the reorder buffer's RAM wrapper kept its
-read word (commit 819cf89) failed with 219 read data errors on later beats
-of INCR and WRAP reads.
+On commit 7024f11 (RTL as commit 6171b96) the gate-level checks used the
+router netlist of ``make synth`` (45,718 cells, 35 register files of 32x46)
+and the 2x2 interface netlist (171,967 cells, with 16 register files of
+32x46, three of 128x64, eight fakeram macros of 64x256 and two of 256x32).
+The Icarus test saw 25 control outputs known on all 393 clock edges of 200
+idle mesh cycles and two register reads after a 16-cycle power-on reset, and
+read ``ID`` and ``NODE`` correctly.
 
-The build was measured from an empty build folder and compiler cache with
-``taskset -c 2-7 make gates JOBS=3``, under ``/usr/bin/time`` and a sampler
-of process memory, on the shared 8-core machine beside layouts and a CI run.
+``burst_kinds`` was not run on this commit. The interface's gate library
+needs more memory than was free while layouts ran on the same machine, and
+the first attempt was refused by the ``GATE_MIN_GB`` guard with 11 GB free.
 
-==================================  ===========  ==============
-Step                                Time         Peak memory
-==================================  ===========  ==============
-Synthesis of the router             146 s        0.4 GB
-Synthesis of the 2x2 interface      440 s        1.4 GB
-Flattening of the router            28 s         1.2 GB
-Flattening of the interface         201 s        6.5 GB
-Library of the router               148 s        1.3 GB
-Library of the interface            648 s        5.3 GB
-Build of the 2x2 testbench          105 s
-``gates_burst_kinds``, 65 us        65 s
-Icarus power-on test with build     191 s
-==================================  ===========  ==============
+On commit 86586dc, before the interface's tables moved into register files,
+``burst_kinds`` on the 2x2 mesh (router 246,686 cells and interface
+1,000,712 once flattened) saw no read data error, and no AXI protocol, route
+or link checker fired over 13,898 handshakes and 2,304 heads. The memory
+image (10,879 bytes) matched the model. The run before the reorder buffer's
+RAM wrapper kept its read word (commit 819cf89) failed with 219 read data
+errors on later beats of INCR and WRAP reads.
 
-The two syntheses ran side by side, and the interface library was built at
-three jobs. The whole ``make gates`` after synthesis took 23 minutes of wall
-time at a peak of 6.7 GB.
+The steps below were measured with ``make synth`` on commit 7de2a50 and
+``make gates JOBS=3`` on commit 7024f11, which differ only in the README,
+under ``/usr/bin/time -v``, one heavy job at a time on the shared 8-core
+machine beside two layouts. The peaks of the Yosys steps
+are the ones Yosys reports.
+
+============================================  =====  ===============
+Step                                          Time   Peak memory
+============================================  =====  ===============
+``make synth``, whole                         427 s  1.0 GB
+Synthesis and timing of the router            99 s
+Synthesis and timing of the interface         302 s
+Mesh timing from the block models             26 s
+Synthesis and timing of the 2x2 interface     334 s  0.4 GB in Yosys
+Flattening of the router                      25 s   1.2 GB
+Flattening of the interface                   119 s  4.4 GB
+Library of the router                         147 s  1.3 GB
+Icarus power-on test with build               72 s
+``make gates``, whole, without the mesh test  708 s  4.5 GB
+============================================  =====  ===============
+
+The interface flattens to 661,796 cells, of which 31,166 are flops.

@@ -107,8 +107,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Layout of `mar_cdc` (commit 627422f, third attempt, 28% core utilization) | the same | met: 44,585 cells, 0 DRC violations, +146 ps setup (slow corner), +27 ps hold (fast corner) | `make pnr PNR_UNITS=mar_cdc` |
 | Layout of `mar_ni_rob` (commit c31f816, first attempt, 30% core utilization, 5 um macro halo) | the same | met: 49,133 cells, 0 DRC violations, +122 ps setup (slow corner), +22 ps hold (fast corner) | `make pnr PNR_UNITS=mar_ni_rob` |
 | Layout of `mar_ni_req` (commit eb211cb, first attempt) | the same | failed: -313 ps worst setup slack after clock tree synthesis, 55 global routing overflows | `make pnr PNR_UNITS=mar_ni_req` |
-| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 86586dc) | every control output known after reset | passed | `make gates` |
-| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed | `make gates` |
+| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 7024f11, RTL as commit 6171b96) | every control output known after reset | passed, 25 control outputs known on all 393 clock edges after reset | `make gates` |
+| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run on this commit (see known issues) | `make gates` |
 
 ## Known issues
 
@@ -125,4 +125,5 @@ Every figure below names the make target that measured it. Simulation figures ar
 | `group_flip_landing` was not run against a planted fault since it was rebased | It now judges group continuity from the time a response enters the clock crossing, by a new probe, and passes at three seeds, but no faulty design has been shown to fail it. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
+| `burst_kinds` on the gate-level mesh was not run on the release tree | The interface's gate library was not built, because the machine's memory was held by layouts (implementation guide, section Gate-level checks). The last pass was on commit 86586dc, before the interface's tables moved into register files. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it. The specification states the minimum and the design does not detect a shorter pulse. |
