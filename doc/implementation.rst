@@ -283,9 +283,12 @@ in the build folder:
   depth and address width changed.
 
 The read data of every macro model goes to X when the macro is not enabled,
-as shipped. At time 0 the register-file copies print a warning for each
-write clock edge seen with an unknown write enable or address, and fill their
-array with X as shipped. This is expected while every flop is still X.
+as shipped. The register-file copies print a warning for each write clock
+edge seen with an unknown write enable or address, and fill their array with
+X as shipped, even when the write enable is 0. The warnings therefore go on
+after reset for a macro whose write address is built from an unreset field
+(such as the VC of an idle link) until its first write. A real macro writes
+nothing in that case.
 
 The macro's read data is unknown after a cycle without a read and shows the
 old word of a row being written. The reorder buffer's unpacker takes several
