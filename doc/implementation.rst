@@ -340,9 +340,11 @@ The Icarus test saw 25 control outputs known on all 393 clock edges of 200
 idle mesh cycles and two register reads after a 16-cycle power-on reset, and
 read ``ID`` and ``NODE`` correctly.
 
-``burst_kinds`` was not run on this commit. The interface's gate library
-needs more memory than was free while layouts ran on the same machine, and
-the first attempt was refused by the ``GATE_MIN_GB`` guard with 11 GB free.
+``burst_kinds`` was not run on this commit, because the interface's gate
+library was not built. The first attempt was refused by the ``GATE_MIN_GB``
+guard (12 GB) with 11 GB free. A second attempt with the guard at 5 GB found
+less than 5 GB free for over an hour while two layouts were routed on the
+same machine, and was stopped before it began.
 
 On commit 86586dc, before the interface's tables moved into register files,
 ``burst_kinds`` on the 2x2 mesh (router 246,686 cells and interface
@@ -355,8 +357,8 @@ errors on later beats of INCR and WRAP reads.
 The steps below were measured with ``make synth`` on commit 7de2a50 and
 ``make gates JOBS=3`` on commit 7024f11, which differ only in the README,
 under ``/usr/bin/time -v``, one heavy job at a time on the shared 8-core
-machine beside two layouts. The peaks of the Yosys steps
-are the ones Yosys reports.
+machine beside two layouts. The peaks of the Yosys steps are the ones
+Yosys reports.
 
 ============================================  =====  ===============
 Step                                          Time   Peak memory
