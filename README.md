@@ -91,11 +91,11 @@ Every figure below names the make target that measured it. Simulation figures ar
 | The same on commit 86586dc, before the unit libraries | | passed in 54.1 minutes wall, 104 CPU-minutes, 4.7 GB peak | `make ci` (`.ci/run`) |
 | The same on commit c510186, before the end of isolation under load was fixed | | passed in 49.5 minutes wall, 90 CPU-minutes | `make ci` (`.ci/run`) |
 | Cover points of the 3x3 set without the three `tile_reset_lengths` runs (plain build, not a coverage run, before the CI run on commit 86586dc) | every `cc_` corner-case point hit | 48 passed, 0 failed, every corner-case point hit | `bash dv/tb/run.sh` with the 48 test names |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 48e3ffa, RTL as commit 6171b96) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 7de2a50, RTL as commit 6171b96) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock (same commit) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +166 ps flop to flop (inside the reorder buffer), 173,940 cells (185,089 at commit b932389, 254,215 at commit 86586dc), 31,478 flop bits | `make synth` |
 | Interface (`mar_ni`), tile clock (same commit) | 2.353 ns | +312 ps | `make synth` |
 | Request side (`mar_ni_req`) synthesized alone, with its write strobes in register files (commit f29be2e) | 2.353 ns | +143 ps worst (flop to link output), +733 ps flop to flop, 44,155 cells (54,004 and +741 ps before) | `syn/synth.sh` on the unit (implementation guide, section Synthesis) |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +871 ps, +1,057 ps, +776 ps | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router (commit 7de2a50) | 2.353 ns, 500 ps wire charged | +871 ps, +1,057 ps, +776 ps | `make synth` |
 | 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (same commit) | | +620 ps, +141 ps, +350 ps, +3 ps | `make synth` |
 | Layout of `mar_rt_vca` (commit eb211cb) | every net routed, no DRC violation, no negative slack | met: +119 ps setup (slow corner), +20 ps hold (fast corner) | `make pnr PNR_UNITS=mar_rt_vca` |
 | Layout of `mar_rt_route` (commit d15b358) | the same | met: +243 ps setup, +44 ps hold | `make pnr PNR_UNITS=mar_rt_route` |
@@ -107,8 +107,8 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Layout of `mar_cdc` (commit 627422f, third attempt, 28% core utilization) | the same | met: 44,585 cells, 0 DRC violations, +146 ps setup (slow corner), +27 ps hold (fast corner) | `make pnr PNR_UNITS=mar_cdc` |
 | Layout of `mar_ni_rob` (commit c31f816, first attempt, 30% core utilization, 5 um macro halo) | the same | met: 49,133 cells, 0 DRC violations, +122 ps setup (slow corner), +22 ps hold (fast corner) | `make pnr PNR_UNITS=mar_ni_rob` |
 | Layout of `mar_ni_req` (commit eb211cb, first attempt) | the same | failed: -313 ps worst setup slack after clock tree synthesis, 55 global routing overflows | `make pnr PNR_UNITS=mar_ni_req` |
-| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 86586dc) | every control output known after reset | passed | `make gates` |
-| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed | `make gates` |
+| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 7024f11, RTL as commit 6171b96) | every control output known after reset | passed, 25 control outputs known on all 393 clock edges after reset | `make gates` |
+| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | not run on this commit (see known issues) | `make gates` |
 
 ## Known issues
 
@@ -125,4 +125,5 @@ Every figure below names the make target that measured it. Simulation figures ar
 | `group_flip_landing` was not run against a planted fault since it was rebased | It now judges group continuity from the time a response enters the clock crossing, by a new probe, and passes at three seeds, but no faulty design has been shown to fail it. |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
+| `burst_kinds` on the gate-level mesh was not run on the release tree | The interface's gate library was not built, because the machine's memory was held by layouts (implementation guide, section Gate-level checks). The last pass was on commit 86586dc, before the interface's tables moved into register files. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it. The specification states the minimum and the design does not detect a shorter pulse. |
