@@ -179,6 +179,7 @@ class mar_tests;
       "isolated_tile_slverr": isolated_tile_slverr();
       "both_resets_mid_traffic": both_resets_mid_traffic();
       "address_map_windows": address_map_windows();
+      "read_interleave_boundaries": read_interleave_boundaries();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -3341,6 +3342,131 @@ class mar_tests;
                                new_read.describe(), new_read.done_time, last_old));
     env.wait_change_applied(0);
     env.memories[slow].latency = 40;
+  endtask
+
+  // Follow R per tile, so that a beat of another ID inside an open packet is found
+  mar_axi_txn boundary_reads[int][$];
+  int boundary_beat[int];
+  bit boundary_watch = 0;
+  longint boundary_switches[string];
+
+  // Number the packet of a read beat by the splitting rules
+  function int read_packet_of(mar_axi_txn txn, int beat);
+    bit [39:0] total;
+    if (txn.burst == `MAR_BURST_FIXED) return beat / 8;
+    if (txn.burst == `MAR_BURST_WRAP) begin
+      total = 40'(txn.bytes_per_beat()) * 40'(txn.beats());
+      return txn.addr % total == 0 || txn.beat_address(beat) >= txn.addr ? 0 : 1;
+    end
+    return int'(txn.beat_address(beat) >> 8) - int'(txn.addr >> 8);
+  endfunction
+
+  function string boundary_kind(mar_axi_txn txn);
+    if (txn.burst == `MAR_BURST_FIXED) return "fixed";
+    if (txn.burst == `MAR_BURST_WRAP) return "wrap";
+    return txn.size < 4 ? "narrow" : "window";
+  endfunction
+
+  task watch_read_boundaries(int tile);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    mar_axi_txn txn;
+    mar_axi_txn previous;
+    int key;
+    int beat;
+    bit packet_open = 0;
+    bit burst_open = 0;
+    bit [7:0] previous_id;
+    while (boundary_watch) begin
+      @(posedge port.clk);
+      if (!(port.rvalid && port.rready)) continue;
+      key = tile * 256 + int'(port.rid);
+      if (!boundary_reads.exists(key) || boundary_reads[key].size() == 0) begin
+        mar_log::error($sformatf("tile %0d: R beat of ID 0x%0h with no read of this test outstanding", tile, port.rid));
+        continue;
+      end
+      txn = boundary_reads[key][0];
+      beat = boundary_beat[key];
+
+      // Check the beat against the packet left open by the previous one
+      if (port.rid != previous_id && packet_open)
+        mar_log::error($sformatf("tile %0d: beat %0d of ID 0x%0h (%s) arrived inside packet %0d of ID 0x%0h (%s)",
+                                 tile, beat, port.rid, txn.describe(), read_packet_of(previous, boundary_beat[tile * 256 + int'(previous_id)] - 1),
+                                 previous_id, previous.describe()));
+      else if (port.rid != previous_id && burst_open)
+        boundary_switches[boundary_kind(previous)]++;
+
+      // Advance the beat count of the ID
+      beat++;
+      burst_open = beat < txn.beats();
+      packet_open = burst_open && read_packet_of(txn, beat) == read_packet_of(txn, beat - 1);
+      if (burst_open) begin
+        boundary_beat[key] = beat;
+      end else begin
+        void'(boundary_reads[key].pop_front());
+        boundary_beat[key] = 0;
+      end
+      previous = txn;
+      previous_id = port.rid;
+    end
+  endtask
+
+  // Read multi-packet bursts of many IDs at once, and check that R switches ID only between packets
+  task read_interleave_boundaries();
+    mar_axi_txn reads[$];
+    mar_axi_txn txn;
+    string kinds[4] = '{"window", "narrow", "wrap", "fixed"};
+    longint total = 0;
+    add_backpressure(40);
+    foreach (kinds[index]) boundary_switches[kinds[index]] = 0;
+
+    env.progress("every tile reads split bursts of eight IDs from two other tiles, RREADY 60%");
+    for (int tile = 0; tile < nodes; tile++) begin
+      int targets[2] = '{(tile + 1) % nodes, (tile + nodes / 2) % nodes};
+      for (int index = 0; index < 48; index++) begin
+        bit [7:0] id = 8'(8'h40 + index % 8);
+        int dest = targets[index % 8 < 4 ? 0 : 1];
+        bit [39:0] offset = 40'h9_0000 + 40'(index * 40'h1000);
+        case ($urandom_range(9))
+          0, 1, 2: txn = make(0, id, mar_ref_model::tile_address(dest, offset + 40'($urandom_range(255) & ~16'hF)),
+                               15 + $urandom_range(40), 4);
+          3, 4: txn = make(0, id, mar_ref_model::tile_address(dest, offset + 40'($urandom_range(255))),
+                           63 + $urandom_range(64), 2);
+          5, 6: txn = make(0, id, mar_ref_model::tile_address(dest, offset + 40'(16 * (1 + $urandom_range(14)))),
+                           15, 4, `MAR_BURST_WRAP);
+          7, 8: txn = make(0, id, mar_ref_model::tile_address(dest, offset + 40'($urandom_range(255) & ~16'hF)),
+                           8 + $urandom_range(7), 4, `MAR_BURST_FIXED);
+          default: txn = make(0, id, 40'h10_0000_0000 | offset, 31, 4);
+        endcase
+        boundary_reads[tile * 256 + int'(id)].push_back(txn);
+        boundary_beat[tile * 256 + int'(id)] = 0;
+        env.managers[tile].submit(txn);
+        reads.push_back(txn);
+      end
+    end
+
+    // Watch every port until the last read returns
+    boundary_watch = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        watch_read_boundaries(index);
+      join_none
+    end
+    foreach (reads[index]) wait_done(reads[index], 200000);
+    boundary_watch = 0;
+    env.mesh_cycles(10);
+
+    foreach (kinds[index]) begin
+      env.progress($sformatf("%0d switches of R to another ID after a %s packet boundary in mid burst",
+                             boundary_switches[kinds[index]], kinds[index]));
+      total += boundary_switches[kinds[index]];
+    end
+    foreach (boundary_reads[key])
+      if (boundary_reads[key].size() != 0)
+        mar_log::error($sformatf("tile %0d ID 0x%0h: %0d reads not seen to finish on R", key / 256, key % 256,
+                                 boundary_reads[key].size()));
+    if (total < 200)
+      mar_log::error($sformatf("R switched ID in mid burst only %0d times, so the case was not reached", total));
   endtask
 
 endclass

@@ -78,6 +78,7 @@ quick_tests=(
   "isolated_tile_slverr 3 isolated_tile_slverr"
   "both_resets_mid_traffic 3 both_resets_mid_traffic"
   "address_map_windows 3 address_map_windows"
+  "read_interleave_boundaries 3 read_interleave_boundaries"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
