@@ -80,6 +80,7 @@ quick_tests=(
   "address_map_windows 3 address_map_windows"
   "error_beat_in_packet 3 error_beat_in_packet"
   "exclusive_lost 3 exclusive_lost"
+  "read_interleave_boundaries 3 read_interleave_boundaries"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
