@@ -146,6 +146,9 @@ package mar_tb_pkg;
     // Log the mesh cycle each B or RLAST beat enters the crossing toward the tile, under the same switch
     static longint crossing_entries[bit [16:0]][$];
 
+    // Log the mesh cycle each request takes its outstanding entry, under the same switch
+    static longint group_issues[bit [16:0]][$];
+
     // Track the credits of the injection link per node and VC
     static int injection_held[64][4];
     static int lane_stall_run[64][2];

@@ -463,9 +463,8 @@ class mar_tests;
   // Issue a second burst of one group at every offset around the first burst's last landing, reads and writes
   task group_flip_landing();
     int target = nodes - 1;
-    int joined = 0;
-    int restarted = 0;
-    int at_handshake[2] = '{0, 0};
+    string step_kinds[] = '{"before", "at", "after", "window", "restart", "handshake", "handshake_after"};
+    int steps[string];
     longint flips_before = mar_cover::count("cc_group_flip_at_landing");
     longint reuses_before = mar_cover::count("cc_group_reuse_at_landing");
     longint same_cycle_before = mar_probe::group_flips_same_cycle;
@@ -473,23 +472,31 @@ class mar_tests;
     longint reuses;
     longint same_cycle;
 
+    foreach (step_kinds[index]) steps[step_kinds[index]] = 0;
+
     // Keep W behind AW, so every step has the same timing
     env.managers[0].early_w_percent = 0;
     mar_probe::group_events_on = 1;
-    landing_sweep(1, target, joined, restarted, at_handshake);
-    landing_sweep(0, target, joined, restarted, at_handshake);
+    landing_sweep(1, target, steps);
+    landing_sweep(0, target, steps);
     mar_probe::group_events_on = 0;
 
     flips = mar_cover::count("cc_group_flip_at_landing") - flips_before;
     reuses = mar_cover::count("cc_group_reuse_at_landing") - reuses_before;
     same_cycle = mar_probe::group_flips_same_cycle - same_cycle_before;
-    env.progress($sformatf("%0d steps kept the group, %0d started a new one, reuse at landing %0d", joined, restarted,
-                           reuses));
+    env.progress($sformatf("issued before the group left %0d, in the cycle it left %0d, in the cycle after %0d",
+                           steps["before"], steps["at"], steps["after"]));
+    env.progress($sformatf("new groups accepted before the last handshake %0d, after it %0d, reuse at landing %0d",
+                           steps["window"], steps["restart"], reuses));
     env.progress($sformatf("accepted in the cycle of the last handshake %0d times, in the cycle after %0d times",
-                           at_handshake[0], at_handshake[1]));
+                           steps["handshake"], steps["handshake_after"]));
     env.progress($sformatf("flip at landing %0d, %0d of them in the cycle of the last handshake", flips, same_cycle));
-    if (joined == 0) mar_log::error("no second burst was injected while the first was in flight");
-    if (restarted == 0) mar_log::error("no second burst was accepted after the first burst's last handshake");
+    if (steps["before"] == 0) mar_log::error("no second burst was issued while the first was in its group");
+    if (steps["at"] == 0) mar_log::error("no second burst was issued in the cycle the first left its group");
+    if (steps["after"] == 0) mar_log::error("no second burst was issued in the cycle after the first left its group");
+    if (steps["window"] == 0)
+      mar_log::error("no second burst was issued after the first left its group and accepted before its last handshake");
+    if (steps["restart"] == 0) mar_log::error("no second burst was accepted after the first burst's last handshake");
     if (reuses == 0) mar_log::error("no second burst was injected within three cycles of the first burst's last landing");
     if (flips == 0) mar_log::error("cc_group_flip_at_landing was not hit");
   endtask
@@ -505,7 +512,7 @@ class mar_tests;
   endfunction
 
   // Send two bursts of two packets each with one ID to one target, the second one step later each time
-  task landing_sweep(bit write, int target, ref int joined, ref int restarted, ref int at_handshake[2]);
+  task landing_sweep(bit write, int target, ref int steps[string]);
     string kind = write ? "write" : "read";
     bit [16:0] group = {write, 8'd0, 8'h5};
     bit [39:0] base = mar_ref_model::tile_address(target, 40'h9_0000);
@@ -517,20 +524,22 @@ class mar_tests;
     longint landed;
     longint entry_cycle;
     longint end_cycle;
+    longint issue_cycle;
     int inject_latency;
     int landing_latency;
     int handshake_latency;
     int entry_latency;
     int last_lane = -1;
     int delay;
-    int gap;
     longint accept_gap;
     bit kept;
+    bit restarted;
     string outcome;
 
     // Time one burst alone on the idle mesh
     mar_probe::group_events[group].delete();
     mar_probe::crossing_entries[group].delete();
+    mar_probe::group_issues[group].delete();
     first = make(write, 8'h5, base + 40'hF0E0, 3, 4);
     start = mar_probe::mesh_cycle;
     transfer(0, first);
@@ -541,9 +550,10 @@ class mar_tests;
                                requests.size(), landings.size()));
       return;
     end
-    if (mar_probe::crossing_entries[group].size() != 1) begin
-      mar_log::error($sformatf("%s group: the crossing probe saw %0d %s entries for one burst", kind,
-                               mar_probe::crossing_entries[group].size(), write ? "B" : "RLAST"));
+    if (mar_probe::crossing_entries[group].size() != 1 || mar_probe::group_issues[group].size() != 1) begin
+      mar_log::error($sformatf("%s group: the probe saw %0d %s entries and %0d issues for one burst", kind,
+                               mar_probe::crossing_entries[group].size(), write ? "B" : "RLAST",
+                               mar_probe::group_issues[group].size()));
       return;
     end
     inject_latency = int'(requests[0].cycle - start);
@@ -551,8 +561,9 @@ class mar_tests;
     entry_latency = int'(mar_probe::crossing_entries[group][0] - landings[1].cycle);
     handshake_latency = int'(first.done_cycle - landings[1].cycle);
     last_lane = requests[0].lane;
-    env.progress($sformatf("%s alone: injected after %0d cycles, last landing after %0d, crossing entry %0d later, last handshake %0d later",
-                           kind, inject_latency, landing_latency, entry_latency, handshake_latency));
+    env.progress($sformatf("%s alone: issued after %0d cycles, injected after %0d, last landing after %0d, crossing entry %0d later, last handshake %0d later",
+                           kind, int'(mar_probe::group_issues[group][0] - start), inject_latency, landing_latency,
+                           entry_latency, handshake_latency));
 
     // Step the second burst from before the landing to past the handshake
     for (int offset = -4; offset <= handshake_latency + inject_latency + 6; offset++) begin
@@ -568,6 +579,7 @@ class mar_tests;
       end
       mar_probe::group_events[group].delete();
       mar_probe::crossing_entries[group].delete();
+      mar_probe::group_issues[group].delete();
       first = make(write, 8'h5, addr, 3, 4);
       second = make(write, 8'h5, addr, 3, 4);
       env.managers[0].submit(first);
@@ -600,54 +612,61 @@ class mar_tests;
           landed = landings[index].cycle;
 
       // Take the cycle the first burst leaves its group, which for a read is the cycle after its RLAST entry
-      if (mar_probe::crossing_entries[group].size() != 2) begin
-        mar_log::error($sformatf("%s step %0d: the crossing probe saw %0d %s entries for two bursts", kind, offset,
-                                 mar_probe::crossing_entries[group].size(), write ? "B" : "RLAST"));
+      if (mar_probe::crossing_entries[group].size() != 2 || mar_probe::group_issues[group].size() != 2) begin
+        mar_log::error($sformatf("%s step %0d: the probe saw %0d %s entries and %0d issues for two bursts", kind,
+                                 offset, mar_probe::crossing_entries[group].size(), write ? "B" : "RLAST",
+                                 mar_probe::group_issues[group].size()));
         continue;
       end
       entry_cycle = mar_probe::crossing_entries[group][0];
       end_cycle = write ? entry_cycle : entry_cycle + 1;
+      issue_cycle = mar_probe::group_issues[group][1];
       if (entry_cycle < landed || entry_cycle > first.done_cycle)
         mar_log::error($sformatf("%s step %0d: crossing entry at cycle %0d is outside the last landing %0d and the handshake %0d",
                                  kind, offset, entry_cycle, landed, first.done_cycle));
 
-      // Require the group's route only for a second burst injected before the first one left
+      // Keep the group for a second burst issued up to the cycle the first leaves, and start a new one after it
       kept = requests[2].path == requests[0].path && requests[2].lane == requests[0].lane;
+      restarted = requests[2].lane != requests[0].lane && requests[2].path == requests[2].packet_number[0];
       accept_gap = second.issue_tile_cycle - first.done_tile_cycle;
-      if (requests[2].cycle < end_cycle) begin
-        outcome = "in the group";
-        joined++;
+      if (issue_cycle <= end_cycle) begin
+        outcome = issue_cycle == end_cycle ? "issued as the group left" : "in the group";
+        steps[issue_cycle == end_cycle ? "at" : "before"]++;
         if (!kept)
-          mar_log::error($sformatf("%s step %0d: injected %0d cycles before the group left on PATH %0d LANE %0d, group on %0d %0d",
-                                   kind, offset, int'(end_cycle - requests[2].cycle), requests[2].path, requests[2].lane,
-                                   requests[0].path, requests[0].lane));
-      end else if (accept_gap >= 0) begin
-        outcome = $sformatf("new group, accepted %0d tile cycles after the handshake", accept_gap);
-        restarted++;
-        if (requests[2].lane == requests[0].lane || requests[2].path != requests[2].packet_number[0])
-          mar_log::error($sformatf("%s step %0d: accepted %0d tile cycles after the last handshake on PATH %0d LANE %0d with PKT_NUM 0x%02h, group before on LANE %0d",
-                                   kind, offset, accept_gap, requests[2].path, requests[2].lane,
+          mar_log::error($sformatf("%s step %0d: issued %s, on PATH %0d LANE %0d, group on %0d %0d", kind, offset,
+                                   issue_cycle == end_cycle ? "in the cycle the group left" :
+                                   $sformatf("%0d cycles before the group left", end_cycle - issue_cycle),
+                                   requests[2].path, requests[2].lane, requests[0].path, requests[0].lane));
+      end else begin
+        if (issue_cycle == end_cycle + 1) steps["after"]++;
+        if (accept_gap >= 0) begin
+          outcome = $sformatf("new group, accepted %0d tile cycles after the handshake", accept_gap);
+          steps["restart"]++;
+        end else begin
+          outcome = "new group, accepted before the handshake";
+          steps["window"]++;
+        end
+        if (!restarted)
+          mar_log::error($sformatf("%s step %0d: issued %0d cycles after the group left, on PATH %0d LANE %0d with PKT_NUM 0x%02h, group before on LANE %0d",
+                                   kind, offset, int'(issue_cycle - end_cycle), requests[2].path, requests[2].lane,
                                    requests[2].packet_number, requests[0].lane));
 
         // Check that the monitor saw the restart at the handshake
-        if (accept_gap <= 1) begin
-          at_handshake[accept_gap]++;
+        if (accept_gap >= 0 && accept_gap <= 1) begin
+          steps[accept_gap == 0 ? "handshake" : "handshake_after"]++;
           if (!second.group_restart || second.group_restart_same_cycle != (accept_gap == 0))
             mar_log::error($sformatf("%s step %0d: accepted %0d tile cycles after the last handshake, but not flagged as a restart",
                                      kind, offset, accept_gap));
         end
-      end else begin
-        outcome = kept ? "injected after the group left, kept" : "injected after the group left, new group";
-        if (!kept && (requests[2].lane == requests[0].lane || requests[2].path != requests[2].packet_number[0]))
-          mar_log::error($sformatf("%s step %0d: PATH %0d LANE %0d is neither the group's nor a new group's", kind,
-                                   offset, requests[2].path, requests[2].lane));
       end
       last_lane = requests[2].lane;
-      gap = int'(requests[2].cycle - landed);
-      env.progress($sformatf("%s step %0d: second injected at landing %s%0d, group left at +%0d, handshake at +%0d, %s, PATH %0d LANE %0d then %0d %0d",
-                             kind, offset, gap >= 0 ? "+" : "-", gap >= 0 ? gap : -gap, int'(end_cycle - landed),
-                             int'(first.done_cycle - landed), outcome, requests[0].path, requests[0].lane,
-                             requests[2].path, requests[2].lane));
+      env.progress($sformatf("%s step %0d: second issued at the group's end %s%0d, injected at landing %s%0d, group left at +%0d, handshake at +%0d, %s, PATH %0d LANE %0d then %0d %0d",
+                             kind, offset, issue_cycle >= end_cycle ? "+" : "-",
+                             issue_cycle >= end_cycle ? issue_cycle - end_cycle : end_cycle - issue_cycle,
+                             requests[2].cycle >= landed ? "+" : "-",
+                             requests[2].cycle >= landed ? requests[2].cycle - landed : landed - requests[2].cycle,
+                             int'(end_cycle - landed), int'(first.done_cycle - landed), outcome, requests[0].path,
+                             requests[0].lane, requests[2].path, requests[2].lane));
     end
   endtask
 
