@@ -192,6 +192,51 @@ were replaced by new draws in the same unit: row 9 (with its waiver) by row
 35, rows 13 and 14 by rows 36 and 37 when the request lanes were
 interleaved, and rows 11, 23, 25 and 26 by rows 31 to 34.
 
+Row 38 was not drawn. It was added by hand to show that
+``group_flip_landing`` fails when a read leaves its group at its last
+landing, before its RLAST beat enters the clock crossing. It adds one clean
+and one faulted run of that test to the stage, 28 s and 19 s of CPU time,
+measured on the same fault planted by hand in a copy. The row has not yet
+been run by ``scripts/mutants.py``.
+
+Planted group faults
+--------------------
+
+``group_flip_landing`` was run against five faults planted in a copy of the
+request side of commit 7de2a50, at the fixed seed and at seed offsets 1
+and 2. The test uses no random stimulus, so every seed gave the same
+result, to the cycle. Before the check took the cycle in which each burst takes
+its outstanding entry, it compared the cycle in which the second burst's
+head entered the router with the cycle the group leaves. That head enters 6
+cycles after the entry for a write and 3 for a read, so a group that ended a
+few cycles early or late passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Check on the router entry
+     - Check on the outstanding entry (current)
+   * - A read leaves its group at its last landing
+     - Fails at read step 8
+     - Fails at read step 8, 5 errors
+   * - A write leaves its group when its B is queued, before it enters the
+       crossing
+     - Fails on the bound assertion ``a_wr_group_count`` at the first write
+     - The same
+   * - A read leaves its group in the cycle its RLAST beat enters the
+       crossing
+     - Passes
+     - Fails at read step 12
+   * - Every group leaves one cycle late
+     - Passes
+     - Fails at write step 10, 2 errors
+   * - Every group leaves six cycles late, after the tile's handshake, which
+       follows 3 or 4 cycles after the group leaves in this test
+     - Fails at read step 18, on a burst accepted at the handshake
+     - Fails at write step 10, 12 errors
+
 Performance
 ===========
 
