@@ -187,6 +187,45 @@ Mutant table
 The Mutants guide gives the outcome of each row that is not killed. Rows
 12, 18 and 28 are proved equivalent and row 7 is waived.
 
+Planted group faults
+--------------------
+
+``group_flip_landing`` was run against five faults planted in a copy of the
+request side of commit 7de2a50, deliberate test bugs applied to a copy and
+never to the product, at the fixed seed and at seed offsets 1
+and 2. The test uses no random stimulus, so every seed gave the same
+result, to the cycle. Before the check took the cycle in which each burst takes
+its outstanding entry, it compared the cycle in which the second burst's
+head entered the router with the cycle the group leaves. That head enters 6
+cycles after the entry for a write and 3 for a read, so a group that ended a
+few cycles early or late passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Check on the router entry
+     - Check on the outstanding entry (current)
+   * - A read leaves its group at its last landing
+     - Fails at read step 8
+     - Fails at read step 8, 5 errors
+   * - A write leaves its group when its B is queued, before it enters the
+       crossing
+     - Fails on the bound assertion ``a_wr_group_count`` at the first write
+     - The same
+   * - A read leaves its group in the cycle its RLAST beat enters the
+       crossing
+     - Passes
+     - Fails at read step 12
+   * - Every group leaves one cycle late
+     - Passes
+     - Fails at write step 10, 2 errors
+   * - Every group leaves six cycles late, after the tile's handshake, which
+       follows 3 or 4 cycles after the group leaves in this test
+     - Fails at read step 18, on a burst accepted at the handshake
+     - Fails at write step 10, 12 errors
+
 Performance
 ===========
 
