@@ -860,8 +860,9 @@ smallest sizes where requests collide.
 Group lifetime
 --------------
 
-A transaction joins its group when its first packet issues, and it leaves
-the group when its last response enters the clock crossing toward the tile.
+A transaction joins its group when it takes its outstanding entry, one
+cycle or more before its first packet issues, and it leaves the group when
+its last response enters the clock crossing toward the tile.
 A write leaves in the mesh cycle its B enters the crossing FIFO, and a read
 in the mesh cycle after its RLAST beat enters it. The handshake on ``s_axi``
 follows after the latency of the crossing, or later while the tile holds
@@ -870,15 +871,15 @@ flight while it holds any transaction. Note that the landing of a response
 in the requester does not end it.
 
 * When the last transaction of a group leaves in the cycle a new transaction
-  of the same group issues, the group stays in flight and keeps its PATH and
-  LANE.
+  of the same group takes its entry, the group stays in flight and keeps its
+  PATH and LANE.
 * The same-ID stall compares the decoded destination of a request with the
   destination of the group in flight for the same AXI ID and direction.
 * A group that empties can start again, or its AXI ID can start a group
   toward another destination, from the next cycle. A request held by the
-  same-ID stall therefore issues one cycle after the previous group leaves
-  at the earliest, which can be before the tile takes that group's last
-  RLAST beat or B.
+  same-ID stall therefore takes its entry one cycle after the previous group
+  leaves at the earliest, which can be before the tile takes that group's
+  last RLAST beat or B.
 
 Path and lane
 -------------

@@ -190,10 +190,9 @@ The Mutants guide gives the outcome of each row that is not killed. Rows
 Planted group faults
 --------------------
 
-``group_flip_landing`` was run against five faults planted in a copy of the
-request side of commit 7de2a50, deliberate test bugs applied to a copy and
-never to the product, at the fixed seed and at seed offsets 1
-and 2. The test uses no random stimulus, so every seed gave the same
+``group_flip_landing`` was run against five deliberate test bugs, each
+applied to a copy of the request side of commit 7de2a50 and never to the
+product, at the fixed seed and at seed offsets 1 and 2. The test uses no random stimulus, so every seed gave the same
 result, to the cycle. Before the check took the cycle in which each burst takes
 its outstanding entry, it compared the cycle in which the second burst's
 head entered the router with the cycle the group leaves. That head enters 6
