@@ -252,13 +252,18 @@ other work on a 24 GB machine.
 
 Placement of ``mar_ni_req`` then left its worst paths between the send
 decision and the registers of the read piece at the head (-160 ps from the
-link credits with ideal clocks). The first piece of a read was cut from the
-staged AR in the cycle of its admission, and the admission that selects it
-waits for the send decision. The AR stage now cuts the first piece when it
-accepts the AR and stages it beside the request, and the two head flits are
-numbered and routed apart, so the send decision only selects values formed
-from registers. The request side's outputs are unchanged cycle for cycle in
-the loopback testbench.
+link credits with ideal clocks, -129 ps after clock tree synthesis). The
+first piece of a read was cut from the staged AR in the cycle of its
+admission, and the admission that selects it waits for the send decision.
+The AR stage now cuts the first piece when it accepts the AR and stages it
+beside the request, and the read and write heads are numbered and routed
+apart. The read head's values are then formed from registers, while the
+write head's record still follows the write lane choice, which sees the
+credits. Every output of ``mar_ni_req`` was compared cycle by cycle between
+the two versions in the loopback testbench at four seeds (about 25,000
+cycles each, through a temporary bind that is not kept), and the traces
+were identical. The split now starts at the AR inputs of the unit, which
+get a quarter of the cycle outside it when the unit is laid out alone.
 
 Gate-level checks
 =================

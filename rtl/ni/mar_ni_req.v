@@ -378,7 +378,8 @@ module mar_ni_req #(
   assign rd_send = rd_go && (!wr_go || last_write_reg);
   assign wr_send = wr_go && !rd_send;
 
-  // Number and route both heads from registers, so the send decision only selects one
+  // Number and route both heads apart, so the send decision only selects one.
+  // The write head's record still follows the write lane choice, which sees the credits.
   assign rd_pkt_num = pkt_num_reg[rd_node];
   assign wr_pkt_num = pkt_num_reg[pkt_node];
 

@@ -121,7 +121,7 @@ module mar_ni_req_accept #(
       .decode_error(decode_error)
   );
 
-  // Take the wrap mask ahead of the stage, off the split at admission
+  // Take the wrap mask ahead of the stage
   assign wrap_mask = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, s_axi_axlen} + 1'b1) << s_axi_axsize) - 1'b1;
 
   // Stage two requests so that one can be accepted while the other is admitted.
