@@ -678,3 +678,33 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        transactions and 25 IDs per direction can be injected and
        unanswered.
      - Top-level ``requester_limits``
+   * - R11-1
+     - The specification said a transaction joins its group when its first
+       packet issues, while the RTL decides the group when the transaction
+       takes its outstanding entry, one cycle or more earlier. Against five
+       deliberate test bugs applied to copies, ``group_flip_landing`` then
+       missed a read group that ends in the cycle its RLAST beat enters the
+       crossing and groups that end one cycle late, because it timed the
+       second burst by its head at the router, 3 to 6 cycles after the
+       entry.
+     - Documentation
+     - The specification now states the entry as the start. The test times
+       each burst by its entry, through the crossing probe, and fails on all
+       five bugs (verification guide, section Planted group faults).
+     - Top-level ``group_flip_landing``
+   * - R11-2
+     - The first read piece is now cut when the AR is accepted. The admission
+       net, which follows the send decision and so the link credits, also
+       enables the 124 new piece flops of the head and spare slots, and the
+       write head's record still follows the write lane choice built from
+       the credits, so the send decision is not yet a bare select for the
+       write head. The new assertion ``a_ar_first_piece`` compares the
+       staged piece with the same split module, so a fault in the split
+       itself is not seen by it, and PKT_NUM is checked only for steps of 1
+       to 64 in the loopback testbench.
+     - Low
+     - None yet. The layout of ``mar_ni_req`` meets timing with this RTL
+       (results table). Loading the spare slot without the pop term, forming
+       the write head per lane, and an exact PKT_NUM reference are listed as
+       later work.
+     - Review only
