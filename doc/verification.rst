@@ -112,6 +112,12 @@ the same machine with nothing else running, ``.ci/run`` passed on commit
 e0ab37f, which differs from commit 2429dbd only in documents and a
 testbench report, in 1,020 s. Its stage times were not reported.
 
+Commit 4c36e39 ran with ``taskset -c 2-7 .ci/run``, on six cores, from a
+fresh clone with an empty HOME and compiler cache, beside a layout's
+detailed routing. It passed in 14.7 minutes wall and 67 CPU-minutes, at a
+2.5 GB peak: lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s
+and formal 613 s beside them.
+
 On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
 build. Commit c510186 came before the end of isolation under load was
 fixed, and the three ``tile_reset_lengths`` tests failed in it as known
