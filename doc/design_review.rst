@@ -703,8 +703,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        itself is not seen by it, and PKT_NUM is checked only for steps of 1
        to 64 in the loopback testbench.
      - Low
-     - None yet. The layout of ``mar_ni_req`` meets timing with this RTL
-       (results table). Loading the spare slot without the pop term, forming
+     - None yet. The layout of ``mar_ni_req`` with this RTL reached +75 ps
+       after global routing (results table). Loading the spare slot without the pop term, forming
        the write head per lane, and an exact PKT_NUM reference are listed as
        later work.
      - Review only

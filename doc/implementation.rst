@@ -235,20 +235,41 @@ at the fast corner.
        routing on 2 threads, which took 89 minutes at a peak of 18.6 GB.
        The reorder buffer's RTL has since changed only by the shared grant
        index of its round-robin arbiter, which eqy proves equivalent.
+   * - ``mar_ni_tgt``
+     - First attempt, 5 um macro halo, 30% core utilization and 0.55
+       placement density (commit 7de2a50)
+     - Met every check: 53,820 cells and 18 macros, every net routed, 0 DRC
+       violations, +285 ps setup (slow corner), +18 ps hold (fast corner).
+       Setup slack was +305 ps after clock tree synthesis and +233 ps after
+       global routing, which left no overflow. Detailed routing left 10,725
+       violations after its first pass, then 1,227, 553, 14, 4 and 4, and
+       none after the seventh. It took 105 minutes on 2 threads at a peak of
+       23.2 GB, beside tests and builds under 4 GB. The flow was stopped once
+       in global routing and resumed from clock tree synthesis.
+   * - ``mar_ni_req``
+     - Second attempt, staged read piece, 5 um macro halo, 28% core
+       utilization and 0.50 placement density (commit 4c36e39)
+     - Not finished. 46,641 cells after synthesis. Setup slack was +151 ps
+       after placement, +148 ps after clock tree synthesis and +75 ps after
+       global routing, which left no overflow. Detailed routing left 12,775
+       violations after its first pass (26 minutes) and 1,715 after its
+       second, at a peak of 20.6 GB, and was stopped in its third pass 68
+       minutes in, to end the run on time.
    * - ``mar_ni_req``
      - First attempt
      - 61,286 cells after synthesis. Worst setup slack was -313 ps and total
        -5,557 ps after clock tree synthesis, and global routing stopped with
        55 overflows left (GRT-0116) after 46 minutes.
 
-The request side's late paths were in the burst split (depth 44 to 49, from
-the AR stage's head pointer through the wrap mask and the first piece). They
-now take the next piece address from the burst type and the wrap mask from
-acceptance. The unit was not laid out again after that change and the move
-of its write strobes into register files (see `Cells per unit`_), and the
-target (43,109 cells, 18 macros) was not attempted. The detailed routing of
-a unit of this size needs about 18 GB, so only one such layout fits beside
-other work on a 24 GB machine.
+The request side's late paths were first in the burst split (depth 44 to
+49, from the AR stage's head pointer through the wrap mask and the first
+piece). They now take the next piece address from the burst type and the
+wrap mask from acceptance, and its write strobes moved into register files
+(see `Cells per unit`_). A layout of that RTL, at 28% core utilization and
+0.50 placement density with a 5 um macro halo, gave -160 ps after placement
+and -129 ps after clock tree synthesis, and was stopped in global routing.
+The detailed routing of a unit of this size needs 18 to 23 GB, so only one
+such layout fits on a 24 GB machine, with nothing else of size beside it.
 
 Placement of ``mar_ni_req`` then left its worst paths between the send
 decision and the registers of the read piece at the head (-160 ps from the
@@ -347,19 +368,22 @@ outputs of every link, the local link included, are 0 or 1, and it reads the
 Results
 -------
 
-On commit 7024f11 (RTL as commit 6171b96) the gate-level checks used the
-router netlist of ``make synth`` (45,718 cells, 35 register files of 32x46)
-and the 2x2 interface netlist (171,967 cells, with 16 register files of
-32x46, three of 128x64, eight fakeram macros of 64x256 and two of 256x32).
-The Icarus test saw 25 control outputs known on all 393 clock edges of 200
-idle mesh cycles and two register reads after a 16-cycle power-on reset, and
-read ``ID`` and ``NODE`` correctly.
+On commit 4c36e39 the gate-level checks used the router netlist of ``make
+synth`` on commit ba13a03, whose RTL differs only in comments (45,718
+cells, 35 register files of 32x46), and the 2x2 interface netlist (with 16
+register files of 32x46, three of 128x64, eight fakeram macros of 64x256
+and two of 256x32). ``burst_kinds`` on the 2x2 mesh passed: no read data
+error, and no AXI protocol, route or link checker fired over 13,898
+handshakes and 2,304 heads, and the memory image (10,894 bytes) matched the
+model. The Icarus test saw 25 control outputs known on all 393 clock edges
+of 200 idle mesh cycles and two register reads after a 16-cycle power-on
+reset, and read ``ID`` and ``NODE`` correctly. The interface's gate library
+took 197 s at a peak of 3.4 GB, beside a layout's detailed routing, and the
+run took 5 minutes with the flat netlists of an earlier, stopped run.
 
-``burst_kinds`` was not run on this commit, because the interface's gate
-library was not built. The first attempt was refused by the ``GATE_MIN_GB``
-guard (12 GB) with 11 GB free. A second attempt with the guard at 5 GB found
-less than 5 GB free for over an hour while two layouts were routed on the
-same machine, and was stopped before it began.
+On commit 7024f11 (RTL as commit 6171b96) the Icarus test passed in the
+same way on a 2x2 interface netlist of 171,967 cells, and ``burst_kinds``
+was not run, because memory was held by two layouts.
 
 On commit 86586dc, before the interface's tables moved into register files,
 ``burst_kinds`` on the 2x2 mesh (router 246,686 cells and interface
