@@ -5,8 +5,7 @@
 module mar_ni_req_accept #(
     parameter MESH_X  = 6,
     parameter MESH_Y  = 6,
-    parameter SHIFT_W = 6,
-    parameter FIRST_PIECE = 0
+    parameter SHIFT_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -62,8 +61,13 @@ module mar_ni_req_accept #(
 
   localparam WINDOW_W = $clog2(`MAR_PKT_BYTES);
 
-  // Staged request fields, low to high
-  localparam S_WRAP = 0;
+  // Staged request fields and first piece, low to high
+  localparam S_AFTER_LEFT = 0;
+  localparam S_AFTER_ADDR = S_AFTER_LEFT + `MAR_LEN_W + 1;
+  localparam S_LAST = S_AFTER_ADDR + `MAR_ADDR_W;
+  localparam S_FLITS = S_LAST + 1;
+  localparam S_PIECE_LEN = S_FLITS + `MAR_FLITS_W;
+  localparam S_WRAP = S_PIECE_LEN + `MAR_LEN_W;
   localparam S_DECERR = S_WRAP + WINDOW_W;
   localparam S_NODE = S_DECERR + 1;
   localparam S_DST_Y = S_NODE + `MAR_NODE_W;
@@ -91,6 +95,12 @@ module mar_ni_req_accept #(
   wire [`MAR_NODE_W-1:0] decode_node;
   wire decode_error;
   wire [WINDOW_W-1:0] wrap_mask;
+  wire [`MAR_LEN_W:0] left;
+  wire [`MAR_LEN_W:0] beats;
+  wire [`MAR_LEN_W-1:0] piece_len;
+  wire [`MAR_FLITS_W-1:0] piece_flits;
+  wire [`MAR_ADDR_W-1:0] next_addr;
+  wire piece_last;
   wire [STAGE_W-1:0] stage_in;
   wire stage_push;
   wire stage_pop;
@@ -124,6 +134,26 @@ module mar_ni_req_accept #(
   // Take the wrap mask ahead of the stage
   assign wrap_mask = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, s_axi_axlen} + 1'b1) << s_axi_axsize) - 1'b1;
 
+  // Cut the first piece on acceptance and stage it with the request.
+  // Admission is decided late in the cycle, so it only selects the staged piece and never
+  // waits for the split.
+  assign left = {1'b0, s_axi_axlen} + 1'b1;
+
+  mar_ni_req_split #(
+      .WINDOW_W(WINDOW_W)
+  ) u_split (
+      .addr(s_axi_axaddr),
+      .left(left),
+      .size(s_axi_axsize),
+      .burst(s_axi_axburst),
+      .wrap_mask(wrap_mask),
+      .beats(beats),
+      .len(piece_len),
+      .flits(piece_flits),
+      .next_addr(next_addr),
+      .last(piece_last)
+  );
+
   // Stage two requests so that one can be accepted while the other is admitted.
   // READY comes from the registered spare slot only, to keep it off the admission path.
   assign s_axi_axready = !spare_valid_reg && !cfg_pending && !tile_isolated;
@@ -143,7 +173,12 @@ module mar_ni_req_accept #(
     decode_y,
     decode_node,
     decode_error,
-    wrap_mask
+    wrap_mask,
+    piece_len,
+    piece_flits,
+    piece_last,
+    next_addr,
+    left - beats
   };
   assign stage_push = s_axi_axvalid && s_axi_axready;
   assign stage_pop = head_valid_reg && (m_ready || tile_isolated);
@@ -175,69 +210,6 @@ module mar_ni_req_accept #(
     end
   end
 
-  // Cut the first piece on acceptance and stage it with the request.
-  // Admission is decided late in the cycle, so it only selects the staged piece and never
-  // waits for the split.
-  generate
-    if (FIRST_PIECE != 0) begin : g_piece
-      localparam P_AFTER_LEFT = 0;
-      localparam P_AFTER_ADDR = P_AFTER_LEFT + `MAR_LEN_W + 1;
-      localparam P_LAST = P_AFTER_ADDR + `MAR_ADDR_W;
-      localparam P_FLITS = P_LAST + 1;
-      localparam P_LEN = P_FLITS + `MAR_FLITS_W;
-      localparam PIECE_W = P_LEN + `MAR_LEN_W;
-
-      reg [PIECE_W-1:0] head_piece_reg;
-      reg [PIECE_W-1:0] spare_piece_reg;
-      wire [`MAR_LEN_W:0] left;
-      wire [`MAR_LEN_W:0] beats;
-      wire [`MAR_LEN_W-1:0] len;
-      wire [`MAR_FLITS_W-1:0] flits;
-      wire [`MAR_ADDR_W-1:0] next_addr;
-      wire last;
-      wire [PIECE_W-1:0] piece_in;
-
-      assign left = {1'b0, s_axi_axlen} + 1'b1;
-
-      mar_ni_req_split #(
-          .WINDOW_W(WINDOW_W)
-      ) u_split (
-          .addr(s_axi_axaddr),
-          .left(left),
-          .size(s_axi_axsize),
-          .burst(s_axi_axburst),
-          .wrap_mask(wrap_mask),
-          .beats(beats),
-          .len(len),
-          .flits(flits),
-          .next_addr(next_addr),
-          .last(last)
-      );
-
-      assign piece_in = {len, flits, last, next_addr, left - beats};
-
-      always @(posedge clk) begin
-        if (head_load) begin
-          head_piece_reg <= head_from_spare ? spare_piece_reg : piece_in;
-        end
-        if (spare_load) begin
-          spare_piece_reg <= piece_in;
-        end
-      end
-
-      assign m_piece_len = head_piece_reg[P_LEN+:`MAR_LEN_W];
-      assign m_piece_flits = head_piece_reg[P_FLITS+:`MAR_FLITS_W];
-      assign m_piece_last = head_piece_reg[P_LAST];
-      assign m_after_addr = head_piece_reg[P_AFTER_ADDR+:`MAR_ADDR_W];
-      assign m_after_left = head_piece_reg[P_AFTER_LEFT+:`MAR_LEN_W+1];
-    end else begin : g_no_piece
-      assign m_piece_len = {`MAR_LEN_W{1'b0}};
-      assign m_piece_flits = {`MAR_FLITS_W{1'b0}};
-      assign m_piece_last = 1'b0;
-      assign m_after_addr = {`MAR_ADDR_W{1'b0}};
-      assign m_after_left = {(`MAR_LEN_W + 1) {1'b0}};
-    end
-  endgenerate
 
   // Drop staged requests while the tile is isolated
   assign m_valid = head_valid_reg && !tile_was_isolated;
@@ -256,6 +228,11 @@ module mar_ni_req_accept #(
   assign m_dst_y = head_reg[S_DST_Y+:`MAR_COORD_W];
   assign m_node = head_reg[S_NODE+:`MAR_NODE_W];
   assign m_decerr = head_reg[S_DECERR];
+  assign m_piece_len = head_reg[S_PIECE_LEN+:`MAR_LEN_W];
+  assign m_piece_flits = head_reg[S_FLITS+:`MAR_FLITS_W];
+  assign m_piece_last = head_reg[S_LAST];
+  assign m_after_addr = head_reg[S_AFTER_ADDR+:`MAR_ADDR_W];
+  assign m_after_left = head_reg[S_AFTER_LEFT+:`MAR_LEN_W+1];
   assign busy = head_valid_reg;
 
 endmodule

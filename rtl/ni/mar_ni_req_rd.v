@@ -165,8 +165,7 @@ module mar_ni_req_rd #(
   mar_ni_req_accept #(
       .MESH_X (MESH_X),
       .MESH_Y (MESH_Y),
-      .SHIFT_W(SHIFT_W),
-      .FIRST_PIECE(1)
+      .SHIFT_W(SHIFT_W)
   ) u_ar_accept (
       .clk(clk),
       .rst_n(rst_n),
