@@ -3531,17 +3531,6 @@ class mar_tests;
   bit boundary_watch = 0;
   longint boundary_switches[string];
 
-  // Number the packet of a read beat by the splitting rules
-  function int read_packet_of(mar_axi_txn txn, int beat);
-    bit [39:0] total;
-    if (txn.burst == `MAR_BURST_FIXED) return beat / 8;
-    if (txn.burst == `MAR_BURST_WRAP) begin
-      total = 40'(txn.bytes_per_beat()) * 40'(txn.beats());
-      return txn.addr % total == 0 || txn.beat_address(beat) >= txn.addr ? 0 : 1;
-    end
-    return int'(txn.beat_address(beat) >> 8) - int'(txn.addr >> 8);
-  endfunction
-
   function string boundary_kind(mar_axi_txn txn);
     if (txn.burst == `MAR_BURST_FIXED) return "fixed";
     if (txn.burst == `MAR_BURST_WRAP) return "wrap";
@@ -3571,7 +3560,7 @@ class mar_tests;
       // Check the beat against the packet left open by the previous one
       if (port.rid != previous_id && packet_open)
         mar_log::error($sformatf("tile %0d: beat %0d of ID 0x%0h (%s) arrived inside packet %0d of ID 0x%0h (%s)",
-                                 tile, beat, port.rid, txn.describe(), read_packet_of(previous, boundary_beat[tile * 256 + int'(previous_id)] - 1),
+                                 tile, beat, port.rid, txn.describe(), previous.packet_of(boundary_beat[tile * 256 + int'(previous_id)] - 1),
                                  previous_id, previous.describe()));
       else if (port.rid != previous_id && burst_open)
         boundary_switches[boundary_kind(previous)]++;
@@ -3579,7 +3568,7 @@ class mar_tests;
       // Advance the beat count of the ID
       beat++;
       burst_open = beat < txn.beats();
-      packet_open = burst_open && read_packet_of(txn, beat) == read_packet_of(txn, beat - 1);
+      packet_open = burst_open && txn.packet_of(beat) == txn.packet_of(beat - 1);
       if (burst_open) begin
         boundary_beat[key] = beat;
       end else begin
