@@ -246,26 +246,32 @@ flit_tail     1      Last flit of a packet
 flit_data     288    Flit payload
 credit_valid  1      Reverse wire, one credit returned
 credit_vc     2      VC of the returned credit
-congestion    4      Reverse wire, class-1 report of the receiver (mesh links
+congestion    5      Reverse wire, class-1 report of the receiver (mesh links
                      only)
 ============  =====  ==========================================================
 
 Each receiver of a link, whether a router input or the interface, has four
-VCs of six flits. The sender holds one credit counter per VC. The counter is
-reset to 6, is decremented when a flit is sent on that VC, and is incremented
+VCs of eight flits. The sender holds one credit counter per VC. The counter is
+reset to 8, is decremented when a flit is sent on that VC, and is incremented
 at the end of the cycle in which a credit for that VC arrives. A flit is
 never sent without a credit. On each link and VC, the flits sent minus the
-credits returned must stay between 0 and 6, and each flit that enters a
+credits returned must stay between 0 and 8, and each flit that enters a
 router must leave it once, without loss or duplication.
+
+Six flits per VC cover the five-cycle credit loop with one to spare. The
+buffers hold eight, so that a whole 256-byte read response fits in one VC
+and a blocked response holds a single router. The depth is one parameter
+of the design, shared by the router inputs and the interface's ejection
+buffers.
 
 The injection and ejection links carry no ``congestion`` wire.
 On a mesh link, the receiving router drives ``congestion`` with the class-1
 local measure, floored at 0, of its output straight ahead, in the direction
-the link travels (see `Selection`_), and 12 while it is in reset. The report covers class 1 only,
+the link travels (see `Selection`_), and 16 while it is in reset. The report covers class 1 only,
 because every class-0 packet is strict and no choice reads it. An output at
 the mesh edge has no neighbor, and the router reads the ``congestion`` input
-of that output as 12. The report that a router sends for its own edge output
-is therefore always 12.
+of that output as 16. The report that a router sends for its own edge output
+is therefore always 16.
 
 Link outputs are driven from registers. Flits of different VCs can interleave
 on a link flit by flit, but within one VC the flits of a packet are
@@ -282,65 +288,66 @@ flits take turns as before.
 Packets
 -------
 
-A packet is one head flit followed by 0 to 8 data flits. All its data lies in
-one aligned 256-byte window.
+A packet is at most one head flit and at most eight data flits. All its
+data lies in one aligned 256-byte window. The first flit of a packet has
+``flit_head`` set and carries the router fields in its strobe field, bits
+287:256. The HEADER bit of the router fields says what the data field of
+that flit holds: a header (HEADER 1) or the first data word (HEADER 0).
 
-===============  ======  =============================================
-Packet           Class   Flits
-===============  ======  =============================================
-Read request     0       Head only
-Write request    0       Head and FLITS data flits
-Read response    1       Head and FLITS data flits, or head only on error
-Write response   1       Head only
-===============  ======  =============================================
+=================================  ======  ==========================================
+Packet                             Class   Flits
+=================================  ======  ==========================================
+Read request                       0       Head only
+Write request                      0       Head and FLITS data flits
+Read response, two or more flits   1       FLITS data flits, no head flit
+Read response, one flit            1       Head and one data flit
+Read response, error               1       Head only
+Write response                     1       Head only
+=================================  ======  ==========================================
 
-Head flit
----------
+A read response with two or more data flits is sent without a head flit,
+so a 256-byte read takes 8 flits on every link instead of 9. Its first data
+flit carries the router fields with HEADER 0 in its strobe field, and its
+second data flit carries the reorder fields in its strobe field. The strobe
+field of its later data flits is zero. A read response whose response code
+is not OKAY or EXOKAY carries no data and keeps its head flit, and so does
+a read response of one data flit.
 
-The head fields are placed as follows. Bits 287:149 of a head are zero.
+Router fields
+-------------
+
+Routers and the route checker read only these fields, and they are placed
+alike in every packet type.
 
 =========  =======  ===================================================
 Field      Bits     Meaning
 =========  =======  ===================================================
-SET        4:0      Admissible set of the router the head enters
-DST_X      7:5      Destination column
-DST_Y      10:8     Destination row
-SRC_X      13:11    Source column
-SRC_Y      16:14    Source row
-MODE       18:17    Routing mode of the requester (0 XY, 1 odd-even, 2 dual-path)
-STRICT     19       1 for a strict packet, 0 for a loose packet
-PATH       20       0 prefers the Y axis, 1 prefers the X axis
-LANE       21       Lane of the ordering group
-PRIO       22       QoS priority, 1 is high
-TYPE       25:23    0 read request, 1 write request, 4 read response, 5 write response
-AXI_ID     33:26    AXI ID at the requester
-RID        37:34    Remapped ID at the requester
-TAG        49:38    Tag chosen by the requester, opaque to the other units
-PKT_NUM    57:50    Packet number of the request
-FLITS      61:58    Data flits of the packet, or of the response for a read request
-RESP       63:62    AXI response of the packet
-ADDR       103:64   Address of the first beat in the packet
-LEN        111:104  Beats in the packet minus one
-SIZE       114:112  AXI size
-BURST      116:115  FIXED or INCR
-LOCK       117      AXI lock
-CACHE      121:118  AXI cache
-PROT       124:122  AXI prot
-QOS        128:125  AXI QoS
-REGION     132:129  AXI region
-TIME       148:133  Mesh time at injection, written by the source router
+SET        260:256  Admissible set of the router the head enters
+DST_X      263:261  Destination column
+DST_Y      266:264  Destination row
+SRC_X      269:267  Source column
+MODE       271:270  Routing mode of the requester (0 XY, 1 odd-even, 2 dual-path)
+STRICT     272      1 for a strict packet, 0 for a loose packet
+PATH       273      0 prefers the Y axis, 1 prefers the X axis
+PRIO       274      QoS priority, 1 is high
+HEADER     275      1 when the data field of this flit holds a header
+TIME       287:276  Mesh time at injection, written by the source router
 =========  =======  ===================================================
 
-ADDR to REGION carry the request's piece of the AXI burst. A response
-carries no meaning in them, and a checker must ignore them there.
+The lane of a packet is not a router field. A strict packet keeps the lane
+of the VC it was injected on at every hop, so a router takes the lane from
+the link's ``flit_vc``, and a loose packet can take either lane. The lane of
+a request is also given in its header, so that the target can echo it.
 
-Every router keeps a 16-bit count of mesh cycles, cleared by the mesh reset,
+Every router keeps a 12-bit count of mesh cycles, cleared by the mesh reset,
 so all routers hold the same time. The interface sends TIME as zero, and the
 router of the source node writes its own time into TIME when the head enters
 from the injection link. A packet's age in a router is that router's time
-minus TIME, modulo 65,536. TIME on the ejection link is therefore the
-injection time, and a checker that compares heads across hops must ignore
-TIME on the injection link.
+minus TIME, modulo 4,096. An age is therefore exact only while the packet
+has been in the network for fewer than 4,096 cycles, and the testbench
+checks at every ejection that no packet has been in the network that long.
+TIME on the ejection link is the injection time, and a checker that compares
+heads across hops must ignore TIME on the injection link.
 
 The sender of a head writes SET for the router the head enters. The interface
 computes it for the router of its node, with that node as the current node.
@@ -348,19 +355,54 @@ Each router computes it for the next router, with the neighbor behind the
 chosen output as the current node. SET carries no meaning on the ejection
 link.
 
+Header
+------
+
+A head flit with HEADER set carries the header in its data field. The
+reorder fields sit at its bottom, in bits 31:0, and the same 32 bits travel
+in the strobe field of the second flit of a read response without a head
+flit. Bits 255:113 of a header are zero.
+
+=========  =======  ===================================================
+Field      Bits     Meaning
+=========  =======  ===================================================
+FLITS      3:0      Data flits of the packet, or of the response for a read request
+RESP       5:4      AXI response of the packet
+TAG        17:6     Tag chosen by the requester, opaque to the other units
+RID        22:18    Remapped ID at the requester
+TYPE       25:23    0 read request, 1 write request, 4 read response, 5 write response
+PKT_NUM    31:26    Packet number of the request
+SRC_Y      34:32    Source row
+LANE       35       Lane of the ordering group
+AXI_ID     43:36    AXI ID at the requester
+ADDR       83:44    Address of the first beat in the packet
+LEN        91:84    Beats in the packet minus one
+SIZE       94:92    AXI size
+BURST      96:95    FIXED or INCR
+LOCK       97       AXI lock
+CACHE      101:98   AXI cache
+PROT       104:102  AXI prot
+QOS        108:105  AXI QoS
+REGION     112:109  AXI region
+=========  =======  ===================================================
+
+ADDR to REGION carry the request's piece of the AXI burst. A response
+carries no meaning in them, and a checker must ignore them there.
+
 A response copies AXI_ID, RID, TAG, PKT_NUM, MODE, LANE and PRIO from its
-request, and a read response also copies FLITS. Its DST is the request's SRC
-and its SRC is the target node. RESP is 0 in a request, except in a
-decode-error request (see `Errors`_). In a response, RESP is the AXI response
-of the packet. For a read the most severe response of its beats is used,
-which is the largest encoding (DECERR above SLVERR above OKAY).
+request, and a read response also copies FLITS. Its DST is the request's
+source and its source is the target node. RESP is 0 in a request, except in
+a decode-error request (see `Errors`_). In a response, RESP is the AXI
+response of the packet. For a read the most severe response of its beats is
+used, which is the largest encoding (DECERR above SLVERR above OKAY). A read
+response without a head flit carries FLITS, RESP, TAG, RID, TYPE and PKT_NUM
+only, in its second flit.
 
 PKT_NUM is the requester's count of request packets toward the
-destination node, modulo 256, taken when the request side issues the head.
+destination node, modulo 64, taken when the request side issues the head.
 Reads and writes share one count per destination. The two request lanes
 interleave on the injection link, so the numbers toward one destination
-rise within each lane but can appear out of order between the lanes. A
-number is never used twice among the last 64 packets toward a destination.
+rise within each lane but can appear out of order between the lanes.
 
 Data flits
 ----------
@@ -376,8 +418,9 @@ All units count data flits by one rule.
   touches, in ascending address order. Each beat is merged into its word's
   flit by address, with its strobes.
 
-A read response follows the same rule for the read's beats. Its strobes
-are set for the bytes that the beats of the packet cover.
+A read response follows the same rule for the read's beats. Its data flits
+carry no byte strobes, and their strobe field holds the router fields or
+the reorder fields as given under `Packets`_.
 
 Splitting a burst
 -----------------
@@ -514,14 +557,14 @@ When it has two, one is on the Y axis (north or south) and one on the X axis
 The rule applies at each router, including the source router.
 
 The free credits of output o in class c are the credits held for the two
-class-c VCs at o, from 0 to 12. A link that is busy every cycle and drains
-freely keeps about seven of them, so a threshold of 8 catches it. The
+class-c VCs at o, from 0 to 16. A link that is busy every cycle and drains
+freely keeps about eleven of them, so a threshold of 12 catches it. The
 congestion measure of o is signed and counts further ahead.
 
 * The local measure of o is the free credits of o less the class-c flits in
   this router's input buffers whose packet is already allocated to o. It is
-  not floored, so it runs from -12 to 12, and an output with more flits
-  waiting than free credits reads below 0.
+  not floored, so an output with more flits waiting than free credits reads
+  below 0.
 * The report of o is the ``congestion`` wire that returns on the link
   leaving through o, driven by the neighbor at the far end of o. That
   neighbor sends the class-1 local measure, by its own count and floored at
@@ -637,7 +680,7 @@ Switch arbitration
 Arbitration follows the age of each packet, so that the flows sharing a
 saturated link get about equal shares however far from the link they merge.
 The age of a packet in a router is the router's time minus the TIME field of
-its head, modulo 65,536 (see `Head flit`_). Every flit of a packet has the
+its head, modulo 4,096 (see `Router fields`_). Every flit of a packet has the
 age of its head.
 
 When several flits compete for one output, the router ranks their requests
@@ -787,7 +830,7 @@ Resource per tile                          Limit
 =========================================  =========================
 Outstanding read transactions              32
 Outstanding write transactions             32
-AXI IDs in flight per direction            16
+AXI IDs in flight per direction            32
 Read reorder buffer                        4 KB (128 flits)
 Read packets in the reorder buffer         128
 Write data buffered ahead of injection     1 KB (32 flits) per lane
@@ -812,7 +855,7 @@ than the tables allow.
 =============================================  =====  ======
 Injected and unanswered, READY held low        Reads  Writes
 =============================================  =====  ======
-Single-beat transactions on up to 16 AXI IDs   41     41
+Single-beat transactions on up to 32 AXI IDs   41     41
 Single-beat transactions, one per AXI ID       25     25
 =============================================  =====  ======
 
@@ -887,11 +930,10 @@ Path and lane
 The requester chooses PATH and LANE when a group starts, and it keeps them
 for all packets of the group while the group is in flight.
 
-* In dual-path mode PATH is bit 0 of the requester's count of request
-  packets toward the destination (the count that PKT_NUM is taken from)
-  when the group is admitted. A group admitted before an earlier packet
-  toward the same destination has issued therefore takes the same PATH as
-  the group before it.
+* In dual-path mode PATH is bit 0 of the requester's count of groups
+  started toward the destination, which advances by one at each group
+  start. Reads and writes share one count per destination, so two groups
+  started back to back toward one destination take different PATHs.
 * In odd-even and XY mode PATH is 0.
 * In every mode the group takes the request lane with the shorter queue.
   The queue of a lane counts the write data flits buffered for it and the
@@ -1172,7 +1214,7 @@ Offset  Name              Access  Reset                  Takes effect
 0x004   NODE              RO      Node coordinates
 0x008   CTRL              RW      0x0000_0032            Pending
 0x00C   STATUS            RO      Live
-0x010   THRESH            RW      0x0000_0006            Next cycle
+0x010   THRESH            RW      0x0000_000C            Next cycle
 0x020   TILE_BASE_LO      RW      0x0000_0000            Pending
 0x024   TILE_BASE_HI      RW      0x0000_0000            Pending
 0x028   TILE_SHIFT        RW      0x0000_001C            Pending
@@ -1218,7 +1260,7 @@ STATUS            2        ISOLATED         \-           The tile is isolated (s
                                                          alone`_). A mesh reset loads the tile's own
                                                          state, so the field reads 0 after a mesh
                                                          reset alone.
-THRESH            3:0      THRESH           6            Congestion threshold. A write above 12 stores 12.
+THRESH            4:0      THRESH           12           Congestion threshold. A write above 16 stores 16.
 TILE_BASE_LO      31:0     BASE             0            Tile window base, address bits 31:0
 TILE_BASE_HI      7:0      BASE             0            Tile window base, address bits 39:32
 TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. Any other

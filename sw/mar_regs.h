@@ -71,9 +71,9 @@
 
 /* THRESH */
 #define MAR_THRESH_SHIFT                     0u
-#define MAR_THRESH_MASK                      0x0000000Fu
-#define MAR_THRESH_MAX                       12u
-#define MAR_THRESH_RESET                     0x00000006u
+#define MAR_THRESH_MASK                      0x0000001Fu
+#define MAR_THRESH_MAX                       16u
+#define MAR_THRESH_RESET                     0x0000000Cu
 
 /* Tile window */
 #define MAR_TILE_BASE_LO_MASK                0xFFFFFFFFu

@@ -40,13 +40,16 @@
 `define MAR_LANES 2
 `define MAR_CLASS_REQ 1'b0
 `define MAR_CLASS_RSP 1'b1
-`define MAR_VC_DEPTH 6
-`define MAR_CREDIT_W 3
-`define MAR_CLASS_CREDIT_W 4
+
+// Depth of every VC buffer behind a link, router input or interface ejection
+`define MAR_VC_DEPTH 8
+`define MAR_SLOT_W 3
+`define MAR_CREDIT_W 4
+`define MAR_CLASS_CREDIT_W 5
 
 // Congestion report on the reverse wires, class 1 only
-`define MAR_CONG_W 4
-`define MAR_MEASURE_FULL 4'd12
+`define MAR_CONG_W 5
+`define MAR_MEASURE_FULL 5'd16
 
 // Flit
 `define MAR_FLIT_W 288
@@ -59,44 +62,49 @@
 `define MAR_PKT_FLITS 8
 `define MAR_FLITS_W 4
 
-// Head fields
-`define MAR_H_SET 4:0
-`define MAR_H_DST_X 7:5
-`define MAR_H_DST_Y 10:8
-`define MAR_H_SRC_X 13:11
-`define MAR_H_SRC_Y 16:14
-`define MAR_H_MODE 18:17
-`define MAR_H_STRICT 19
-`define MAR_H_PATH 20
-`define MAR_H_LANE 21
-`define MAR_H_PRIO 22
-`define MAR_H_TYPE 25:23
-`define MAR_H_AXI_ID 33:26
-`define MAR_H_RID 37:34
-`define MAR_H_TAG 49:38
-`define MAR_H_PKT_NUM 57:50
-`define MAR_H_FLITS 61:58
-`define MAR_H_RESP 63:62
-`define MAR_H_ADDR 103:64
-`define MAR_H_LEN 111:104
-`define MAR_H_SIZE 114:112
-`define MAR_H_BURST 116:115
-`define MAR_H_LOCK 117
-`define MAR_H_CACHE 121:118
-`define MAR_H_PROT 124:122
-`define MAR_H_QOS 128:125
-`define MAR_H_REGION 132:129
-`define MAR_H_USED_W 133
+// Router fields, in the strobe field of every head flit
+`define MAR_RT_SET 260:256
+`define MAR_RT_DST_X 263:261
+`define MAR_RT_DST_Y 266:264
+`define MAR_RT_SRC_X 269:267
+`define MAR_RT_MODE 271:270
+`define MAR_RT_STRICT 272
+`define MAR_RT_PATH 273
+`define MAR_RT_PRIO 274
+`define MAR_RT_HEADER 275
+`define MAR_RT_TIME 287:276
 
-// Injection time, written by the source router above the interface's fields
-`define MAR_H_TIME 148:133
+// Reorder fields, at the bottom of every header and in the strobe field of the
+// second flit of a read response that has no head flit
+`define MAR_H_FLITS 3:0
+`define MAR_H_RESP 5:4
+`define MAR_H_TAG 17:6
+`define MAR_H_RID 22:18
+`define MAR_H_TYPE 25:23
+`define MAR_H_PKT_NUM 31:26
+`define MAR_H_ORDER_W 32
+
+// Rest of a header, in the data field of a head flit with RT_HEADER set
+`define MAR_H_SRC_Y 34:32
+`define MAR_H_LANE 35
+`define MAR_H_AXI_ID 43:36
+`define MAR_H_ADDR 83:44
+`define MAR_H_LEN 91:84
+`define MAR_H_SIZE 94:92
+`define MAR_H_BURST 96:95
+`define MAR_H_LOCK 97
+`define MAR_H_CACHE 101:98
+`define MAR_H_PROT 104:102
+`define MAR_H_QOS 108:105
+`define MAR_H_REGION 112:109
+`define MAR_H_USED_W 113
 
 // Head field widths
 `define MAR_TYPE_W 3
-`define MAR_RID_W 4
+`define MAR_RID_W 5
 `define MAR_TAG_W 12
-`define MAR_PKT_NUM_W 8
-`define MAR_TIME_W 16
+`define MAR_PKT_NUM_W 6
+`define MAR_TIME_W 12
 
 // Packet types
 `define MAR_PKT_RD_REQ 3'd0
@@ -110,9 +118,10 @@
 `define MAR_MODE_OE 2'd1
 `define MAR_MODE_DP 2'd2
 
-// Congestion threshold
-`define MAR_THRESH_W 4
-`define MAR_THRESH_MAX 4'd12
+// Congestion threshold, up to the free credits of a class
+`define MAR_THRESH_W 5
+`define MAR_THRESH_MAX 5'd16
+`define MAR_THRESH_RESET 5'd12
 
 // AXI4
 `define MAR_ADDR_W 40
@@ -139,7 +148,7 @@
 `define MAR_RESP_DECERR 2'b11
 
 // Interface sizes
-`define MAR_REMAP_ENTRIES 16
+`define MAR_REMAP_ENTRIES 32
 `define MAR_OUTSTANDING 32
 `define MAR_OST_W 5
 `define MAR_ROB_SLOTS 128

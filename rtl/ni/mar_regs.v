@@ -83,7 +83,7 @@ module mar_regs #(
 
   // Reset values
   localparam RESET_MODE = `MAR_MODE_DP;
-  localparam RESET_THRESH = 4'd6;
+  localparam RESET_THRESH = `MAR_THRESH_RESET;
   localparam RESET_TILE_SHIFT = 6'd28;
   localparam RESET_ILV_BASE_HI = 8'h80;
   localparam RESET_ILV_SHIFT = 6'd32;
