@@ -117,11 +117,18 @@ module mar_ni_req #(
   reg write_turn_reg;
   reg [`MAR_LANES-1:0] lane_heavy_reg;
   reg [`MAR_PKT_NUM_W-1:0] pkt_num_reg[0:NODES-1];
+  reg [NODES-1:0] group_parity_reg;
 
   // Isolation a cycle late, for admission and retirement
   reg isolated_reg;
 
-  wire [NODES-1:0] pkt_parity;
+  wire rd_group_path;
+  wire [`MAR_NODE_W-1:0] rd_group_node;
+  wire rd_group_start;
+  wire wr_group_path;
+  wire [`MAR_NODE_W-1:0] wr_group_node;
+  wire wr_group_start;
+  wire group_pair;
   wire rd_ready;
   wire [`MAR_FLIT_W-1:0] rd_head;
   wire rd_head_lane;
@@ -177,6 +184,7 @@ module mar_ni_req #(
   wire [`MAR_AXI_ID_W-1:0] wr_err_id;
   wire [`MAR_NODE_W-1:0] wr_err_node;
   integer n;
+  integer parity_node;
 
   // Register isolation once for both request paths
   // Admitting a request in the first isolated cycle is the same as admitting it a cycle
@@ -226,7 +234,9 @@ module mar_ni_req #(
       .s_axi_arregion(s_axi_arregion),
       .s_axi_arvalid(s_axi_arvalid),
       .s_axi_arready(s_axi_arready),
-      .pkt_parity(pkt_parity),
+      .group_path(rd_group_path),
+      .group_node(rd_group_node),
+      .group_start(rd_group_start),
       .qos_ar_qos(qos_ar_qos),
       .qos_ar_prio(qos_ar_prio),
       .qos_rd_allow(qos_rd_allow),
@@ -306,7 +316,9 @@ module mar_ni_req #(
       .s_axi_wlast(s_axi_wlast),
       .s_axi_wvalid(s_axi_wvalid),
       .s_axi_wready(s_axi_wready),
-      .pkt_parity(pkt_parity),
+      .group_path(wr_group_path),
+      .group_node(wr_group_node),
+      .group_start(wr_group_start),
       .qos_aw_qos(qos_aw_qos),
       .qos_aw_prio(qos_aw_prio),
       .qos_wr_allow(qos_wr_allow),
@@ -490,12 +502,24 @@ module mar_ni_req #(
     end
   end
 
-  genvar node;
-  generate
-    for (node = 0; node < NODES; node = node + 1) begin : g_parity
-      assign pkt_parity[node] = pkt_num_reg[node][0];
+  // Give a new group the parity of the groups started toward its destination.
+  // A read group and a write group that start toward one destination in the same cycle take
+  // the two parities, the read first, and the count advances by two.
+  assign group_pair = rd_group_start && (rd_group_node == wr_group_node);
+  assign rd_group_path = (cfg_mode == `MAR_MODE_DP) && group_parity_reg[rd_group_node];
+  assign wr_group_path = (cfg_mode == `MAR_MODE_DP) && (group_parity_reg[wr_group_node] ^ group_pair);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_parity_reg <= {NODES{1'b0}};
+    end else begin
+      for (parity_node = 0; parity_node < NODES; parity_node = parity_node + 1) begin
+        group_parity_reg[parity_node] <= group_parity_reg[parity_node] ^
+            (rd_group_start && (rd_group_node == parity_node[`MAR_NODE_W-1:0])) ^
+            (wr_group_start && (wr_group_node == parity_node[`MAR_NODE_W-1:0]));
+      end
     end
-  endgenerate
+  end
 
   // Charge the regulators
   assign qos_rd_charge_valid = rd_send;

@@ -35,7 +35,9 @@ module mar_ni_req_rd #(
     input wire [`MAR_REGION_W-1:0] s_axi_arregion,
     input wire s_axi_arvalid,
     output wire s_axi_arready,
-    input wire [MESH_X*MESH_Y-1:0] pkt_parity,
+    input wire group_path,
+    output wire [`MAR_NODE_W-1:0] group_node,
+    output wire group_start,
     output wire [`MAR_QOS_W-1:0] qos_ar_qos,
     input wire qos_ar_prio,
     input wire qos_rd_allow,
@@ -156,7 +158,6 @@ module mar_ni_req_rd #(
   wire [`MAR_BURST_W-1:0] rd_piece_burst;
   wire rd_drop;
   wire rd_new_group;
-  wire rd_new_path;
   wire rd_path;
   wire rd_lane;
   wire rd_table_busy;
@@ -219,8 +220,9 @@ module mar_ni_req_rd #(
       .busy(ar_busy)
   );
 
-  // Start a new group on the parity of the packet number toward its destination
-  assign rd_new_path = (cfg_mode == `MAR_MODE_DP) && pkt_parity[ar_node];
+  // Report a new group, which takes the path given for its destination
+  assign group_node = ar_node;
+  assign group_start = rd_admit && rd_new_group;
 
   // Open a group on the lane with the shorter queue
   assign rd_new_lane = lane_heavy[0] ? 1'b1 : (lane_heavy[1] ? 1'b0 : rd_lane_next_reg);
@@ -248,7 +250,7 @@ module mar_ni_req_rd #(
       .admit_addr(ar_addr),
       .admit_node(ar_node),
       .admit_decerr(ar_decerr),
-      .admit_new_path(rd_new_path),
+      .admit_new_path(group_path),
       .admit_new_lane(rd_new_lane),
       .admit_allowed(rd_admit_allowed),
       .admit_new_group(rd_new_group),
@@ -354,26 +356,27 @@ module mar_ni_req_rd #(
   assign rd_drop = rd_active_reg && tile_isolated;
   assign rd_ready = rd_active_reg && !tile_isolated && qos_rd_allow && rob_handle_ready && (rob_slot_run >= rd_slots_reg);
 
-  // Build the head flit
+  // Build the head flit, router fields in the strobe field and the header in the data field
   always @(*) begin
     rd_head = {`MAR_FLIT_W{1'b0}};
-    rd_head[`MAR_H_SET] = head_set;
-    rd_head[`MAR_H_DST_X] = rd_dst_x_reg;
-    rd_head[`MAR_H_DST_Y] = rd_dst_y_reg;
-    rd_head[`MAR_H_SRC_X] = node_x;
-    rd_head[`MAR_H_SRC_Y] = node_y;
-    rd_head[`MAR_H_MODE] = cfg_mode;
-    rd_head[`MAR_H_STRICT] = 1'b1;
-    rd_head[`MAR_H_PATH] = rd_path_reg;
-    rd_head[`MAR_H_LANE] = rd_lane_reg;
-    rd_head[`MAR_H_PRIO] = qos_ar_prio;
-    rd_head[`MAR_H_TYPE] = `MAR_PKT_RD_REQ;
-    rd_head[`MAR_H_AXI_ID] = rd_id_reg;
-    rd_head[`MAR_H_RID] = rd_rid_reg;
-    rd_head[`MAR_H_TAG] = {rob_next_handle, rd_entry_reg};
-    rd_head[`MAR_H_PKT_NUM] = head_pkt_num;
+    rd_head[`MAR_RT_SET] = head_set;
+    rd_head[`MAR_RT_DST_X] = rd_dst_x_reg;
+    rd_head[`MAR_RT_DST_Y] = rd_dst_y_reg;
+    rd_head[`MAR_RT_SRC_X] = node_x;
+    rd_head[`MAR_RT_MODE] = cfg_mode;
+    rd_head[`MAR_RT_STRICT] = 1'b1;
+    rd_head[`MAR_RT_PATH] = rd_path_reg;
+    rd_head[`MAR_RT_PRIO] = qos_ar_prio;
+    rd_head[`MAR_RT_HEADER] = 1'b1;
     rd_head[`MAR_H_FLITS] = rd_flits_reg;
     rd_head[`MAR_H_RESP] = rd_decerr_reg ? `MAR_RESP_DECERR : `MAR_RESP_OKAY;
+    rd_head[`MAR_H_TAG] = {rob_next_handle, rd_entry_reg};
+    rd_head[`MAR_H_RID] = rd_rid_reg;
+    rd_head[`MAR_H_TYPE] = `MAR_PKT_RD_REQ;
+    rd_head[`MAR_H_PKT_NUM] = head_pkt_num;
+    rd_head[`MAR_H_SRC_Y] = node_y;
+    rd_head[`MAR_H_LANE] = rd_lane_reg;
+    rd_head[`MAR_H_AXI_ID] = rd_id_reg;
     rd_head[`MAR_H_ADDR] = rd_addr_reg;
     rd_head[`MAR_H_LEN] = rd_len_reg;
     rd_head[`MAR_H_SIZE] = rd_size_reg;

@@ -41,7 +41,9 @@ module mar_ni_req_wr #(
     input wire s_axi_wlast,
     input wire s_axi_wvalid,
     output wire s_axi_wready,
-    input wire [MESH_X*MESH_Y-1:0] pkt_parity,
+    input wire group_path,
+    output wire [`MAR_NODE_W-1:0] group_node,
+    output wire group_start,
     output wire [`MAR_QOS_W-1:0] qos_aw_qos,
     input wire qos_aw_prio,
     input wire qos_wr_allow,
@@ -177,7 +179,6 @@ module mar_ni_req_wr #(
   wire [`MAR_OST_W-1:0] pkt_entry;
   wire pkt_path;
   wire wr_new_group;
-  wire wr_new_path;
   wire wr_path;
   wire wr_lane;
   wire wr_table_busy;
@@ -240,8 +241,9 @@ module mar_ni_req_wr #(
       .busy(aw_busy)
   );
 
-  // Start a new group on the parity of the packet number toward its destination
-  assign wr_new_path = (cfg_mode == `MAR_MODE_DP) && pkt_parity[aw_node];
+  // Report a new group, which takes the path given for its destination
+  assign group_node = aw_node;
+  assign group_start = wr_admit && wr_new_group;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -269,7 +271,7 @@ module mar_ni_req_wr #(
       .admit_addr(aw_addr),
       .admit_node(aw_node),
       .admit_decerr(aw_decerr),
-      .admit_new_path(wr_new_path),
+      .admit_new_path(group_path),
       .admit_new_lane(wr_new_lane),
       .admit_allowed(wr_admit_allowed),
       .admit_new_group(wr_new_group),
@@ -427,26 +429,27 @@ module mar_ni_req_wr #(
   assign wr_ready = pkt_valid & ~pkt_dropped & {`MAR_LANES{!tile_isolated && qos_wr_allow}};
   assign pkt_ready = wr_send || wr_drop;
 
-  // Build the head flit
+  // Build the head flit, router fields in the strobe field and the header in the data field
   always @(*) begin
     wr_head = {`MAR_FLIT_W{1'b0}};
-    wr_head[`MAR_H_SET] = head_set;
-    wr_head[`MAR_H_DST_X] = pkt_dst_x;
-    wr_head[`MAR_H_DST_Y] = pkt_dst_y;
-    wr_head[`MAR_H_SRC_X] = node_x;
-    wr_head[`MAR_H_SRC_Y] = node_y;
-    wr_head[`MAR_H_MODE] = cfg_mode;
-    wr_head[`MAR_H_STRICT] = 1'b1;
-    wr_head[`MAR_H_PATH] = pkt_path;
-    wr_head[`MAR_H_LANE] = pkt_lane;
-    wr_head[`MAR_H_PRIO] = qos_aw_prio;
-    wr_head[`MAR_H_TYPE] = `MAR_PKT_WR_REQ;
-    wr_head[`MAR_H_AXI_ID] = pkt_record[R_AXI_ID+:`MAR_AXI_ID_W];
-    wr_head[`MAR_H_RID] = pkt_rid;
-    wr_head[`MAR_H_TAG] = {{(`MAR_TAG_W - `MAR_OST_W) {1'b0}}, pkt_entry};
-    wr_head[`MAR_H_PKT_NUM] = head_pkt_num;
+    wr_head[`MAR_RT_SET] = head_set;
+    wr_head[`MAR_RT_DST_X] = pkt_dst_x;
+    wr_head[`MAR_RT_DST_Y] = pkt_dst_y;
+    wr_head[`MAR_RT_SRC_X] = node_x;
+    wr_head[`MAR_RT_MODE] = cfg_mode;
+    wr_head[`MAR_RT_STRICT] = 1'b1;
+    wr_head[`MAR_RT_PATH] = pkt_path;
+    wr_head[`MAR_RT_PRIO] = qos_aw_prio;
+    wr_head[`MAR_RT_HEADER] = 1'b1;
     wr_head[`MAR_H_FLITS] = pkt_flits;
     wr_head[`MAR_H_RESP] = pkt_decerr ? `MAR_RESP_DECERR : `MAR_RESP_OKAY;
+    wr_head[`MAR_H_TAG] = {{(`MAR_TAG_W - `MAR_OST_W) {1'b0}}, pkt_entry};
+    wr_head[`MAR_H_RID] = pkt_rid;
+    wr_head[`MAR_H_TYPE] = `MAR_PKT_WR_REQ;
+    wr_head[`MAR_H_PKT_NUM] = head_pkt_num;
+    wr_head[`MAR_H_SRC_Y] = node_y;
+    wr_head[`MAR_H_LANE] = pkt_lane;
+    wr_head[`MAR_H_AXI_ID] = pkt_record[R_AXI_ID+:`MAR_AXI_ID_W];
     wr_head[`MAR_H_ADDR] = pkt_record[R_ADDR+:`MAR_ADDR_W];
     wr_head[`MAR_H_LEN] = pkt_record[R_LEN+:`MAR_LEN_W];
     wr_head[`MAR_H_SIZE] = pkt_record[R_SIZE+:`MAR_SIZE_W];
