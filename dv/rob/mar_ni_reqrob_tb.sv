@@ -94,7 +94,7 @@ module mar_ni_reqrob_tb;
 
   wire rd_issue_valid;
   wire [3:0] rd_issue_slots;
-  wire [3:0] rd_issue_rid;
+  wire [`MAR_RID_W-1:0] rd_issue_rid;
   wire [7:0] rd_issue_id;
   wire [4:0] rd_issue_entry;
   wire [7:0] rd_issue_addr;
@@ -273,9 +273,9 @@ module mar_ni_reqrob_tb;
   packet_t lane_packet[2];
   int lane_position[2];
   int credits[2];
-  int last_pkt_num[64][2];
-  bit number_seen[64][2];
-  int recent_pkt_num[64][$];
+  longint pkt_next[64];
+  longint pkt_skipped[64][$];
+  longint pkt_lane_last[64][2];
   int write_hold;
   bit request_hold;
   int request_ready_percent;
@@ -316,6 +316,8 @@ module mar_ni_reqrob_tb;
   longint aw_cycles[$];
   longint w_cycles[$];
   longint head_cycles[2][256][$];
+  int groups_started[64];
+  bit head_paths[2][256][$];
   longint done_cycles[2][256][$];
   int watch_id;
   int full_cycles[2];
@@ -421,6 +423,23 @@ module mar_ni_reqrob_tb;
     return worst;
   endfunction
 
+  // Router fields of a response, as the target sends them. TIME is left random, since
+  // the ejection link carries the injection time and the interface ignores it.
+  function automatic logic [`MAR_STRB_W-1:0] response_route(flit_t head, bit read, bit header);
+    flit_t fields = '0;
+    logic [`MAR_PKT_NUM_W-1:0] number = head[`MAR_H_PKT_NUM];
+    fields[`MAR_RT_DST_X] = 3'(NODE_X);
+    fields[`MAR_RT_DST_Y] = 3'(NODE_Y);
+    fields[`MAR_RT_SRC_X] = head[`MAR_RT_DST_X];
+    fields[`MAR_RT_MODE] = head[`MAR_RT_MODE];
+    fields[`MAR_RT_STRICT] = !read;
+    fields[`MAR_RT_PATH] = read ? number[0] : head[`MAR_RT_PATH];
+    fields[`MAR_RT_PRIO] = head[`MAR_RT_PRIO];
+    fields[`MAR_RT_HEADER] = header;
+    fields[`MAR_RT_TIME] = 12'($urandom);
+    return fields[`MAR_F_STRB];
+  endfunction
+
   // Target: execute a request packet and queue its response
   task automatic execute(packet_t packet);
     flit_t head = packet[0];
@@ -430,33 +449,53 @@ module mar_ni_reqrob_tb;
     int burst = head[`MAR_H_BURST];
     int resp = head[`MAR_H_RESP];
     int flits = head[`MAR_H_FLITS];
-    int dst = 6 * head[`MAR_H_DST_Y] + head[`MAR_H_DST_X];
+    int dst = 6 * head[`MAR_RT_DST_Y] + head[`MAR_RT_DST_X];
     int expected_dst = destination(address);
+    bit read = head[`MAR_H_TYPE] == `MAR_PKT_RD_REQ;
     packet_t response;
     flit_t answer = '0;
+    logic [`MAR_H_ORDER_W-1:0] order;
 
     // Check the head
-    if (head[`MAR_FLIT_W-1:`MAR_H_USED_W] != 0) report_error("head bits above the used fields");
-    if (!head[`MAR_H_STRICT]) report_error("request not strict");
-    if (head[`MAR_H_SRC_X] != NODE_X || head[`MAR_H_SRC_Y] != NODE_Y) report_error("wrong source");
-    if (head[`MAR_H_MODE] != cfg_mode) report_error("wrong mode in head");
+    if (head[`MAR_DATA_W-1:`MAR_H_USED_W] != 0) report_error("header bits above the used fields");
+    if (!head[`MAR_RT_HEADER]) report_error("request head without HEADER");
+    if (head[`MAR_RT_TIME] != 0) report_error("request head with a TIME");
+    if (!head[`MAR_RT_STRICT]) report_error("request not strict");
+    if (head[`MAR_RT_SRC_X] != NODE_X || head[`MAR_H_SRC_Y] != NODE_Y) report_error("wrong source");
+    if (head[`MAR_RT_MODE] != cfg_mode) report_error("wrong mode in head");
     if (expected_dst < 0 && (resp != 3 || dst != OWN_NODE))
       report_error("decode error not sent to the own node with DECERR");
     if (expected_dst >= 0 && (resp != 0 || dst != expected_dst))
       report_error($sformatf("address %h sent to node %0d", address, dst));
-    if (cfg_mode != `MAR_MODE_DP && head[`MAR_H_PATH])
+    if (cfg_mode != `MAR_MODE_DP && head[`MAR_RT_PATH])
       report_error("path 1 outside dual-path mode");
 
-    // Echo the fields of the response head
-    answer[`MAR_H_TYPE] = (head[`MAR_H_TYPE] == `MAR_PKT_RD_REQ) ? `MAR_PKT_RD_RSP : `MAR_PKT_WR_RSP;
-    answer[`MAR_H_TAG] = head[`MAR_H_TAG];
-    answer[`MAR_H_AXI_ID] = head[`MAR_H_AXI_ID];
-    answer[`MAR_H_RID] = head[`MAR_H_RID];
-    answer[`MAR_H_PKT_NUM] = head[`MAR_H_PKT_NUM];
+    // Echo the reorder fields and the header of the response. A response carries no meaning in
+    // the burst fields, so they are filled with junk that the interface must ignore.
     if (resp == 0) resp = memory_resp(address);
-    answer[`MAR_H_RESP] = resp;
+    order = '0;
+    order[`MAR_H_TYPE] = read ? `MAR_PKT_RD_RSP : `MAR_PKT_WR_RSP;
+    order[`MAR_H_TAG] = head[`MAR_H_TAG];
+    order[`MAR_H_RID] = head[`MAR_H_RID];
+    order[`MAR_H_PKT_NUM] = head[`MAR_H_PKT_NUM];
+    order[`MAR_H_RESP] = 2'(resp);
+    order[`MAR_H_FLITS] = read ? 4'(flits) : 4'd0;
+    answer[`MAR_H_ORDER_W-1:0] = order;
+    answer[`MAR_H_SRC_Y] = head[`MAR_RT_DST_Y];
+    answer[`MAR_H_LANE] = head[`MAR_H_LANE];
+    answer[`MAR_H_AXI_ID] = head[`MAR_H_AXI_ID];
+    answer[`MAR_H_ADDR] = {$urandom, $urandom};
+    answer[`MAR_H_LEN] = $urandom;
+    answer[`MAR_H_SIZE] = $urandom;
+    answer[`MAR_H_BURST] = $urandom;
+    answer[`MAR_H_LOCK] = $urandom;
+    answer[`MAR_H_CACHE] = $urandom;
+    answer[`MAR_H_PROT] = $urandom;
+    answer[`MAR_H_QOS] = $urandom;
+    answer[`MAR_H_REGION] = $urandom;
+    answer[`MAR_F_STRB] = response_route(head, read, 1'b1);
 
-    if (head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ) begin
+    if (!read) begin
       if (packet.size() - 1 != flits) report_error("write data flits differ from FLITS");
       if (head[`MAR_H_RESP] == 0 && flits != rule_flits(address, size, len, burst))
         report_error(
@@ -477,8 +516,8 @@ module mar_ni_reqrob_tb;
       longint word = -1;
       flit_t  data = '0;
       read_flits_seen += flits;
-      answer[`MAR_H_FLITS] = flits;
-      response.push_back(answer);
+
+      // Gather the data words, which carry no strobes
       if (resp == 0) begin
         for (int n = 0; n <= len; n++) begin
           longint beat = beat_address(address, size, len, burst, n);
@@ -489,14 +528,21 @@ module mar_ni_reqrob_tb;
             data = '0;
           end
           word = beat >> 5;
-          for (longint b = beat; b < aligned + bytes; b++) begin
+          for (longint b = beat; b < aligned + bytes; b++)
             data[8*(b%32)+:8] = memory.exists(b) ? memory[b] : initial_byte(b);
-            data[`MAR_DATA_W+b%32] = 1'b1;
-          end
         end
         response.push_back(data);
-        if (response.size() - 1 != flits)
-          report_error($sformatf("read of %0d flits announced as %0d", response.size() - 1, flits));
+        if (response.size() != flits)
+          report_error($sformatf("read of %0d flits announced as %0d", response.size(), flits));
+      end
+
+      // Send an error or a single word behind a head flit, and two or more words without one,
+      // with the router fields in the first word and the reorder fields in the second
+      if (response.size() < 2) begin
+        response.push_front(answer);
+      end else begin
+        response[0][`MAR_F_STRB] = response_route(head, 1'b1, 1'b0);
+        response[1][`MAR_F_STRB] = order;
       end
       read_pool.push_back(response);
     end
@@ -504,27 +550,37 @@ module mar_ni_reqrob_tb;
 
   // Strict traffic keeps its order per destination, path and lane
   function automatic int queue_index(flit_t head);
-    return 4 * (6 * int'(head[`MAR_H_DST_Y]) + int'(head[`MAR_H_DST_X])) + 2 * int'(head[`MAR_H_PATH]) +
+    return 4 * (6 * int'(head[`MAR_RT_DST_Y]) + int'(head[`MAR_RT_DST_X])) + 2 * int'(head[`MAR_RT_PATH]) +
         int'(head[`MAR_H_LANE]);
   endfunction
 
-  // Check packet numbering: one count per destination in head issue order, so the numbers rise
-  // within a lane and never repeat, while the two lanes interleave on the link
+  // Check packet numbering. The count per destination advances in head issue order, and the two
+  // lanes interleave on the link, so each number is unwrapped to the nearest count not yet seen.
+  // Numbers must rise within a lane, and none may be skipped once the side is idle.
   function automatic void injected(flit_t head);
-    int dst = 6 * head[`MAR_H_DST_Y] + head[`MAR_H_DST_X];
+    int dst = 6 * head[`MAR_RT_DST_Y] + head[`MAR_RT_DST_X];
     int lane = int'(head[`MAR_H_LANE]);
     int number = int'(head[`MAR_H_PKT_NUM]);
-    int step = (number - last_pkt_num[dst][lane] + 256) % 256;
-    if (number_seen[dst][lane] && (step == 0 || step > 64))
+    longint count = -1;
+    foreach (pkt_skipped[dst][index]) begin
+      if (pkt_skipped[dst][index] % 64 == number) begin
+        count = pkt_skipped[dst][index];
+        pkt_skipped[dst].delete(index);
+        break;
+      end
+    end
+    if (count < 0) begin
+      int step = (number - int'(pkt_next[dst] % 64) + 64) % 64;
+      if (step >= 32)
+        report_error($sformatf("packet number %0d toward node %0d, %0d ahead of the count", number, dst, step));
+      count = pkt_next[dst] + step;
+      for (longint c = pkt_next[dst]; c < count; c++) pkt_skipped[dst].push_back(c);
+      pkt_next[dst] = count + 1;
+    end
+    if (count <= pkt_lane_last[dst][lane])
       report_error($sformatf("packet number %0d on lane %0d toward node %0d after %0d", number, lane, dst,
-                             last_pkt_num[dst][lane]));
-    foreach (recent_pkt_num[dst][index])
-      if (recent_pkt_num[dst][index] == number)
-        report_error($sformatf("packet number %0d toward node %0d used twice", number, dst));
-    recent_pkt_num[dst].push_back(number);
-    if (recent_pkt_num[dst].size() > 64) void'(recent_pkt_num[dst].pop_front());
-    last_pkt_num[dst][lane] = number;
-    number_seen[dst][lane] = 1;
+                             pkt_lane_last[dst][lane] % 64));
+    pkt_lane_last[dst][lane] = count;
     if (tile_isolated) isolated_requests++;
   endfunction
 
@@ -588,6 +644,7 @@ module mar_ni_reqrob_tb;
             if (data[`MAR_H_LANE] != lane) report_error("head on the wrong lane");
             injected(data);
             head_cycles[data[`MAR_H_TYPE]==`MAR_PKT_WR_REQ][data[`MAR_H_AXI_ID]].push_back(cycle);
+            head_paths[data[`MAR_H_TYPE]==`MAR_PKT_WR_REQ][data[`MAR_H_AXI_ID]].push_back(data[`MAR_RT_PATH]);
           end
           if (m_flit_tail[lane]) begin
             request_queue[queue_index(incoming_lane[lane][0])].push_back(incoming_lane[lane]);
@@ -602,28 +659,29 @@ module mar_ni_reqrob_tb;
     if (rst_n && qos_rd_charge_valid) read_charge += qos_rd_charge_flits;
   end
 
-  // Return responses: writes in order per destination, path and lane, everything else in any order
+  // Return responses: writes in order per destination, path and lane on their request's lane,
+  // reads in any order on either lane, or in issue order on lane 1 when a test asks for it
   always @(negedge clk) begin
     int lane;
     s_flit_valid = 1'b0;
     if (rst_n) begin
       for (int l = 0; l < 2; l++) begin
         if (lane_packet[l].size() == 0) begin
+          int ready_queues[$];
           lane_position[l] = 0;
-          if (l == 0 && (write_burst || ($urandom % 3) == 0) && write_hold == 0) begin
-            int ready_queues[$];
-            ready_queues.delete();
-            for (int q = 0; q < 256; q++) if (write_queue[q].size() > 0) ready_queues.push_back(q);
-            if (ready_queues.size() > 0) begin
-              int pick;
-              pick = ready_queues[$urandom%ready_queues.size()];
-              if (reverse_writes) lane_packet[0] = write_queue[pick].pop_back();
-              else lane_packet[0] = write_queue[pick].pop_front();
-            end
-          end else if (l == 1 && read_pool.size() > 0 && ($urandom % 2) == 0) begin
+          ready_queues.delete();
+          if ((write_burst || ($urandom % 3) == 0) && write_hold == 0) begin
+            for (int q = l; q < 256; q += 2) if (write_queue[q].size() > 0) ready_queues.push_back(q);
+          end
+          if (ready_queues.size() > 0) begin
+            int pick;
+            pick = ready_queues[$urandom%ready_queues.size()];
+            if (reverse_writes) lane_packet[l] = write_queue[pick].pop_back();
+            else lane_packet[l] = write_queue[pick].pop_front();
+          end else if ((l == 1 || !in_order_reads) && read_pool.size() > 0 && ($urandom % 2) == 0) begin
             int pick;
             pick = in_order_reads ? 0 : int'($urandom % read_pool.size());
-            lane_packet[1] = read_pool[pick];
+            lane_packet[l] = read_pool[pick];
             read_pool.delete(pick);
           end
         end
@@ -900,59 +958,61 @@ module mar_ni_reqrob_tb;
     end
     repeat (20) @(negedge clk);
     if (busy) report_error("traffic did not drain");
+    for (int d = 0; d < 64; d++)
+      if (pkt_skipped[d].size() != 0)
+        report_error($sformatf("packet number %0d toward node %0d never seen", pkt_skipped[d][0] % 64, d));
     if (!req_idle) report_error("request side not idle");
     if (!rob_empty()) report_error("reorder slots still held");
   endtask
 
-  // Hold 16 IDs of one direction in flight, then present a 17th ID and the first ID again
-  // toward another tile. R and B stay held at the port after the responses land, because a
-  // landing must not end a group.
-  task automatic group_limit(bit write_side);
-    int first_id = 40;
-    int late_id = 56;
+  // Hold every remap group of both directions in flight, then present one more ID on AR and AW,
+  // and the first ID again toward another tile. R and B stay held at the port after the responses
+  // land, because a landing must not end a group.
+  task automatic group_limit();
+    int groups = `MAR_REMAP_ENTRIES;
+    int first_id = 100;
+    int late_id = first_id + groups;
     int waited;
     bit all_issued;
-    longint first_done;
-    string kind = write_side ? "write" : "read";
 
-    // Fill every remap group
+    // Fill every remap group of both directions
     request_hold   = 1;
     rready_percent = 0;
     bready_percent = 0;
-    for (int g = 0; g < 16; g++) begin
-      longint start = (longint'(g) << 28) + 64'h300 + 16 * g;
-      if (write_side) write(first_id + g, start, 4, 0, 1);
-      else read(first_id + g, start, 4, 0, 1);
-    end
+    fork
+      for (int g = 0; g < groups; g++) read(first_id + g, (longint'(g) << 28) + 64'h300 + 16 * g, 4, 0, 1);
+      for (int g = 0; g < groups; g++) write(first_id + g, (longint'(g) << 28) + 64'h700 + 16 * g, 4, 0, 1);
+    join
     waited = 0;
     all_issued = 0;
-    while (!all_issued && waited < 2000) begin
+    while (!all_issued && waited < 4000) begin
       @(negedge clk);
       waited++;
       all_issued = 1;
-      for (int g = 0; g < 16; g++)
-      if (head_cycles[write_side][first_id+g].size() == 0) all_issued = 0;
+      for (int d = 0; d < 2; d++)
+        for (int g = 0; g < groups; g++) if (head_cycles[d][first_id+g].size() == 0) all_issued = 0;
     end
-    if (!all_issued) report_error($sformatf("16 %s IDs not all issued", kind));
-    $display("  16 %s IDs issued and held at their targets", kind);
+    if (!all_issued) report_error($sformatf("%0d read and %0d write IDs not all issued", groups, groups));
+    $display("  %0d read and %0d write IDs issued and held at their targets", groups, groups);
 
-    // Present the 17th ID, then the first ID toward another tile
+    // Present one more ID, then the first ID toward another tile, on both channels
     watch_id = late_id;
     fork
-      if (write_side) begin
+      begin
         fork
           begin
-            send_aw(late_id, 64'(17) << 28, 4, 0, 1);
-            send_aw(first_id, 64'(16) << 28, 4, 0, 1);
+            send_aw(late_id, 64'(32) << 28, 4, 0, 1);
+            send_aw(first_id, 64'(33) << 28, 4, 0, 1);
           end
           begin
-            send_w(64'(17) << 28, 4, 0, 1);
-            send_w(64'(16) << 28, 4, 0, 1);
+            send_w(64'(32) << 28, 4, 0, 1);
+            send_w(64'(33) << 28, 4, 0, 1);
+          end
+          begin
+            read(late_id, (64'(32) << 28) + 64'h100, 4, 0, 1);
+            read(first_id, (64'(33) << 28) + 64'h100, 4, 0, 1);
           end
         join
-      end else begin
-        read(late_id, 64'(17) << 28, 4, 0, 1);
-        read(first_id, 64'(16) << 28, 4, 0, 1);
       end
     join_none
     repeat (300) @(negedge clk);
@@ -960,54 +1020,153 @@ module mar_ni_reqrob_tb;
     // Let the responses land but keep them at the port
     request_hold = 0;
     repeat (300) @(negedge clk);
-    $display("  ID %0d looked up for %0d cycles with all %s groups in flight", late_id,
-             full_cycles[write_side], kind);
-    if (full_cycles[write_side] == 0)
-      report_error($sformatf("%s lookup of ID %0d did not meet 16 busy groups", kind, late_id));
-    if (head_cycles[write_side][late_id].size() != 0)
-      report_error($sformatf("%s ID %0d issued with 16 groups in flight", kind, late_id));
+    for (int d = 0; d < 2; d++) begin
+      string kind = d ? "write" : "read";
+      $display("  ID %0d looked up for %0d cycles with all %s groups in flight", late_id,
+               full_cycles[d], kind);
+      if (full_cycles[d] == 0)
+        report_error($sformatf("%s lookup of ID %0d did not meet %0d busy groups", kind, late_id, groups));
+      if (head_cycles[d][late_id].size() != 0)
+        report_error($sformatf("%s ID %0d issued with %0d groups in flight", kind, late_id, groups));
+    end
 
     // Take the responses
     rready_percent = 70;
     bready_percent = 70;
     wait fork;
     wait_idle(20000);
-    watch_id   = -1;
+    watch_id = -1;
 
     // Check issue against the end of each group
-    first_done = -1;
-    for (int g = 0; g < 16; g++) begin
-      if (done_cycles[write_side][first_id+g].size() == 0)
-        report_error($sformatf("%s ID %0d never completed", kind, first_id + g));
-      else if (first_done < 0 || done_cycles[write_side][first_id+g][0] < first_done)
-        first_done = done_cycles[write_side][first_id+g][0];
+    for (int d = 0; d < 2; d++) begin
+      string kind = d ? "write" : "read";
+      longint first_done = -1;
+      for (int g = 0; g < groups; g++) begin
+        if (done_cycles[d][first_id+g].size() == 0)
+          report_error($sformatf("%s ID %0d never completed", kind, first_id + g));
+        else if (first_done < 0 || done_cycles[d][first_id+g][0] < first_done)
+          first_done = done_cycles[d][first_id+g][0];
+      end
+      if (head_cycles[d][late_id].size() != 1 || done_cycles[d][late_id].size() != 1)
+        report_error($sformatf("%s ID %0d did not complete once", kind, late_id));
+      else if (head_cycles[d][late_id][0] <= first_done)
+        report_error($sformatf("%s ID %0d issued at cycle %0d, first group ended at cycle %0d", kind,
+                               late_id, head_cycles[d][late_id][0], first_done));
+      else
+        $display("  %s ID %0d issued %0d cycles after the first group ended", kind, late_id,
+                 head_cycles[d][late_id][0] - first_done);
+      if (head_cycles[d][first_id].size() != 2 || done_cycles[d][first_id].size() != 2)
+        report_error($sformatf("%s ID %0d did not complete twice", kind, first_id));
+      else if (head_cycles[d][first_id][1] <= done_cycles[d][first_id][0])
+        report_error($sformatf("%s ID %0d to another tile issued at cycle %0d, before its group ended at cycle %0d",
+                               kind, first_id, head_cycles[d][first_id][1], done_cycles[d][first_id][0]));
     end
-    if (head_cycles[write_side][late_id].size() != 1 || done_cycles[write_side][late_id].size() != 1)
-      report_error($sformatf("%s ID %0d did not complete once", kind, late_id));
-    else if (head_cycles[write_side][late_id][0] <= first_done)
-      report_error($sformatf(
-                   "%s ID %0d issued at cycle %0d, first group ended at cycle %0d",
-                   kind,
-                   late_id,
-                   head_cycles[write_side][late_id][0],
-                   first_done
-                   ));
-    else
-      $display(
-          "  ID %0d issued %0d cycles after the first group ended",
-          late_id,
-          head_cycles[write_side][late_id][0] - first_done
-      );
-    if (head_cycles[write_side][first_id].size() != 2 || done_cycles[write_side][first_id].size() != 2)
-      report_error($sformatf("%s ID %0d did not complete twice", kind, first_id));
-    else if (head_cycles[write_side][first_id][1] <= done_cycles[write_side][first_id][0])
-      report_error($sformatf(
-                   "%s ID %0d to another tile issued at cycle %0d, before its group ended at cycle %0d",
-                   kind,
-                   first_id,
-                   head_cycles[write_side][first_id][1],
-                   done_cycles[write_side][first_id][0]
-                   ));
+  endtask
+
+  // Wait for the n-th head of an ID and return its PATH
+  task automatic head_path(bit write_side, int id, int n, output bit path);
+    int waited = 0;
+    while (head_paths[write_side][id].size() <= n && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (head_paths[write_side][id].size() <= n) begin
+      report_error($sformatf("%s ID %0d never issued head %0d", write_side ? "write" : "read", id, n));
+      path = 0;
+    end else begin
+      path = head_paths[write_side][id][n];
+    end
+  endtask
+
+  // Start a group of one single-beat request and check its PATH against the count of groups
+  // started toward its tile
+  task automatic start_group(bit write_side, int id, int tile);
+    bit path;
+    longint start = (longint'(tile) << 28) + 64'h800 + 16 * (id % 64);
+    int n = head_paths[write_side][id].size();
+    if (write_side) write(id, start, 4, 0, 1);
+    else read(id, start, 4, 0, 1);
+    head_path(write_side, id, n, path);
+    if (path != ((cfg_mode == `MAR_MODE_DP) && groups_started[tile][0]))
+      report_error($sformatf("%s ID %0d, group %0d toward tile %0d, took PATH %0d",
+                             write_side ? "write" : "read", id, groups_started[tile], tile, path));
+    groups_started[tile]++;
+  endtask
+
+  // Groups toward one tile take PATH from the parity of the groups started toward it
+  task automatic group_paths();
+    int tile = 33;
+    int other = 20;
+    int ones;
+    bit read_path;
+    bit write_path;
+    foreach (groups_started[t]) groups_started[t] = 0;
+    request_hold   = 1;
+    rready_percent = 0;
+    bready_percent = 0;
+
+    // One group at a time, reads and writes sharing the count
+    for (int k = 0; k < 3; k++) start_group(k % 2, 140 + k, tile);
+    start_group(1, 143, other);
+
+    // A request of a group in flight keeps its PATH and starts nothing
+    begin
+      bit path;
+      read(140, (longint'(tile) << 28) + 64'h900, 4, 0, 1);
+      head_path(0, 140, 1, path);
+      if (path != head_paths[0][140][0]) report_error("second read of a group in flight changed PATH");
+    end
+    for (int k = 4; k < 6; k++) start_group(k % 2, 140 + k, tile);
+
+    // A read and a write group started in one cycle take the two parities, the read first
+    fork
+      read(150, (longint'(tile) << 28) + 64'hA00, 4, 0, 1);
+      write(151, (longint'(tile) << 28) + 64'hA40, 4, 0, 1);
+    join
+    head_path(0, 150, 0, read_path);
+    head_path(1, 151, 0, write_path);
+    if (ar_cycles[$] != aw_cycles[$])
+      report_error($sformatf("AR and AW accepted %0d cycles apart", ar_cycles[$] - aw_cycles[$]));
+    else if (read_path != groups_started[tile][0] || write_path == read_path)
+      report_error($sformatf("read and write groups of one cycle took PATH %0d and %0d, group %0d",
+                             read_path, write_path, groups_started[tile]));
+    groups_started[tile] += 2;
+
+    // Twelve groups back to back on both channels split evenly, whatever order they start in
+    fork
+      for (int k = 0; k < 6; k++) read(160 + k, (longint'(tile) << 28) + 64'hB00 + 16 * k, 4, 0, 1);
+      for (int k = 0; k < 6; k++) write(170 + k, (longint'(tile) << 28) + 64'hC00 + 16 * k, 4, 0, 1);
+    join
+    ones = 0;
+    for (int k = 0; k < 6; k++) begin
+      bit path;
+      head_path(0, 160 + k, 0, path);
+      ones += path;
+      head_path(1, 170 + k, 0, path);
+      ones += path;
+    end
+    $display("  12 groups started back to back, %0d of them on PATH 1", ones);
+    if (ones != 6) report_error($sformatf("%0d of 12 back-to-back groups on PATH 1", ones));
+    groups_started[tile] += 12;
+    start_group(0, 180, tile);
+
+    // Groups that ended start anew on the next count
+    request_hold   = 0;
+    rready_percent = 100;
+    bready_percent = 100;
+    wait_idle(20000);
+    start_group(0, 140, tile);
+    start_group(1, 141, tile);
+    wait_idle(20000);
+
+    // The count also advances outside dual-path mode, where PATH stays 0
+    cfg_mode = `MAR_MODE_OE;
+    start_group(0, 181, tile);
+    wait_idle(20000);
+    cfg_mode = `MAR_MODE_DP;
+    start_group(1, 182, tile);
+    start_group(0, 183, other);
+    wait_idle(20000);
   endtask
 
   task automatic start_test(string name);
@@ -1034,8 +1193,9 @@ module mar_ni_reqrob_tb;
     newest_first = 0;
     w_count = aw_count;
     for (int i = 0; i < 64; i++) begin
-      number_seen[i] = '{0, 0};
-      recent_pkt_num[i].delete();
+      pkt_next[i] = 0;
+      pkt_skipped[i].delete();
+      pkt_lane_last[i] = '{-1, -1};
     end
     for (int i = 0; i < 256; i++) begin
       expected_r[i].delete();
@@ -1063,6 +1223,7 @@ module mar_ni_reqrob_tb;
     for (int i = 0; i < 256; i++) begin
       for (int d = 0; d < 2; d++) begin
         head_cycles[d][i].delete();
+        head_paths[d][i].delete();
         done_cycles[d][i].delete();
       end
     end
@@ -1213,14 +1374,15 @@ module mar_ni_reqrob_tb;
     end
     end_test("two_id_same_address");
 
-    // A 17th AXI ID waits for a free remap group in each direction
-    start_test("seventeenth_id_read");
-    group_limit(0);
-    end_test("seventeenth_id_read");
+    // One more AXI ID than the remap table holds waits for a free group in each direction
+    start_test("remap_groups_full");
+    group_limit();
+    end_test("remap_groups_full");
 
-    start_test("seventeenth_id_write");
-    group_limit(1);
-    end_test("seventeenth_id_write");
+    // Groups started toward one tile alternate their PATH
+    start_test("group_path_split");
+    group_paths();
+    end_test("group_path_split");
 
     // A pending change stops acceptance but lets accepted bursts finish
     start_test("pending_change");

@@ -36,7 +36,8 @@ module mar_ni_port_checker (
     input logic m_rsp_flit_valid,
     input logic m_rsp_flit_lane,
     input logic m_rsp_credit_valid,
-    input logic m_rsp_credit_lane
+    input logic m_rsp_credit_lane,
+    input logic [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] design_credit
 );
 
   // Start checking after the first reset, because the reset synchronizer
@@ -80,12 +81,21 @@ module mar_ni_port_checker (
     end
   end
 
-  // Check credit bounds
+  // Check credit bounds. On every VC of the injection link the flits sent less the credits
+  // returned stay between 0 and the depth of the router's input VC.
   generate
     for (genvar vc = 0; vc < `MAR_NUM_VC; vc++) begin : g_vc
       a_credit_range :
-      assert property (@(posedge clk) disable iff (!checking) credit[vc] >= 0 && credit[vc] <= `MAR_VC_DEPTH)
-      else $error("injection credits of VC %0d out of range: %0d", vc, credit[vc]);
+      assert property (@(posedge clk) disable iff (!checking)
+          `MAR_VC_DEPTH - credit[vc] >= 0 && `MAR_VC_DEPTH - credit[vc] <= `MAR_VC_DEPTH)
+      else $error("flits in flight on injection VC %0d out of range: %0d", vc, `MAR_VC_DEPTH - credit[vc]);
+
+      a_credit_counter :
+      assert property (@(posedge clk) disable iff (!checking)
+          int'(design_credit[vc*`MAR_CREDIT_W+:`MAR_CREDIT_W]) == credit[vc] -
+          int'(m_flit_valid && m_flit_vc == vc[`MAR_VC_W-1:0]))
+      else $error("credit counter of VC %0d holds %0d, expected %0d", vc,
+                  design_credit[vc*`MAR_CREDIT_W+:`MAR_CREDIT_W], credit[vc]);
 
       a_no_send_without_credit :
       assert property (@(posedge clk) disable iff (!checking)
@@ -224,4 +234,7 @@ module mar_ni_port_checker (
 
 endmodule
 
-bind mar_ni_port mar_ni_port_checker u_checker (.*);
+bind mar_ni_port mar_ni_port_checker u_checker (
+    .design_credit({credit_reg[3], credit_reg[2], credit_reg[1], credit_reg[0]}),
+    .*
+);

@@ -7,6 +7,9 @@ module mar_ni_req_checker (
     input logic rst_n,
     input logic tile_isolated,
     input logic cfg_pending,
+    input logic [`MAR_MODE_W-1:0] cfg_mode,
+    input logic [`MAR_COORD_W-1:0] node_x,
+    input logic [`MAR_COORD_W-1:0] node_y,
     input logic s_axi_awready,
     input logic s_axi_arready,
     input logic s_axi_wvalid,
@@ -81,7 +84,13 @@ module mar_ni_req_checker (
     input logic wr_group_free,
     input logic wr_group_held,
     input logic rd_log_collide,
-    input logic wr_log_collide
+    input logic wr_log_collide,
+    input logic rd_group_start,
+    input logic [`MAR_NODE_W-1:0] rd_group_node,
+    input logic rd_group_path,
+    input logic wr_group_start,
+    input logic [`MAR_NODE_W-1:0] wr_group_node,
+    input logic wr_group_path
 );
 
   default clocking cb @(posedge clk);
@@ -131,13 +140,20 @@ module mar_ni_req_checker (
     assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_H_LANE] == lane)
     else $error("head with LANE %0d offered on lane %0d", data[`MAR_H_LANE], lane);
 
-    a_head_upper_zero :
-    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_FLIT_W-1:`MAR_H_USED_W] == '0)
-    else $error("head bits above the used fields are set");
+    a_header_upper_zero :
+    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_DATA_W-1:`MAR_H_USED_W] == '0)
+    else $error("header bits above the used fields are set");
 
-    a_head_strict :
-    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_H_STRICT])
-    else $error("request head not strict");
+    a_head_router_fields :
+    assert property (m_flit_valid[lane] && m_flit_head[lane] |-> data[`MAR_RT_STRICT] &&
+        data[`MAR_RT_HEADER] && data[`MAR_RT_TIME] == '0 && data[`MAR_RT_SRC_X] == node_x &&
+        data[`MAR_H_SRC_Y] == node_y && data[`MAR_RT_MODE] == cfg_mode)
+    else $error("request head on lane %0d with router fields %h", lane, data[`MAR_F_STRB]);
+
+    a_head_path_mode :
+    assert property (m_flit_valid[lane] && m_flit_head[lane] && cfg_mode != `MAR_MODE_DP |->
+        !data[`MAR_RT_PATH])
+    else $error("PATH 1 outside dual-path mode on lane %0d", lane);
 
     // A flit is taken only with a credit
     a_taken_with_credit :
@@ -185,6 +201,37 @@ module mar_ni_req_checker (
   a_write_lanes_alternate :
   assert property ((wr_send || wr_drop) && (&wr_choice) && contested_seen |-> wr_lane != contested_lane)
   else $error("write heads went to lane %0d twice in a row while both lanes offered one", wr_lane);
+
+  // Alternate the paths of groups started toward one destination in dual-path mode.
+  // A read and a write group started in one cycle count as read first.
+  logic [(1 << `MAR_NODE_W)-1:0] started_known;
+  logic [(1 << `MAR_NODE_W)-1:0] started_path;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_mode != `MAR_MODE_DP) begin
+      started_known <= '0;
+    end else begin
+      if (rd_group_start) begin
+        started_known[rd_group_node] <= 1'b1;
+        started_path[rd_group_node]  <= rd_group_path;
+      end
+      if (wr_group_start) begin
+        started_known[wr_group_node] <= 1'b1;
+        started_path[wr_group_node]  <= wr_group_path;
+      end
+    end
+  end
+
+  a_rd_group_path_alternates :
+  assert property (rd_group_start && cfg_mode == `MAR_MODE_DP && started_known[rd_group_node] |->
+      rd_group_path != started_path[rd_group_node])
+  else $error("read group toward node %0d took the path of the group started before it", rd_group_node);
+
+  a_wr_group_path_alternates :
+  assert property (wr_group_start && cfg_mode == `MAR_MODE_DP |->
+      (rd_group_start && rd_group_node == wr_group_node) ? (wr_group_path != rd_group_path) :
+      (!started_known[wr_group_node] || wr_group_path != started_path[wr_group_node]))
+  else $error("write group toward node %0d took the path of the group started before it", wr_group_node);
 
   // B holds until taken
   a_b_hold :
@@ -321,6 +368,9 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .rst_n(rst_n),
     .tile_isolated(tile_isolated),
     .cfg_pending(cfg_pending),
+    .cfg_mode(cfg_mode),
+    .node_x(node_x),
+    .node_y(node_y),
     .s_axi_awready(s_axi_awready),
     .s_axi_arready(s_axi_arready),
     .s_axi_wvalid(s_axi_wvalid),
@@ -401,5 +451,11 @@ bind mar_ni_req mar_ni_req_checker u_req_checker (
     .rd_log_collide(u_rd.u_rd_table.admit_valid && u_rd.u_rd_table.land_valid &&
                     (u_rd.u_rd_table.free_entry == u_rd.u_rd_table.land_entry)),
     .wr_log_collide(u_wr.u_wr_table.admit_valid && u_wr.u_wr_table.land_valid &&
-                    (u_wr.u_wr_table.free_entry == u_wr.u_wr_table.land_entry))
+                    (u_wr.u_wr_table.free_entry == u_wr.u_wr_table.land_entry)),
+    .rd_group_start(rd_group_start),
+    .rd_group_node(rd_group_node),
+    .rd_group_path(rd_group_path),
+    .wr_group_start(wr_group_start),
+    .wr_group_node(wr_group_node),
+    .wr_group_path(wr_group_path)
 );
