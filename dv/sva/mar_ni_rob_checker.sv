@@ -26,8 +26,16 @@ module mar_ni_rob_checker (
     input logic [`MAR_FLITS_W-1:0] rd_issue_slots,
     input logic [`MAR_FLITS_W-1:0] rob_slot_run,
     input logic rob_handle_ready,
-    input logic ram_write,
-    input logic [`MAR_ROB_SLOT_W-1:0] data_slot,
+    input logic pop_valid,
+    input logic pop_first,
+    input logic pop_tail,
+    input logic pop_head,
+    input logic pop_awaits_second,
+    input logic stage_go,
+    input logic stage_two,
+    input logic [`MAR_ROB_SLOT_W-1:0] stage_slot0,
+    input logic [`MAR_ROB_SLOT_W-1:0] stage_slot1,
+    input logic [1:0] bank_write,
     input logic ram_read_valid,
     input logic [`MAR_ROB_SLOT_W-1:0] ram_read_slot,
     input logic land_now,
@@ -143,9 +151,22 @@ module mar_ni_rob_checker (
   assert property (desc_read_valid && rd_issue_valid |-> desc_read_handle != issue_handle)
   else $error("descriptor read in the cycle it is written");
 
+  // Headless read responses
+  a_first_not_tail :
+  assert property (pop_valid && pop_first |-> !pop_tail)
+  else $error("read response without a head flit ended on its first flit");
+
+  a_second_not_head :
+  assert property (pop_valid && pop_awaits_second |-> !pop_head)
+  else $error("head flit on a lane that waits for a second flit");
+
+  a_pair_banks :
+  assert property (stage_go && stage_two |-> stage_slot0[0] != stage_slot1[0])
+  else $error("first two words of a packet placed in one bank");
+
   // One access per bank per cycle
   a_bank_conflict :
-  assert property (ram_write && ram_read_valid |-> data_slot[0] != ram_read_slot[0])
+  assert property (ram_read_valid |-> !bank_write[ram_read_slot[0]])
   else $error("read and write to one bank in one cycle");
 
 endmodule
@@ -174,13 +195,21 @@ bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
     .rd_issue_slots(rd_issue_slots),
     .rob_slot_run(rob_slot_run),
     .rob_handle_ready(rob_handle_ready),
-    .ram_write(ram_write),
-    .data_slot(data_slot),
+    .pop_valid(pop_valid),
+    .pop_first(pop_first),
+    .pop_tail(pop_tail),
+    .pop_head(pop_head),
+    .pop_awaits_second(lane_second_reg[pop_lane]),
+    .stage_go(stage_go),
+    .stage_two(stage_two_reg),
+    .stage_slot0(stage_slot0),
+    .stage_slot1(stage_slot1),
+    .bank_write(bank_write),
     .ram_read_valid(ram_read_valid),
     .ram_read_slot(ram_read_slot),
     .land_now(land_now),
-    .land_read(!(pop_head && pop_write)),
-    .land_handle(land_handle),
+    .land_read(!stage_write_reg),
+    .land_handle(stage_handle_reg),
     .done_reg(done_reg),
     .r_push(u_unpack.tok_valid_reg),
     .r_ready(u_unpack.r_ready),
@@ -196,7 +225,7 @@ bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
     .unpack_left(u_unpack.cur_left_reg),
     .issue_handle(rob_next_handle),
     .list_read_valid(list_read_valid),
-    .list_read_handle(head_handle),
+    .list_read_handle(pop_handle),
     .desc_read_valid(order_read_valid),
     .desc_read_handle(order_read_handle)
 );

@@ -12,10 +12,7 @@ module mar_ni_rob #(
     input wire s_flit_lane,
     input wire s_flit_head,
     input wire s_flit_tail,
-    // Response flits carry strobes that are not stored
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MAR_FLIT_W-1:0] s_flit_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire s_credit_valid,
     output wire s_credit_lane,
     output wire [`MAR_AXI_ID_W-1:0] s_axi_bid,
@@ -54,14 +51,20 @@ module mar_ni_rob #(
     output wire s_b_ready
 );
 
-  localparam EJECT_W = `MAR_DATA_W + 2;
   localparam SLOT_W = `MAR_ROB_SLOT_W;
   localparam TAG_SLOT_LSB = `MAR_OST_W;
   localparam TAG_W = `MAR_TAG_W;
+  localparam META_W = 1 + TAG_W + `MAR_RESP_W;
+  localparam EJECT_W = 2 + META_W + `MAR_DATA_W;
   localparam LIST_W = `MAR_PKT_FLITS * SLOT_W;
   localparam DESC_W = LIST_W + `MAR_FLITS_W + WINDOW_W + `MAR_LEN_W + `MAR_SIZE_W + 2 + `MAR_AXI_ID_W + `MAR_OST_W;
 
   // Ejection buffers
+  // Only the header bit, tag and response of the strobe field are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_STRB_W-1:0] s_strobe;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EJECT_W-1:0] eject_push_data;
   wire [1:0] eject_valid;
   wire [1:0] eject_pop;
   wire [EJECT_W-1:0] eject_data0;
@@ -76,10 +79,24 @@ module mar_ni_rob #(
   // Lane context of the read packet being received
   reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
   reg [LIST_W-1:0] lane_list_reg[0:1];
-  reg [1:0] lane_fresh_reg;
   reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
+  reg [1:0] lane_second_reg;
+  reg [`MAR_DATA_W-1:0] hold_word_reg[0:1];
   reg last_lane_reg;
+
+  // Flit popped in the cycle before, waiting for its slots
+  reg stage_valid_reg;
+  reg stage_lane_reg;
+  reg stage_one_reg;
+  reg stage_two_reg;
+  reg stage_fresh_reg;
+  reg stage_tail_reg;
+  reg stage_write_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] stage_handle_reg;
+  reg [`MAR_OST_W-1:0] stage_entry_reg;
+  reg [`MAR_RESP_W-1:0] stage_resp_reg;
+  reg [`MAR_DATA_W-1:0] stage_word_reg;
 
   // Landed packets, by handle
   reg [`MAR_ROB_SLOTS-1:0] done_reg;
@@ -98,28 +115,35 @@ module mar_ni_rob #(
   wire pop_valid;
   wire pop_head;
   wire pop_tail;
-  // Only the head's type, tag and response are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MAR_DATA_W-1:0] pop_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire pop_header;
+  wire [TAG_W-1:0] pop_strobe_tag;
+  wire [`MAR_RESP_W-1:0] pop_strobe_resp;
+  wire [`MAR_DATA_W-1:0] pop_word;
+  wire pop_first;
+  wire pop_second;
+  wire pop_tagged;
   wire pop_write;
   wire [TAG_W-1:0] pop_tag;
-  wire [`MAR_OST_W-1:0] pop_entry;
-  wire [`MAR_ROB_SLOT_W-1:0] head_handle;
-  wire [`MAR_ROB_SLOT_W-1:0] data_slot0;
-  wire [`MAR_ROB_SLOT_W-1:0] data_slot1;
-  wire [`MAR_ROB_SLOT_W-1:0] data_slot;
-  wire [1:0] blocked;
-  wire [1:0] eligible;
-  wire ram_write;
+  wire [`MAR_RESP_W-1:0] pop_resp;
+  wire [`MAR_ROB_SLOT_W-1:0] pop_handle;
+  wire stage_stall;
+  wire stage_ready;
+  wire stage_go;
+  wire [LIST_W-1:0] stage_list;
+  wire [`MAR_ROB_SLOT_W-1:0] stage_slot0;
+  // The bank bit of the second slot is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_ROB_SLOT_W-1:0] stage_slot1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] bank_write;
+  wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_write_row0;
+  wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_write_row1;
+  wire [`MAR_DATA_W-1:0] bank_wdata0;
+  wire [`MAR_DATA_W-1:0] bank_wdata1;
   wire land_now;
-  wire [`MAR_ROB_SLOT_W-1:0] land_handle;
-  wire [`MAR_RESP_W-1:0] land_resp;
   wire [LIST_W-1:0] alloc_list;
   wire list_read_valid;
   wire [LIST_W-1:0] list_read;
-  wire [LIST_W-1:0] lane_list0;
-  wire [LIST_W-1:0] lane_list1;
   wire [DESC_W-1:0] desc_write;
   wire [DESC_W-1:0] desc_read;
   wire [LIST_W-1:0] desc_list;
@@ -149,6 +173,18 @@ module mar_ni_rob #(
   wire unpack_done_valid;
   wire [`MAR_ROB_SLOT_W-1:0] unpack_done_handle;
 
+  // Keep the header bit of a head and the reorder tag and response of a second flit
+  // Both are taken from every flit and read only where they apply.
+  assign s_strobe = s_flit_data[`MAR_F_STRB];
+  assign eject_push_data = {
+    s_flit_head,
+    s_flit_tail,
+    s_flit_data[`MAR_RT_HEADER],
+    s_strobe[`MAR_H_TAG],
+    s_strobe[`MAR_H_RESP],
+    s_flit_data[`MAR_F_DATA]
+  };
+
   // Buffer each lane
   mar_fifo #(
       .WIDTH  (EJECT_W),
@@ -159,7 +195,7 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .s_valid(s_flit_valid && !s_flit_lane),
       .s_ready(eject_ready[0]),
-      .s_data({s_flit_head, s_flit_tail, s_flit_data[`MAR_F_DATA]}),
+      .s_data(eject_push_data),
       .m_valid(eject_valid[0]),
       .m_ready(eject_pop[0]),
       .m_data(eject_data0),
@@ -175,47 +211,20 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .s_valid(s_flit_valid && s_flit_lane),
       .s_ready(eject_ready[1]),
-      .s_data({s_flit_head, s_flit_tail, s_flit_data[`MAR_F_DATA]}),
+      .s_data(eject_push_data),
       .m_valid(eject_valid[1]),
       .m_ready(eject_pop[1]),
       .m_data(eject_data1),
       .level(eject_level1)
   );
 
-  // Take the slot of each lane's next data flit, from the RAM in the cycle after the head
-  assign lane_list0 = lane_fresh_reg[0] ? list_read : lane_list_reg[0];
-  assign lane_list1 = lane_fresh_reg[1] ? list_read : lane_list_reg[1];
-  assign data_slot0 = lane_list0[SLOT_W-1:0];
-  assign data_slot1 = lane_list1[SLOT_W-1:0];
-
-  // Keep data flits off the bank being read this cycle
-  assign blocked[0] = !eject_data0[EJECT_W-1] && ram_read_valid && (data_slot0[0] == ram_read_slot[0]);
-  assign blocked[1] = !eject_data1[EJECT_W-1] && ram_read_valid && (data_slot1[0] == ram_read_slot[0]);
-  assign eligible = eject_valid & ~blocked;
-
-  // Pop one flit per cycle, alternating lanes when both are ready
-  assign pop_valid = |eligible;
-  assign pop_lane = (eligible == 2'b11) ? !last_lane_reg : eligible[1];
+  // Pop one flit per cycle, alternating lanes when both hold one
+  assign pop_valid = (eject_valid != 2'b00) && stage_ready;
+  assign pop_lane = (eject_valid == 2'b11) ? !last_lane_reg : eject_valid[1];
   assign eject_pop[0] = pop_valid && !pop_lane;
   assign eject_pop[1] = pop_valid && pop_lane;
   assign s_credit_valid = pop_valid;
   assign s_credit_lane = pop_lane;
-
-  assign pop_data = pop_lane ? eject_data1 : eject_data0;
-  assign pop_head = pop_data[EJECT_W-1];
-  assign pop_tail = pop_data[EJECT_W-2];
-  assign pop_flit = pop_data[`MAR_DATA_W-1:0];
-  assign pop_write = pop_flit[`MAR_H_TYPE] == `MAR_PKT_WR_RSP;
-  assign pop_tag = pop_flit[`MAR_H_TAG];
-  assign head_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
-  assign pop_entry = pop_tag[`MAR_OST_W-1:0];
-  assign data_slot = pop_lane ? data_slot1 : data_slot0;
-  assign ram_write = pop_valid && !pop_head;
-
-  // Mark a read packet complete on its tail
-  assign land_now = pop_valid && pop_tail;
-  assign land_handle = pop_head ? head_handle : lane_handle_reg[pop_lane];
-  assign land_resp = pop_head ? pop_flit[`MAR_H_RESP] : lane_resp_reg[pop_lane];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,10 +234,46 @@ module mar_ni_rob #(
     end
   end
 
-  // Look up the packet's slot list when its head pops
-  // A read of the handle written in the same cycle would return the old row, but a head
-  // never lands in the cycle its read is issued.
-  assign list_read_valid = pop_valid && pop_head && !pop_write;
+  // Tell the flit kinds apart
+  // A head without a header is the first data flit of a read response, and the next
+  // flit on its lane carries the packet's reorder fields.
+  assign pop_data = pop_lane ? eject_data1 : eject_data0;
+  assign {pop_head, pop_tail, pop_header, pop_strobe_tag, pop_strobe_resp, pop_word} = pop_data;
+  assign pop_first = pop_head && !pop_header;
+  assign pop_second = !pop_head && lane_second_reg[pop_lane];
+  assign pop_tagged = (pop_head && pop_header) || pop_second;
+  assign pop_write = pop_head && pop_header && (pop_word[`MAR_H_TYPE] == `MAR_PKT_WR_RSP);
+  assign pop_tag = pop_second ? pop_strobe_tag : pop_word[`MAR_H_TAG];
+  assign pop_resp = pop_second ? pop_strobe_resp : pop_word[`MAR_H_RESP];
+  assign pop_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
+
+  // Hold a headless first flit until its second arrives
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_second_reg <= 2'b00;
+    end else if (pop_valid) begin
+      lane_second_reg[pop_lane] <= pop_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid && pop_first) begin
+      hold_word_reg[pop_lane] <= pop_word;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid && pop_tagged) begin
+      lane_handle_reg[pop_lane] <= pop_handle;
+      lane_entry_reg[pop_lane]  <= pop_tag[`MAR_OST_W-1:0];
+      lane_resp_reg[pop_lane]   <= pop_resp;
+    end
+  end
+
+  // Look up the packet's slot list once its tag is known
+  // A read of the handle written in the same cycle would return the old row, but a
+  // response never arrives in the cycle its read is issued.
+  assign list_read_valid = pop_valid && ((pop_head && pop_header && !pop_write && !pop_tail) || pop_second);
 
   mar_ram_tp #(
       .DEPTH (`MAR_ROB_SLOTS),
@@ -240,40 +285,76 @@ module mar_ni_rob #(
       .write_addr(rob_next_handle),
       .write_data(alloc_list),
       .read(list_read_valid),
-      .read_addr(head_handle),
+      .read_addr(pop_handle),
       .read_data(list_read)
   );
 
+  // Stage the popped flit for one cycle, while its slot list is read
   always @(posedge clk) begin
     if (!rst_n) begin
-      lane_fresh_reg <= 2'b00;
+      stage_valid_reg <= 1'b0;
+    end else if (stage_ready) begin
+      stage_valid_reg <= pop_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid) begin
+      stage_lane_reg   <= pop_lane;
+      stage_one_reg    <= !pop_head && !pop_second;
+      stage_two_reg    <= pop_second;
+      stage_tail_reg   <= pop_tail;
+      stage_write_reg  <= pop_write;
+      stage_handle_reg <= pop_tagged ? pop_handle : lane_handle_reg[pop_lane];
+      stage_entry_reg  <= pop_tagged ? pop_tag[`MAR_OST_W-1:0] : lane_entry_reg[pop_lane];
+      stage_resp_reg   <= pop_tagged ? pop_resp : lane_resp_reg[pop_lane];
+      stage_word_reg   <= pop_word;
+    end
+  end
+
+  // The list read is valid for one cycle only, so a stalled stage keeps it in the lane
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_fresh_reg <= 1'b0;
+    end else if (stage_ready) begin
+      stage_fresh_reg <= list_read_valid;
     end else begin
-      lane_fresh_reg[0] <= list_read_valid && !pop_lane;
-      lane_fresh_reg[1] <= list_read_valid && pop_lane;
+      stage_fresh_reg <= 1'b0;
     end
   end
 
-  // Shift the lane's list by one slot per data flit
+  // Wait while the read-out uses a bank the stage must write
+  // A single word goes to a slot of a list already in the lane register, so the stall
+  // is decided from flops and not from the register file's output.
+  assign stage_stall = stage_valid_reg && ram_read_valid &&
+      (stage_two_reg || (stage_one_reg && (lane_list_reg[stage_lane_reg][0] == ram_read_slot[0])));
+  assign stage_ready = !stage_valid_reg || !stage_stall;
+  assign stage_go = stage_valid_reg && !stage_stall;
+
+  // Write the word, or the held first word and the second word, which lie in opposite banks
+  assign stage_list = stage_fresh_reg ? list_read : lane_list_reg[stage_lane_reg];
+  assign stage_slot0 = stage_list[SLOT_W-1:0];
+  assign stage_slot1 = stage_list[2*SLOT_W-1:SLOT_W];
+  assign bank_write[0] = stage_go && (stage_two_reg || (stage_one_reg && !stage_slot0[0]));
+  assign bank_write[1] = stage_go && (stage_two_reg || (stage_one_reg && stage_slot0[0]));
+  assign bank_write_row0 = stage_slot0[0] ? stage_slot1[SLOT_W-1:1] : stage_slot0[SLOT_W-1:1];
+  assign bank_write_row1 = stage_slot0[0] ? stage_slot0[SLOT_W-1:1] : stage_slot1[SLOT_W-1:1];
+  assign bank_wdata0 = (stage_two_reg && !stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+  assign bank_wdata1 = (stage_two_reg && stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+
+  // Step the lane's list past the slots written
   always @(posedge clk) begin
-    if (ram_write && !pop_lane) begin
-      lane_list_reg[0] <= lane_list0 >> SLOT_W;
-    end else if (lane_fresh_reg[0]) begin
-      lane_list_reg[0] <= list_read;
-    end
-    if (ram_write && pop_lane) begin
-      lane_list_reg[1] <= lane_list1 >> SLOT_W;
-    end else if (lane_fresh_reg[1]) begin
-      lane_list_reg[1] <= list_read;
+    if (stage_go && stage_two_reg) begin
+      lane_list_reg[stage_lane_reg] <= stage_list >> (2 * SLOT_W);
+    end else if (stage_go && stage_one_reg) begin
+      lane_list_reg[stage_lane_reg] <= stage_list >> SLOT_W;
+    end else if (stage_valid_reg && stage_fresh_reg) begin
+      lane_list_reg[stage_lane_reg] <= list_read;
     end
   end
 
-  always @(posedge clk) begin
-    if (pop_valid && pop_head) begin
-      lane_handle_reg[pop_lane] <= head_handle;
-      lane_entry_reg[pop_lane]  <= pop_entry;
-      lane_resp_reg[pop_lane]   <= pop_flit[`MAR_H_RESP];
-    end
-  end
+  // Mark a packet complete once its tail is written
+  assign land_now = stage_go && stage_tail_reg;
 
   // Report every landed packet to the request side
   always @(posedge clk) begin
@@ -286,9 +367,9 @@ module mar_ni_rob #(
 
   always @(posedge clk) begin
     if (land_now) begin
-      land_write_reg <= pop_head && pop_write;
-      land_entry_reg <= pop_head ? pop_entry : lane_entry_reg[pop_lane];
-      land_resp_reg  <= land_resp;
+      land_write_reg <= stage_write_reg;
+      land_entry_reg <= stage_entry_reg;
+      land_resp_reg  <= stage_resp_reg;
     end
   end
 
@@ -306,10 +387,10 @@ module mar_ni_rob #(
       .HOLD  (1)
   ) u_bank0 (
       .clk(clk),
-      .ce((ram_write && !data_slot[0]) || (ram_read_valid && !ram_read_slot[0])),
-      .we(ram_write && !data_slot[0]),
-      .addr ((ram_write && !data_slot[0]) ? data_slot[`MAR_ROB_SLOT_W-1:1] : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
-      .wdata(pop_flit[`MAR_F_DATA]),
+      .ce(bank_write[0] || (ram_read_valid && !ram_read_slot[0])),
+      .we(bank_write[0]),
+      .addr(bank_write[0] ? bank_write_row0 : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
+      .wdata(bank_wdata0),
       .rdata(bank0_rdata)
   );
 
@@ -320,10 +401,10 @@ module mar_ni_rob #(
       .HOLD  (1)
   ) u_bank1 (
       .clk(clk),
-      .ce((ram_write && data_slot[0]) || (ram_read_valid && ram_read_slot[0])),
-      .we(ram_write && data_slot[0]),
-      .addr ((ram_write && data_slot[0]) ? data_slot[`MAR_ROB_SLOT_W-1:1] : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
-      .wdata(pop_flit[`MAR_F_DATA]),
+      .ce(bank_write[1] || (ram_read_valid && ram_read_slot[0])),
+      .we(bank_write[1]),
+      .addr(bank_write[1] ? bank_write_row1 : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
+      .wdata(bank_wdata1),
       .rdata(bank1_rdata)
   );
 
@@ -396,8 +477,8 @@ module mar_ni_rob #(
 
   // Keep the response code in flops, as it is written when the packet lands
   always @(posedge clk) begin
-    if (land_now && !(pop_head && pop_write)) begin
-      desc_resp_reg[land_handle] <= land_resp;
+    if (land_now && !stage_write_reg) begin
+      desc_resp_reg[stage_handle_reg] <= stage_resp_reg;
     end
   end
 
@@ -409,8 +490,8 @@ module mar_ni_rob #(
       if (rd_issue_valid) begin
         done_reg[rob_next_handle] <= 1'b0;
       end
-      if (land_now && !(pop_head && pop_write)) begin
-        done_reg[land_handle] <= 1'b1;
+      if (land_now && !stage_write_reg) begin
+        done_reg[stage_handle_reg] <= 1'b1;
       end
     end
   end
