@@ -933,7 +933,11 @@ for all packets of the group while the group is in flight.
 * In dual-path mode PATH is bit 0 of the requester's count of groups
   started toward the destination, which advances by one at each group
   start. Reads and writes share one count per destination, so two groups
-  started back to back toward one destination take different PATHs.
+  started back to back toward one destination take different PATHs. The
+  count is cleared by the mesh reset and advances in every mode. When a
+  read group and a write group start toward one destination in the same
+  cycle, the read group takes the count first and the write group the
+  next one. A decode-error group counts toward the requester's own node.
 * In odd-even and XY mode PATH is 0.
 * In every mode the group takes the request lane with the shorter queue.
   The queue of a lane counts the write data flits buffered for it and the
