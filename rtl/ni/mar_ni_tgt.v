@@ -3,7 +3,8 @@
 `include "mar_defs.vh"
 
 module mar_ni_tgt #(
-    parameter MESH_X = 6
+    parameter MESH_X = 6,
+    parameter READ_PACKETS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -190,49 +191,55 @@ module mar_ni_tgt #(
   wire decode_error;
   wire generated;
   wire [`MAR_RESP_W-1:0] generated_resp;
+  wire [`MAR_COORD_W-1:0] source_x;
+  wire [`MAR_COORD_W-1:0] source_y;
   wire [`MAR_NODE_W-1:0] source_index;
   wire [`MAR_M_ID_W-1:0] memory_id;
   wire [`MAR_SET_W-1:0] response_set;
-  reg [`MAR_H_USED_W-1:0] response_head;
+  reg [`MAR_FLIT_W-1:0] response_head;
 
   assign is_write = lane_write[pick];
   assign has_data = is_write && !lane_tail[pick];
   assign decode_error = head[`MAR_H_RESP] == `MAR_RESP_DECERR;
   assign generated = lane_generated[pick];
   assign generated_resp = decode_error ? `MAR_RESP_DECERR : `MAR_RESP_SLVERR;
-  assign source_index = MESH_COLUMNS * {3'd0, head[`MAR_H_SRC_Y]} + {3'd0, head[`MAR_H_SRC_X]};
+  assign source_x = head[`MAR_RT_SRC_X];
+  assign source_y = head[`MAR_H_SRC_Y];
+  assign source_index = MESH_COLUMNS * {{(`MAR_NODE_W - `MAR_COORD_W) {1'b0}}, source_y} +
+      {{(`MAR_NODE_W - `MAR_COORD_W) {1'b0}}, source_x};
   assign memory_id = {source_index, head[`MAR_H_AXI_ID]};
 
   // Route the response from the own router
   mar_route_set u_route_set (
-      .mode(head[`MAR_H_MODE]),
+      .mode(head[`MAR_RT_MODE]),
       .cur_x(node_x),
       .cur_y(node_y),
       .src_x(node_x),
-      .dst_x(head[`MAR_H_SRC_X]),
-      .dst_y(head[`MAR_H_SRC_Y]),
+      .dst_x(source_x),
+      .dst_y(source_y),
       .route_set(response_set)
   );
 
-  // Build the response head
+  // Build the response head, router fields above the header
   always @(*) begin
-    response_head = {`MAR_H_USED_W{1'b0}};
-    response_head[`MAR_H_SET] = response_set;
-    response_head[`MAR_H_DST_X] = head[`MAR_H_SRC_X];
-    response_head[`MAR_H_DST_Y] = head[`MAR_H_SRC_Y];
-    response_head[`MAR_H_SRC_X] = node_x;
-    response_head[`MAR_H_SRC_Y] = node_y;
-    response_head[`MAR_H_MODE] = head[`MAR_H_MODE];
-    response_head[`MAR_H_STRICT] = is_write;
-    response_head[`MAR_H_PATH] = is_write ? head[`MAR_H_PATH] : head_pkt_num[0];
-    response_head[`MAR_H_LANE] = head[`MAR_H_LANE];
-    response_head[`MAR_H_PRIO] = head[`MAR_H_PRIO];
-    response_head[`MAR_H_TYPE] = is_write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
-    response_head[`MAR_H_AXI_ID] = head[`MAR_H_AXI_ID];
-    response_head[`MAR_H_RID] = head[`MAR_H_RID];
-    response_head[`MAR_H_TAG] = head[`MAR_H_TAG];
-    response_head[`MAR_H_PKT_NUM] = head[`MAR_H_PKT_NUM];
+    response_head = {`MAR_FLIT_W{1'b0}};
+    response_head[`MAR_RT_SET] = response_set;
+    response_head[`MAR_RT_DST_X] = source_x;
+    response_head[`MAR_RT_DST_Y] = source_y;
+    response_head[`MAR_RT_SRC_X] = node_x;
+    response_head[`MAR_RT_MODE] = head[`MAR_RT_MODE];
+    response_head[`MAR_RT_STRICT] = is_write;
+    response_head[`MAR_RT_PATH] = is_write ? head[`MAR_RT_PATH] : head_pkt_num[0];
+    response_head[`MAR_RT_PRIO] = head[`MAR_RT_PRIO];
+    response_head[`MAR_RT_HEADER] = 1'b1;
     response_head[`MAR_H_FLITS] = is_write ? {`MAR_FLITS_W{1'b0}} : head[`MAR_H_FLITS];
+    response_head[`MAR_H_TAG] = head[`MAR_H_TAG];
+    response_head[`MAR_H_RID] = head[`MAR_H_RID];
+    response_head[`MAR_H_TYPE] = is_write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
+    response_head[`MAR_H_PKT_NUM] = head[`MAR_H_PKT_NUM];
+    response_head[`MAR_H_SRC_Y] = node_y;
+    response_head[`MAR_H_LANE] = head[`MAR_H_LANE];
+    response_head[`MAR_H_AXI_ID] = head[`MAR_H_AXI_ID];
   end
 
   // Pop the head and claim its space
@@ -352,7 +359,9 @@ module mar_ni_tgt #(
   wire [1:0] read_ready;
   wire read_busy;
 
-  mar_ni_tgt_rtab u_rtab (
+  mar_ni_tgt_rtab #(
+      .ENTRIES(READ_PACKETS)
+  ) u_rtab (
       .clk(clk),
       .rst_n(rst_n),
       .tile_isolated(tile_isolated),
@@ -363,7 +372,6 @@ module mar_ni_tgt #(
       .alloc_id(memory_id),
       .alloc_head(response_head),
       .alloc_addr(head_addr[7:0]),
-      .alloc_len(head[`MAR_H_LEN]),
       .alloc_size(head[`MAR_H_SIZE]),
       .alloc_burst(head[`MAR_H_BURST]),
       .m_axi_rid(m_axi_rid),

@@ -19,9 +19,9 @@ module mar_ni_tgt_eject (
 
   localparam WIDTH = `MAR_FLIT_W + 2;
   localparam ROW_W = 5;
-  localparam PTR_W = 3;
-  localparam STORED_W = 4;
-  localparam [STORED_W-1:0] LANE_ROWS = 8;
+  localparam PTR_W = `MAR_SLOT_W;
+  localparam STORED_W = `MAR_CREDIT_W;
+  localparam [STORED_W-1:0] LANE_ROWS = `MAR_VC_DEPTH;
   localparam [2:0] FRONT_DEPTH = 3'd2;
 
   // Flits behind the front of each lane wait in the register file
@@ -80,10 +80,10 @@ module mar_ni_tgt_eject (
   ) u_store (
       .clk(clk),
       .write(store_write),
-      .write_addr({1'b0, s_lane, write_ptr_reg[s_lane]}),
+      .write_addr({{(ROW_W - PTR_W - 1) {1'b0}}, s_lane, write_ptr_reg[s_lane]}),
       .write_data(s_data),
       .read(fetch_issue),
-      .read_addr({1'b0, fetch_lane, read_ptr_reg[fetch_lane]}),
+      .read_addr({{(ROW_W - PTR_W - 1) {1'b0}}, fetch_lane, read_ptr_reg[fetch_lane]}),
       .read_data(store_data)
   );
 

@@ -2,7 +2,9 @@
 
 `include "mar_defs.vh"
 
-module mar_ni_tgt_rtab (
+module mar_ni_tgt_rtab #(
+    parameter ENTRIES = 4
+) (
     input wire clk,
     input wire rst_n,
     input wire tile_isolated,
@@ -12,9 +14,11 @@ module mar_ni_tgt_rtab (
     input wire alloc_memory,
     input wire [`MAR_RESP_W-1:0] alloc_resp,
     input wire [`MAR_M_ID_W-1:0] alloc_id,
-    input wire [`MAR_H_USED_W-1:0] alloc_head,
+    // Only the router fields and the header bits a response carries are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`MAR_FLIT_W-1:0] alloc_head,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [7:0] alloc_addr,
-    input wire [`MAR_LEN_W-1:0] alloc_len,
     input wire [`MAR_SIZE_W-1:0] alloc_size,
     input wire [`MAR_BURST_W-1:0] alloc_burst,
 
@@ -35,16 +39,28 @@ module mar_ni_tgt_rtab (
     output wire memory_busy
 );
 
-  localparam ENTRIES = 4;
-  localparam SLOT_W = 2;
+  localparam SLOT_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam COUNT_W = SLOT_W + 1;
   localparam INDEX_W = 3;
   localparam BANK_ROWS = 64;
   localparam ROW_W = 6;
+  localparam HEAD_ROWS = 32;
   localparam HEAD_ROW_W = 5;
   localparam HALF_W = `MAR_AXI_DATA_W;
   localparam OUT_W = 2 + `MAR_FLIT_W;
   localparam [2:0] OUT_DEPTH = 3;
-  localparam [2:0] LANE_LIMIT = ENTRIES - 1;
+  localparam integer LANE_LIMIT = ENTRIES - 1;
+
+  // A response header has no field above AXI_ID
+  localparam HEADER_W = 44;
+  localparam RECORD_W = `MAR_STRB_W + HEADER_W;
+
+  // Every entry owns PKT_FLITS / 2 rows of each data bank and one row of the head file
+  generate
+    if ((ENTRIES < 2) || (ENTRIES * `MAR_PKT_FLITS / 2 > BANK_ROWS) || (ENTRIES > HEAD_ROWS)) begin : g_size_check
+      mar_ni_tgt_rtab_unsupported_entries u_error ();
+    end
+  endgenerate
 
   // Entry state
   reg [ENTRIES-1:0] valid_reg;
@@ -55,8 +71,7 @@ module mar_ni_tgt_rtab (
   reg [`MAR_M_ID_W-1:0] id_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] lane_reg;
   reg [`MAR_FLITS_W-1:0] flits_reg[0:ENTRIES-1];
-  reg [7:0] start_reg[0:ENTRIES-1];
-  reg [7:0] last_reg[0:ENTRIES-1];
+  reg [INDEX_W-1:0] start_word_reg[0:ENTRIES-1];
   reg [`MAR_SIZE_W-1:0] size_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] fixed_reg;
   reg [7:0] beat_addr_reg[0:ENTRIES-1];
@@ -83,7 +98,8 @@ module mar_ni_tgt_rtab (
   wire [1:0] pending;
   reg pending_bank_reg;
   reg pending_tail_reg;
-  reg [`MAR_STRB_W-1:0] pending_strobe_reg;
+  reg pending_first_reg;
+  reg pending_second_reg;
 
   reg [SLOT_W-1:0] alloc_slot;
   reg [ENTRIES-1:0] alloc_match;
@@ -96,9 +112,7 @@ module mar_ni_tgt_rtab (
   reg [7:0] burst_bytes;
   reg hit_fixed;
   wire [`MAR_AXI_STRB_W-1:0] hit_lanes;
-  reg [12:0] burst_end;
-  wire [7:0] alloc_aligned;
-  reg [2:0] lane_count[0:1];
+  reg [COUNT_W-1:0] lane_count[0:1];
   wire [ENTRIES-1:0] entry_lane;
   reg [ENTRIES-1:0] free_vec;
 
@@ -123,8 +137,8 @@ module mar_ni_tgt_rtab (
   always @(*) begin : lane_use
     integer i;
 
-    lane_count[0] = 3'd0;
-    lane_count[1] = 3'd0;
+    lane_count[0] = {COUNT_W{1'b0}};
+    lane_count[1] = {COUNT_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (valid_reg[i]) begin
         lane_count[entry_lane[i]] = lane_count[entry_lane[i]] + 1'b1;
@@ -132,8 +146,8 @@ module mar_ni_tgt_rtab (
     end
   end
 
-  assign alloc_ready[0] = !(&valid_reg) && (lane_count[0] < LANE_LIMIT);
-  assign alloc_ready[1] = !(&valid_reg) && (lane_count[1] < LANE_LIMIT);
+  assign alloc_ready[0] = !(&valid_reg) && (lane_count[0] < LANE_LIMIT[COUNT_W-1:0]);
+  assign alloc_ready[1] = !(&valid_reg) && (lane_count[1] < LANE_LIMIT[COUNT_W-1:0]);
 
   // Find older entries of the same ID
   always @(*) begin : older_search
@@ -142,14 +156,6 @@ module mar_ni_tgt_rtab (
     for (i = 0; i < ENTRIES; i = i + 1) begin
       alloc_match[i] = valid_reg[i] && !free_vec[i] && (id_reg[i] == alloc_id);
     end
-  end
-
-  // Locate the last byte of the burst within its window
-  assign alloc_aligned = alloc_addr & ~((8'd1 << alloc_size) - 8'd1);
-
-  always @(*) begin
-    burst_end = ({5'd0, alloc_len} + 13'd1) << alloc_size;
-    burst_end = burst_end + {5'd0, alloc_aligned} - 13'd1;
   end
 
   // Match an R beat to the oldest transaction of its ID. A beat registered in the
@@ -174,7 +180,7 @@ module mar_ni_tgt_rtab (
       if (hit[i]) begin
         hit_slot  = i[SLOT_W-1:0];
         hit_addr  = beat_addr_reg[i];
-        hit_index = fixed_reg[i] ? beat_count_reg[i] : (beat_addr_reg[i][7:5] - start_reg[i][7:5]);
+        hit_index = fixed_reg[i] ? beat_count_reg[i] : (beat_addr_reg[i][7:5] - start_word_reg[i]);
         hit_fixed = fixed_reg[i];
       end
     end
@@ -275,7 +281,7 @@ module mar_ni_tgt_rtab (
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_release
       assign releasable[slot] = valid_reg[slot] && done_reg[slot] && !sending_entry_reg[slot] &&
           (older_reg[slot] == {ENTRIES{1'b0}}) && out_room[entry_lane[slot]] &&
-          !sending_reg[entry_lane[slot]] && !pending[entry_lane[slot]];
+          !sending_reg[entry_lane[slot]];
     end
   endgenerate
 
@@ -296,28 +302,32 @@ module mar_ni_tgt_rtab (
   assign release_flits = resp_reg[release_slot][1] ? {`MAR_FLITS_W{1'b0}} : flits_reg[release_slot];
 
   // Keep the response heads in a register file, read as the entry is released
-  wire [`MAR_H_USED_W-1:0] stored_head;
-  reg [`MAR_H_USED_W-1:0] release_head;
+  wire [RECORD_W-1:0] stored_head;
+  reg [`MAR_FLIT_W-1:0] release_head;
   reg head_pending_reg;
+  reg head_send_reg;
   reg head_lane_reg;
   reg head_tail_reg;
   reg [`MAR_RESP_W-1:0] head_resp_reg;
+  wire release_headless;
 
   mar_ram_tp #(
-      .DEPTH (32),
-      .WIDTH (`MAR_H_USED_W),
+      .DEPTH (HEAD_ROWS),
+      .WIDTH (RECORD_W),
       .ADDR_W(HEAD_ROW_W)
   ) u_heads (
       .clk(clk),
       .write(alloc_valid),
       .write_addr({{(HEAD_ROW_W - SLOT_W) {1'b0}}, alloc_slot}),
-      .write_data(alloc_head),
+      .write_data({alloc_head[`MAR_F_STRB], alloc_head[HEADER_W-1:0]}),
       .read(release_take),
       .read_addr({{(HEAD_ROW_W - SLOT_W) {1'b0}}, release_slot}),
       .read_data(stored_head)
   );
 
-  // Push the head a cycle after the release
+  // Send a packet of two or more data flits without its head flit
+  assign release_headless = release_flits[`MAR_FLITS_W-1:1] != {(`MAR_FLITS_W - 1) {1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       head_pending_reg <= 1'b0;
@@ -328,15 +338,35 @@ module mar_ni_tgt_rtab (
 
   always @(posedge clk) begin
     if (release_take) begin
+      head_send_reg <= !release_headless;
       head_lane_reg <= release_lane;
       head_tail_reg <= release_flits == {`MAR_FLITS_W{1'b0}};
       head_resp_reg <= resp_reg[release_slot];
     end
   end
 
+  // Rebuild the head a cycle after the release
   always @(*) begin
-    release_head = stored_head;
+    release_head = {`MAR_FLIT_W{1'b0}};
+    release_head[`MAR_F_STRB] = stored_head[RECORD_W-1:HEADER_W];
+    release_head[HEADER_W-1:0] = stored_head[HEADER_W-1:0];
+    release_head[`MAR_RT_HEADER] = head_send_reg;
     release_head[`MAR_H_RESP] = head_resp_reg;
+  end
+
+  // Keep the router and reorder fields per lane for the first two data flits
+  reg [`MAR_STRB_W-1:0] route_fields_reg[0:1];
+  reg [`MAR_H_ORDER_W-1:0] order_fields_reg[0:1];
+
+  always @(posedge clk) begin : fields_capture
+    integer l;
+
+    for (l = 0; l < 2; l = l + 1) begin
+      if (head_pending_reg && (head_lane_reg == l[0])) begin
+        route_fields_reg[l] <= release_head[`MAR_F_STRB];
+        order_fields_reg[l] <= release_head[`MAR_H_ORDER_W-1:0];
+      end
+    end
   end
 
   // Read one data flit per cycle, never from the bank an R word is written to
@@ -347,10 +377,6 @@ module mar_ni_tgt_rtab (
   wire [INDEX_W-1:0] read_index;
   wire [`MAR_FLITS_W-1:0] read_last_index;
   wire read_tail;
-  wire [2:0] read_word;
-  reg [4:0] strobe_low;
-  reg [4:0] strobe_high;
-  wire [`MAR_STRB_W-1:0] read_strobe;
 
   assign read_request[0] = sending_reg[0] && out_room[0] &&
       !(word_write && (hit_index[0] == send_index_reg[0][0]));
@@ -370,37 +396,26 @@ module mar_ni_tgt_rtab (
   assign read_index = send_index_reg[read_pick];
   assign read_last_index = flits_reg[read_slot] - 1'b1;
   assign read_tail = {1'b0, read_index} == read_last_index;
-  assign read_word = start_reg[read_slot][7:5] + read_index;
-
-  // Derive strobes from the burst shape
-  always @(*) begin
-    if (fixed_reg[read_slot]) begin
-      strobe_low = start_reg[read_slot][4:0];
-      strobe_high = (start_reg[read_slot][4:0] & ~((5'd1 << size_reg[read_slot]) - 5'd1)) +
-          ((5'd1 << size_reg[read_slot]) - 5'd1);
-    end else begin
-      strobe_low  = (read_index == {INDEX_W{1'b0}}) ? start_reg[read_slot][4:0] : 5'd0;
-      strobe_high = (read_word == last_reg[read_slot][7:5]) ? last_reg[read_slot][4:0] : 5'd31;
-    end
-  end
-
-  assign read_strobe = ({`MAR_STRB_W{1'b1}} << strobe_low) &
-      ({`MAR_STRB_W{1'b1}} >> (5'd31 - strobe_high));
 
   // Two banks, even and odd flits of a packet
   wire [1:0] bank_enable;
   wire [1:0] bank_write;
   wire [ROW_W-1:0] bank_row[0:1];
   wire [`MAR_DATA_W-1:0] bank_data[0:1];
+  wire [ROW_W-1:0] write_row;
+  wire [ROW_W-1:0] read_row;
+
+  assign write_row = ({{(ROW_W - SLOT_W) {1'b0}}, hit_slot} << (INDEX_W - 1)) |
+      {{(ROW_W - INDEX_W + 1) {1'b0}}, hit_index[INDEX_W-1:1]};
+  assign read_row = ({{(ROW_W - SLOT_W) {1'b0}}, read_slot} << (INDEX_W - 1)) |
+      {{(ROW_W - INDEX_W + 1) {1'b0}}, read_index[INDEX_W-1:1]};
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       assign bank_write[bank] = word_write && (hit_index[0] == bank);
       assign bank_enable[bank] = bank_write[bank] || (read_issue && (read_index[0] == bank));
-      assign bank_row[bank] = bank_write[bank] ?
-          {{(ROW_W - SLOT_W - INDEX_W + 1) {1'b0}}, hit_slot, hit_index[INDEX_W-1:1]} :
-          {{(ROW_W - SLOT_W - INDEX_W + 1) {1'b0}}, read_slot, read_index[INDEX_W-1:1]};
+      assign bank_row[bank] = bank_write[bank] ? write_row : read_row;
 
       mar_ram_sp #(
           .DEPTH (BANK_ROWS),
@@ -418,15 +433,23 @@ module mar_ni_tgt_rtab (
   endgenerate
 
   // Push heads and read data into the lane queues
+  // The first data flit of a packet without a head flit carries the router fields and the
+  // second the reorder fields. Later data flits carry a zero strobe field.
+  wire [1:0] head_push;
+  wire [`MAR_STRB_W-1:0] data_strobe[0:1];
+
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_out
+      assign head_push[lane] = head_pending_reg && head_send_reg && (head_lane_reg == lane);
+      assign data_strobe[lane] = pending_first_reg ? route_fields_reg[lane] :
+          (pending_second_reg ? order_fields_reg[lane] : {`MAR_STRB_W{1'b0}});
       assign out_room[lane] = {1'b0, out_level[lane]} + {2'b00, pending[lane]} +
-          {2'b00, head_pending_reg && (head_lane_reg == lane)} < OUT_DEPTH;
-      assign out_push[lane] = pending[lane] || (head_pending_reg && (head_lane_reg == lane));
+          {2'b00, head_push[lane]} < OUT_DEPTH;
+      assign out_push[lane] = pending[lane] || head_push[lane];
       assign out_in[lane] = pending[lane] ?
-          {1'b0, pending_tail_reg, pending_strobe_reg, bank_data[pending_bank_reg]} :
-          {1'b1, head_tail_reg, {(`MAR_FLIT_W - `MAR_H_USED_W) {1'b0}}, release_head};
+          {pending_first_reg, pending_tail_reg, data_strobe[lane], bank_data[pending_bank_reg]} :
+          {1'b1, head_tail_reg, release_head};
 
       mar_fifo #(
           .WIDTH  (OUT_W),
@@ -464,10 +487,14 @@ module mar_ni_tgt_rtab (
       send_index_reg[1] <= {INDEX_W{1'b0}};
       pending_bank_reg <= 1'b0;
       pending_tail_reg <= 1'b0;
+      pending_first_reg <= 1'b0;
+      pending_second_reg <= 1'b0;
     end else begin
       if (read_issue) begin
         pending_bank_reg <= read_index[0];
         pending_tail_reg <= read_tail;
+        pending_first_reg <= (read_index == {INDEX_W{1'b0}}) && !read_tail;
+        pending_second_reg <= read_index == {{(INDEX_W - 1) {1'b0}}, 1'b1};
       end
       for (l = 0; l < 2; l = l + 1) begin
         if (read_issue && (read_pick == l[0])) begin
@@ -482,12 +509,6 @@ module mar_ni_tgt_rtab (
           send_index_reg[l] <= {INDEX_W{1'b0}};
         end
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_issue) begin
-      pending_strobe_reg <= read_strobe;
     end
   end
 
@@ -602,8 +623,7 @@ module mar_ni_tgt_rtab (
         id_reg[i] <= alloc_id;
         lane_reg[i] <= alloc_head[`MAR_H_LANE];
         flits_reg[i] <= alloc_head[`MAR_H_FLITS];
-        start_reg[i] <= alloc_addr;
-        last_reg[i] <= burst_end[7:0];
+        start_word_reg[i] <= alloc_addr[7:5];
         size_reg[i] <= alloc_size;
         fixed_reg[i] <= alloc_burst == `MAR_BURST_FIXED;
         beat_addr_reg[i] <= alloc_addr;

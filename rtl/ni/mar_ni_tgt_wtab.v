@@ -12,9 +12,9 @@ module mar_ni_tgt_wtab (
     input wire alloc_memory,
     input wire [`MAR_RESP_W-1:0] alloc_resp,
     input wire [`MAR_M_ID_W-1:0] alloc_id,
-    // Only the response fields below the burst address are kept
+    // Only the router fields and the header bits a response carries are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`MAR_H_USED_W-1:0] alloc_head,
+    input wire [`MAR_FLIT_W-1:0] alloc_head,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input wire [`MAR_M_ID_W-1:0] m_axi_bid,
@@ -36,8 +36,9 @@ module mar_ni_tgt_wtab (
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] RESERVE_LIMIT = QUEUE_DEPTH;
 
-  // A write response head has no field at or above the burst address
-  localparam HEAD_W = 64;
+  // A response header has no field above AXI_ID
+  localparam HEADER_W = 44;
+  localparam HEAD_W = `MAR_STRB_W + HEADER_W;
   localparam ROW_W = 5;
   localparam [2:0] OUT_DEPTH = 3'd3;
 
@@ -194,7 +195,7 @@ module mar_ni_tgt_wtab (
       .clk(clk),
       .write(alloc_valid),
       .write_addr({1'b0, alloc_slot}),
-      .write_data(alloc_head[HEAD_W-1:0]),
+      .write_data({alloc_head[`MAR_F_STRB], alloc_head[HEADER_W-1:0]}),
       .read(fetch_issue),
       .read_addr({1'b0, fetch_slot}),
       .read_data(stored_head)
@@ -238,6 +239,7 @@ module mar_ni_tgt_wtab (
 
   assign fetch_slot = order_slot[fetch_lane];
 
+  // The header sits at the bottom of the stored head, so its fields keep their positions
   always @(*) begin
     fetched_head = stored_head;
     fetched_head[`MAR_H_RESP] = fetch_resp_reg;
@@ -273,8 +275,12 @@ module mar_ni_tgt_wtab (
 
   assign queue_pop = queue_valid & m_flit_ready;
   assign m_flit_valid = queue_valid;
-  assign m_flit0_data = {{(`MAR_FLIT_W - HEAD_W) {1'b0}}, queue_head[0]};
-  assign m_flit1_data = {{(`MAR_FLIT_W - HEAD_W) {1'b0}}, queue_head[1]};
+  assign m_flit0_data = {
+    queue_head[0][HEAD_W-1:HEADER_W], {(`MAR_DATA_W - HEADER_W) {1'b0}}, queue_head[0][HEADER_W-1:0]
+  };
+  assign m_flit1_data = {
+    queue_head[1][HEAD_W-1:HEADER_W], {(`MAR_DATA_W - HEADER_W) {1'b0}}, queue_head[1][HEADER_W-1:0]
+  };
 
   // Update the entries
   always @(posedge clk) begin : entry_update
