@@ -108,6 +108,15 @@ target 42,695 and the reorder buffer 41,949. The
 router is within its plan, since its flit buffers moved onto register-file
 macros.
 
+The remap table has since grown from 16 to 32 groups per direction. The
+request side synthesized alone with the command above (commit eff1d60) then
+has 49,218 cells, 8,356 flop bits and six macros, of which the two group
+tables take 8,938 cells. Its worst slack at 2.353 ns is +162 ps, from
+``s_axi_arlen`` into the staged first piece, and +330 ps flop to flop, into
+the read side's group table. The unit is now larger than the 46,641 cells
+of its last layout attempt (see `Layout runs`_), so its layout will need
+at least the memory that attempt used.
+
 Layout
 ======
 
