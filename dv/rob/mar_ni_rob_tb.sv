@@ -26,12 +26,18 @@ module mar_ni_rob_tb;
     int slot;
     int flits;
     int beats;
+    int pkt_num;
     bit write;
     logic [1:0] resp;
     logic [255:0] word[8];
     int sent;
     int hold;
+    int gap;
+    int lane;
     bit parked;
+    bit head_bit[$];
+    bit tail_bit[$];
+    logic [`MAR_FLIT_W-1:0] flit[$];
   endclass
 
   logic clk = 1'b0;
@@ -155,6 +161,11 @@ module mar_ni_rob_tb;
   longint offer_cycle;
   longint issue_cycle;
   bit one_lane;
+  int lane_mode;
+  int last_lane;
+  int gap_max;
+  int exokay_percent;
+  int lane_of_next;
   longint land_cycles[$];
   logic [1:0] land_codes[$];
   longint beat_cycles[$];
@@ -252,16 +263,20 @@ module mar_ni_rob_tb;
       end
 
       packet.id = id;
-      packet.rid = id % 16;
+      packet.rid = id % `MAR_REMAP_ENTRIES;
       packet.entry = entry;
       packet.flits = word_address.size();
       packet.beats = stop - first;
       packet.write = 0;
       packet.resp = (p == error_piece) ? ((($urandom % 2) == 0) ? 2'b10 : 2'b11) : 2'b00;
+      if (packet.resp == 2'b00 && int'($urandom % 100) < exokay_percent) packet.resp = 2'b01;
       if (decode_error_reads) packet.resp = 2'b11;
+      packet.pkt_num = int'($urandom % 64);
       packet.parked = id == park_id;
       packet.sent   = 0;
       packet.hold   = (hold_max > 0) ? int'($urandom % hold_max) : 0;
+      packet.gap    = (gap_max > 0) ? int'($urandom % (gap_max + 1)) : 0;
+      packet.lane   = lane_of_next;
       for (int f = 0; f < 8; f++) begin
         packet.word[f] = {
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
@@ -307,10 +322,69 @@ module mar_ni_rob_tb;
       releases_expected[entry]++;
       landings_expected[$sformatf("r%0d_%0d", entry, packet.resp)]++;
 
+      build_flits(packet);
       if (reverse_delivery) pool.push_front(packet);
       else pool.push_back(packet);
     end
   endtask
+
+  // Router fields with random routing content and the given header bit
+  function automatic logic [`MAR_STRB_W-1:0] router_fields(bit header);
+    logic [`MAR_FLIT_W-1:0] flit = '0;
+    flit[`MAR_F_STRB] = $urandom;
+    flit[`MAR_RT_HEADER] = header;
+    return flit[`MAR_F_STRB];
+  endfunction
+
+  // Reorder fields, as at the bottom of a header
+  function automatic logic [`MAR_H_ORDER_W-1:0] reorder_fields(Packet packet);
+    logic [`MAR_DATA_W-1:0] header = '0;
+    header[`MAR_H_FLITS] = packet.flits[`MAR_FLITS_W-1:0];
+    header[`MAR_H_RESP] = packet.resp;
+    header[`MAR_H_TAG] = {packet.slot[`MAR_ROB_SLOT_W-1:0], packet.entry[`MAR_OST_W-1:0]};
+    header[`MAR_H_RID] = packet.rid[`MAR_RID_W-1:0];
+    header[`MAR_H_TYPE] = packet.write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
+    header[`MAR_H_PKT_NUM] = packet.pkt_num[`MAR_PKT_NUM_W-1:0];
+    return header[`MAR_H_ORDER_W-1:0];
+  endfunction
+
+  // Form the flits of a response in the packet format
+  // A read of two or more data flits has no head flit and its reorder fields ride in the
+  // strobe field of its second flit. Other responses keep a head flit with a header.
+  function automatic void build_flits(Packet packet);
+    logic [`MAR_FLIT_W-1:0] flit;
+    packet.flit.delete();
+    packet.head_bit.delete();
+    packet.tail_bit.delete();
+    if (packet.write || packet.resp[1] || packet.flits < 2) begin
+      flit = '0;
+      flit[`MAR_H_ORDER_W-1:0] = reorder_fields(packet);
+      flit[`MAR_H_SRC_Y] = $urandom;
+      flit[`MAR_H_LANE] = $urandom;
+      flit[`MAR_H_AXI_ID] = packet.id[`MAR_AXI_ID_W-1:0];
+      flit[`MAR_F_STRB] = router_fields(1'b1);
+      packet.flit.push_back(flit);
+      packet.head_bit.push_back(1'b1);
+      packet.tail_bit.push_back(packet.write || packet.resp[1] || packet.flits == 0);
+      if (!(packet.write || packet.resp[1]) && packet.flits == 1) begin
+        flit = '0;
+        flit[`MAR_F_DATA] = packet.word[0];
+        packet.flit.push_back(flit);
+        packet.head_bit.push_back(1'b0);
+        packet.tail_bit.push_back(1'b1);
+      end
+    end else begin
+      for (int f = 0; f < packet.flits; f++) begin
+        flit = '0;
+        flit[`MAR_F_DATA] = packet.word[f];
+        if (f == 0) flit[`MAR_F_STRB] = router_fields(1'b0);
+        if (f == 1) flit[`MAR_F_STRB] = reorder_fields(packet);
+        packet.flit.push_back(flit);
+        packet.head_bit.push_back(f == 0);
+        packet.tail_bit.push_back(f == packet.flits - 1);
+      end
+    end
+  endfunction
 
   // Return a write response for an entry
   task automatic issue_write_response(int entry, logic [1:0] resp);
@@ -319,25 +393,32 @@ module mar_ni_rob_tb;
     packet.entry = entry;
     packet.resp  = resp;
     packet.flits = 0;
+    packet.id    = int'($urandom % 256);
+    packet.rid   = int'($urandom % `MAR_REMAP_ENTRIES);
+    packet.slot  = int'($urandom % SLOTS);
     packet.sent  = 0;
     packet.hold  = 0;
+    packet.gap   = 0;
+    packet.lane  = lane_of_next;
+    build_flits(packet);
     landings_expected[$sformatf("w%0d_%0d", entry, resp)]++;
     pool.push_back(packet);
   endtask
 
   // Network: deliver pooled packets in random order, flits of the two lanes interleaved
+  // Lane mode 0 picks a lane at random each cycle, 1 alternates lanes flit by flit and 2
+  // finishes each packet before it turns to the other lane.
   always @(negedge clk) begin
     int candidates[$];
     int lane;
     Packet packet;
-    logic [`MAR_FLIT_W-1:0] flit;
     s_flit_valid = 1'b0;
     candidates.delete();
     if (rst_n && !network_paused) begin
       for (int l = 0; l < (one_lane ? 1 : 2); l++) begin
         int unparked[$];
         unparked.delete();
-        foreach (pool[i]) if (!pool[i].parked) unparked.push_back(i);
+        foreach (pool[i]) if (!pool[i].parked && (pool[i].lane < 0 || pool[i].lane == l)) unparked.push_back(i);
         if (lane_packet[l] == null && unparked.size() > 0) begin
           int pick;
           pick = in_order_delivery ? unparked[0] : unparked[$urandom%unparked.size()];
@@ -348,31 +429,28 @@ module mar_ni_rob_tb;
             pool.delete(pick);
           end
         end
-        if (lane_packet[l] != null && credits[l] > 0) candidates.push_back(l);
+
+        // Hold back the second flit for the packet's gap
+        if (lane_packet[l] != null && lane_packet[l].sent == 1 && lane_packet[l].gap > 0) begin
+          lane_packet[l].gap--;
+        end else if (lane_packet[l] != null && credits[l] > 0) begin
+          candidates.push_back(l);
+        end
       end
       if (candidates.size() > 0) begin
-        lane   = candidates[$urandom%candidates.size()];
+        if (candidates.size() == 1) lane = candidates[0];
+        else if (lane_mode == 1) lane = 1 - last_lane;
+        else if (lane_mode == 2) lane = (lane_packet[last_lane].sent > 0) ? last_lane : 1 - last_lane;
+        else lane = candidates[$urandom%candidates.size()];
         packet = lane_packet[lane];
-        flit   = '0;
-        if (packet.sent == 0) begin
-          flit[`MAR_H_TYPE] = packet.write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
-          flit[`MAR_H_TAG] = {packet.slot[6:0], packet.entry[4:0]};
-          flit[`MAR_H_RESP] = packet.resp;
-          flit[`MAR_H_AXI_ID] = packet.id[7:0];
-          flit[`MAR_H_RID] = packet.rid[3:0];
-          flit[`MAR_H_FLITS] = packet.flits[3:0];
-          flit[`MAR_H_STRICT] = packet.write;
-        end else begin
-          flit[`MAR_F_DATA] = packet.word[packet.sent-1];
-          flit[`MAR_F_STRB] = '1;
-        end
         s_flit_valid = 1'b1;
         s_flit_lane  = lane[0];
-        s_flit_head  = packet.sent == 0;
-        s_flit_tail  = (packet.write || packet.resp[1]) ? 1'b1 : (packet.sent == packet.flits);
-        s_flit_data  = flit;
+        s_flit_head  = packet.head_bit[packet.sent];
+        s_flit_tail  = packet.tail_bit[packet.sent];
+        s_flit_data  = packet.flit[packet.sent];
         credits[lane]--;
         packet.sent++;
+        last_lane = lane;
         if (s_flit_tail) lane_packet[lane] = null;
       end
     end
@@ -494,6 +572,7 @@ module mar_ni_rob_tb;
     credits[1] = `MAR_VC_DEPTH;
     lane_packet[0] = null;
     lane_packet[1] = null;
+    last_lane = 0;
     pool.delete();
     for (int i = 0; i < 256; i++) expected[i].delete();
     landings_expected.delete();
@@ -631,6 +710,10 @@ module mar_ni_rob_tb;
     in_order_delivery = 0;
     reverse_delivery = 0;
     one_lane = 0;
+    lane_mode = 0;
+    gap_max = 0;
+    exokay_percent = 0;
+    lane_of_next = -1;
 
     // Random sizes, random arrival order, several IDs
     start_test("random_order");
@@ -843,7 +926,7 @@ module mar_ni_rob_tb;
     issue_read(4, 64'h90_0000_0000, 4, 31, 1, -1);
     network_paused = 0;
     drain(4000);
-    check_consecutive("flit pop", pop_cycles, 18);
+    check_consecutive("flit pop", pop_cycles, 16);
     check_consecutive("R beat", beat_cycles, 32);
     one_lane = 0;
     reverse_delivery = 0;

@@ -79,20 +79,22 @@ module mar_ni_rob #(
   // Lane context of the read packet being received
   reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
   reg [LIST_W-1:0] lane_list_reg[0:1];
+  reg [1:0] lane_fresh_reg;
+  reg [1:0] lane_fresh_pair_reg;
   reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
   reg [1:0] lane_second_reg;
   reg [`MAR_DATA_W-1:0] hold_word_reg[0:1];
   reg last_lane_reg;
 
-  // Flit popped in the cycle before, waiting for its slots
+  // Data flit popped in the cycle before, waiting for its bank
   reg stage_valid_reg;
   reg stage_lane_reg;
-  reg stage_one_reg;
-  reg stage_two_reg;
+  reg stage_pair_reg;
   reg stage_fresh_reg;
   reg stage_tail_reg;
-  reg stage_write_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] stage_slot0_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] stage_slot1_reg;
   reg [`MAR_ROB_SLOT_W-1:0] stage_handle_reg;
   reg [`MAR_OST_W-1:0] stage_entry_reg;
   reg [`MAR_RESP_W-1:0] stage_resp_reg;
@@ -110,6 +112,10 @@ module mar_ni_rob #(
   reg [`MAR_OST_W-1:0] land_entry_reg;
   reg [`MAR_RESP_W-1:0] land_resp_reg;
 
+  wire [1:0] lane_head;
+  wire [1:0] lane_tail;
+  wire [1:0] lane_first;
+  wire [1:0] eligible;
   wire [EJECT_W-1:0] pop_data;
   wire pop_lane;
   wire pop_valid;
@@ -126,10 +132,11 @@ module mar_ni_rob #(
   wire [TAG_W-1:0] pop_tag;
   wire [`MAR_RESP_W-1:0] pop_resp;
   wire [`MAR_ROB_SLOT_W-1:0] pop_handle;
+  wire [LIST_W-1:0] pop_list;
+  wire [LIST_W-1:0] list_pair_rest;
   wire stage_stall;
   wire stage_ready;
   wire stage_go;
-  wire [LIST_W-1:0] stage_list;
   wire [`MAR_ROB_SLOT_W-1:0] stage_slot0;
   // The bank bit of the second slot is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -140,7 +147,13 @@ module mar_ni_rob #(
   wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_write_row1;
   wire [`MAR_DATA_W-1:0] bank_wdata0;
   wire [`MAR_DATA_W-1:0] bank_wdata1;
+  wire land_pop;
+  wire land_stage;
   wire land_now;
+  wire land_write;
+  wire [`MAR_ROB_SLOT_W-1:0] land_handle;
+  wire [`MAR_OST_W-1:0] land_entry;
+  wire [`MAR_RESP_W-1:0] land_resp;
   wire [LIST_W-1:0] alloc_list;
   wire list_read_valid;
   wire [LIST_W-1:0] list_read;
@@ -218,9 +231,26 @@ module mar_ni_rob #(
       .level(eject_level1)
   );
 
-  // Pop one flit per cycle, alternating lanes when both hold one
-  assign pop_valid = (eject_valid != 2'b00) && stage_ready;
-  assign pop_lane = (eject_valid == 2'b11) ? !last_lane_reg : eject_valid[1];
+  // Take heads while a data flit waits for its bank
+  // A head writes no bank, so it passes a stalled data flit, except a headless first
+  // flit whose hold register the stalled flit still reads, and a head-only packet in
+  // the cycle the data flit lands.
+  assign lane_head  = {eject_data1[EJECT_W-1], eject_data0[EJECT_W-1]};
+  assign lane_tail  = {eject_data1[EJECT_W-2], eject_data0[EJECT_W-2]};
+  assign lane_first = lane_head & ~{eject_data1[EJECT_W-3], eject_data0[EJECT_W-3]};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_eligible
+      assign eligible[lane] = eject_valid[lane] && (lane_head[lane] ?
+          !(lane_first[lane] && !stage_ready && stage_pair_reg && (stage_lane_reg == lane)) &&
+          !(lane_tail[lane] && stage_go && stage_tail_reg) : stage_ready);
+    end
+  endgenerate
+
+  // Pop one flit per cycle, alternating lanes when both are ready
+  assign pop_valid = eligible != 2'b00;
+  assign pop_lane = (eligible == 2'b11) ? !last_lane_reg : eligible[1];
   assign eject_pop[0] = pop_valid && !pop_lane;
   assign eject_pop[1] = pop_valid && pop_lane;
   assign s_credit_valid = pop_valid;
@@ -273,7 +303,7 @@ module mar_ni_rob #(
   // Look up the packet's slot list once its tag is known
   // A read of the handle written in the same cycle would return the old row, but a
   // response never arrives in the cycle its read is issued.
-  assign list_read_valid = pop_valid && ((pop_head && pop_header && !pop_write && !pop_tail) || pop_second);
+  assign list_read_valid = pop_valid && ((pop_head && pop_header && !pop_tail) || pop_second);
 
   mar_ram_tp #(
       .DEPTH (`MAR_ROB_SLOTS),
@@ -289,72 +319,99 @@ module mar_ni_rob #(
       .read_data(list_read)
   );
 
-  // Stage the popped flit for one cycle, while its slot list is read
+  // Mark whose list is on the read port, after a header or after a pair
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_fresh_reg <= 2'b00;
+      lane_fresh_pair_reg <= 2'b00;
+    end else begin
+      lane_fresh_reg[0] <= list_read_valid && !pop_lane && pop_head;
+      lane_fresh_reg[1] <= list_read_valid && pop_lane && pop_head;
+      lane_fresh_pair_reg[0] <= list_read_valid && !pop_lane && pop_second;
+      lane_fresh_pair_reg[1] <= list_read_valid && pop_lane && pop_second;
+    end
+  end
+
+  // Take the slot of the lane's next data flit, from the read port in the cycle after a lookup
+  assign list_pair_rest = list_read >> (2 * SLOT_W);
+  assign pop_list = lane_fresh_reg[pop_lane] ? list_read :
+      (lane_fresh_pair_reg[pop_lane] ? list_pair_rest : lane_list_reg[pop_lane]);
+
+  // Step each lane's list by one slot per data flit and two after a pair
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_list
+      always @(posedge clk) begin
+        if (pop_valid && (pop_lane == lane) && !pop_head && !pop_second) begin
+          lane_list_reg[lane] <= pop_list >> SLOT_W;
+        end else if (lane_fresh_reg[lane]) begin
+          lane_list_reg[lane] <= list_read;
+        end else if (lane_fresh_pair_reg[lane]) begin
+          lane_list_reg[lane] <= list_pair_rest;
+        end
+      end
+    end
+  endgenerate
+
+  // Stage each data flit for one cycle, with its slot, or with the pair's slots to come
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_reg <= 1'b0;
     end else if (stage_ready) begin
-      stage_valid_reg <= pop_valid;
+      stage_valid_reg <= pop_valid && !pop_head;
     end
   end
 
   always @(posedge clk) begin
-    if (pop_valid) begin
+    if (stage_ready && pop_valid && !pop_head) begin
       stage_lane_reg   <= pop_lane;
-      stage_one_reg    <= !pop_head && !pop_second;
-      stage_two_reg    <= pop_second;
+      stage_pair_reg   <= pop_second;
       stage_tail_reg   <= pop_tail;
-      stage_write_reg  <= pop_write;
-      stage_handle_reg <= pop_tagged ? pop_handle : lane_handle_reg[pop_lane];
-      stage_entry_reg  <= pop_tagged ? pop_tag[`MAR_OST_W-1:0] : lane_entry_reg[pop_lane];
-      stage_resp_reg   <= pop_tagged ? pop_resp : lane_resp_reg[pop_lane];
+      stage_slot0_reg  <= pop_list[SLOT_W-1:0];
+      stage_handle_reg <= pop_second ? pop_handle : lane_handle_reg[pop_lane];
+      stage_entry_reg  <= pop_second ? pop_tag[`MAR_OST_W-1:0] : lane_entry_reg[pop_lane];
+      stage_resp_reg   <= pop_second ? pop_resp : lane_resp_reg[pop_lane];
       stage_word_reg   <= pop_word;
+    end else if (stage_fresh_reg) begin
+      stage_slot0_reg <= list_read[SLOT_W-1:0];
+      stage_slot1_reg <= list_read[2*SLOT_W-1:SLOT_W];
     end
   end
 
-  // The list read is valid for one cycle only, so a stalled stage keeps it in the lane
+  // A pair's slots are on the read port only in its first cycle in the stage
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_fresh_reg <= 1'b0;
     end else if (stage_ready) begin
-      stage_fresh_reg <= list_read_valid;
+      stage_fresh_reg <= pop_valid && pop_second;
     end else begin
       stage_fresh_reg <= 1'b0;
     end
   end
 
   // Wait while the read-out uses a bank the stage must write
-  // A single word goes to a slot of a list already in the lane register, so the stall
-  // is decided from flops and not from the register file's output.
   assign stage_stall = stage_valid_reg && ram_read_valid &&
-      (stage_two_reg || (stage_one_reg && (lane_list_reg[stage_lane_reg][0] == ram_read_slot[0])));
+      (stage_pair_reg || (stage_slot0_reg[0] == ram_read_slot[0]));
   assign stage_ready = !stage_valid_reg || !stage_stall;
   assign stage_go = stage_valid_reg && !stage_stall;
 
   // Write the word, or the held first word and the second word, which lie in opposite banks
-  assign stage_list = stage_fresh_reg ? list_read : lane_list_reg[stage_lane_reg];
-  assign stage_slot0 = stage_list[SLOT_W-1:0];
-  assign stage_slot1 = stage_list[2*SLOT_W-1:SLOT_W];
-  assign bank_write[0] = stage_go && (stage_two_reg || (stage_one_reg && !stage_slot0[0]));
-  assign bank_write[1] = stage_go && (stage_two_reg || (stage_one_reg && stage_slot0[0]));
+  assign stage_slot0 = stage_fresh_reg ? list_read[SLOT_W-1:0] : stage_slot0_reg;
+  assign stage_slot1 = stage_fresh_reg ? list_read[2*SLOT_W-1:SLOT_W] : stage_slot1_reg;
+  assign bank_write[0] = stage_go && (stage_pair_reg || !stage_slot0[0]);
+  assign bank_write[1] = stage_go && (stage_pair_reg || stage_slot0[0]);
   assign bank_write_row0 = stage_slot0[0] ? stage_slot1[SLOT_W-1:1] : stage_slot0[SLOT_W-1:1];
   assign bank_write_row1 = stage_slot0[0] ? stage_slot0[SLOT_W-1:1] : stage_slot1[SLOT_W-1:1];
-  assign bank_wdata0 = (stage_two_reg && !stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
-  assign bank_wdata1 = (stage_two_reg && stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+  assign bank_wdata0 = (stage_pair_reg && !stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+  assign bank_wdata1 = (stage_pair_reg && stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
 
-  // Step the lane's list past the slots written
-  always @(posedge clk) begin
-    if (stage_go && stage_two_reg) begin
-      lane_list_reg[stage_lane_reg] <= stage_list >> (2 * SLOT_W);
-    end else if (stage_go && stage_one_reg) begin
-      lane_list_reg[stage_lane_reg] <= stage_list >> SLOT_W;
-    end else if (stage_valid_reg && stage_fresh_reg) begin
-      lane_list_reg[stage_lane_reg] <= list_read;
-    end
-  end
-
-  // Mark a packet complete once its tail is written
-  assign land_now = stage_go && stage_tail_reg;
+  // Land a head-only packet as it pops and any other once its tail is written
+  assign land_pop = pop_valid && pop_head && pop_tail;
+  assign land_stage = stage_go && stage_tail_reg;
+  assign land_now = land_pop || land_stage;
+  assign land_write = land_pop && pop_write;
+  assign land_handle = land_stage ? stage_handle_reg : pop_handle;
+  assign land_entry = land_stage ? stage_entry_reg : pop_tag[`MAR_OST_W-1:0];
+  assign land_resp = land_stage ? stage_resp_reg : pop_resp;
 
   // Report every landed packet to the request side
   always @(posedge clk) begin
@@ -367,9 +424,9 @@ module mar_ni_rob #(
 
   always @(posedge clk) begin
     if (land_now) begin
-      land_write_reg <= stage_write_reg;
-      land_entry_reg <= stage_entry_reg;
-      land_resp_reg  <= stage_resp_reg;
+      land_write_reg <= land_write;
+      land_entry_reg <= land_entry;
+      land_resp_reg  <= land_resp;
     end
   end
 
@@ -477,8 +534,8 @@ module mar_ni_rob #(
 
   // Keep the response code in flops, as it is written when the packet lands
   always @(posedge clk) begin
-    if (land_now && !stage_write_reg) begin
-      desc_resp_reg[stage_handle_reg] <= stage_resp_reg;
+    if (land_now && !land_write) begin
+      desc_resp_reg[land_handle] <= land_resp;
     end
   end
 
@@ -490,8 +547,8 @@ module mar_ni_rob #(
       if (rd_issue_valid) begin
         done_reg[rob_next_handle] <= 1'b0;
       end
-      if (land_now && !stage_write_reg) begin
-        done_reg[stage_handle_reg] <= 1'b1;
+      if (land_now && !land_write) begin
+        done_reg[land_handle] <= 1'b1;
       end
     end
   end
