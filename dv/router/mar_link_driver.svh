@@ -93,7 +93,7 @@ class mar_link_driver;
 
       // Give a packet from a neighbor its chosen age on the link
       if (index == 0 && packet.link_age >= 0 && port != `MAR_PORT_LOCAL)
-        packet.flits[0][`MAR_H_TIME] = `MAR_TIME_W'(mar_time_of(cycle) - packet.link_age);
+        packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(cycle) - packet.link_age);
 
       // Send one flit
       vif.s_flit_valid[port] = 1'b1;

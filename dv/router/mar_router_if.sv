@@ -29,4 +29,10 @@ interface mar_router_if (
   logic m_credit_valid[`MAR_PORTS];
   logic [`MAR_VC_W-1:0] m_credit_vc[`MAR_PORTS];
   logic [`MAR_CONG_W-1:0] m_congestion[`MAR_PORTS];
+
+  // Age key unit checked on its own
+  logic [`MAR_TIME_W-1:0] key_mesh_time;
+  logic [`MAR_TIME_W-1:0] key_packet_time;
+  logic key_prio;
+  logic [4:0] key_value;
 endinterface

@@ -73,6 +73,17 @@ module mar_router_tb;
       .m_congestion(m_congestion)
   );
 
+  // Rank key of the input ports, with their key width and priority bonus
+  mar_rt_age_key #(
+      .KEY_W(5),
+      .PRIO_BONUS(2)
+  ) u_age_key (
+      .mesh_time(link.key_mesh_time),
+      .packet_time(link.key_packet_time),
+      .packet_prio(link.key_prio),
+      .key(link.key_value)
+  );
+
   // Link outputs are registers, so reset must clear them by the next cycle
   a_reset_quiet :
   assert property (@(posedge clk) !link.rst_n |=> (m_flit_valid == '0 && s_credit_valid == '0))

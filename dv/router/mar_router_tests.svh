@@ -1,6 +1,9 @@
 // Router tests
 
 class mar_router_tests;
+  // Free credits of an idle output in one class, and the report of an idle neighbor
+  localparam int FULL = 2 * `MAR_VC_DEPTH;
+
   mar_router_env env;
   int prio_bonus;
   int share_tolerance_percent;
@@ -216,7 +219,7 @@ class mar_router_tests;
 
     // The low packet outranks every stream flit once its key passes the key of the oldest
     // stream flit plus the bonus. Its head is then granted and leaves two cycles later, and
-    // every later flit of the packet wins at once. Flits past the sixth enter only on
+    // every later flit of the packet wins at once. Flits past the buffer depth enter only on
     // credits of the first ones, so each may wait for the credit loop.
     oldest = oldest_grant_age(streams, low.head_in_cycle, low.tail_out_cycle);
     wins_at = age_reaching(age_key(oldest, 1), 0, 1);
@@ -312,7 +315,7 @@ class mar_router_tests;
           if (flow_of[made[k].serial] == f && made[k].flits_seen < made[k].length()) in_flight[f]++;
         while (in_flight[f] < per_flow) begin
           packet = only_route(flow_input[f], out_port, flow_lane[f], `MAR_PKT_FLITS);
-          packet.flits[0][`MAR_H_TIME] = `MAR_TIME_W'(mar_time_of(env.cycle));
+          packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(env.cycle));
           flow_of[packet.serial] = f;
           if (f == 2) flow_lane[f] = 1 - flow_lane[f];
           made.push_back(packet);
@@ -394,7 +397,7 @@ class mar_router_tests;
       oldest = oldest_grant_age(streams, packet.head_in_cycle, packet.tail_out_cycle);
       stream_key = age_key(oldest, 0);
       reach = age_reaching(stream_key, 0, 0);
-      bound = int'(reach) + 2 * 2 * (`MAR_PKT_FLITS + 1) + 2;
+      bound = int'(reach) + 2 * 2 * streams[0].length() + 2;
       mar_log::info($sformatf("local_injection: packet %0d left after %0d cycles, streams up to age %0d, bound %0d",
                               n, wait_cycles, oldest, bound));
       if (wait_cycles > bound)
@@ -480,7 +483,8 @@ class mar_router_tests;
     bit [`MAR_SET_W-1:0] set;
     mar_packet packet;
     mar_packet streams[$];
-    int thresholds[3] = '{12, 8, 0};
+    int busy_free;
+    int thresholds[4] = '{16, 12, 8, 0};
 
     descriptor = two_way(KIND_DP_LOOSE);
     if (descriptor < 0) begin
@@ -502,7 +506,7 @@ class mar_router_tests;
     foreach (thresholds[t]) begin
       env.set_threshold(thresholds[t]);
 
-      // Return credits as late as a neighbor router does, which leaves about seven free
+      // Return credits as late as a neighbor router does, which leaves about eleven free
       env.sinks[y_port].min_delay = 3;
 
       // Keep the Y output busy from two inputs on both lanes, every credit returned at once
@@ -517,15 +521,17 @@ class mar_router_tests;
         end
       env.run(60);
 
-      // A busy Y output keeps about seven credits free, so loose heads on path 0 take X from
-      // a threshold of 8, and at threshold 0 they stay on Y. Strict heads always stay on Y.
+      // A busy Y output keeps about eleven credits free, so loose heads on path 0 take X from
+      // a threshold of 12 and stay on Y at 8 and 0. Strict heads always stay on Y. The link
+      // keeps about one credit in use for each cycle of the five-cycle credit loop.
+      busy_free = FULL - 5;
       for (int n = 0; n < 4; n++) begin
         packet = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, n % 2,
                                `MAR_PKT_FLITS, 0);
         packet.path = 1'b0;
         packet.strict = n >= 2;
         packet.build(env.node_x, env.node_y);
-        packet.expect_port = (packet.strict || thresholds[t] == 0) ? y_port : x_port;
+        packet.expect_port = (packet.strict || thresholds[t] <= busy_free) ? y_port : x_port;
         if (streams[$].flits_seen > 0)
           mar_log::error("fallback_saturated: the streams ran dry before a head was sent");
         env.send(packet);
@@ -539,11 +545,12 @@ class mar_router_tests;
     end
   endtask
 
-  // Hold class-1 credits at an output with strict fillers
-  task hold_credits(int out_port, int count);
+  // Hold class-1 credits at an output with strict fillers, on both lanes in turn or on one
+  task hold_credits(int out_port, int count, int lane = -1);
     mar_packet filler;
     for (int k = 0; k < count; k++) begin
-      filler = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_RSP, k % 2, 0);
+      filler = route_between(`MAR_PORT_LOCAL, out_port, `MAR_CLASS_RSP, (lane < 0) ? k % 2 : lane,
+                             0);
       if (filler == null) begin
         mar_log::error($sformatf("no strict route from local to port %0d", out_port));
         return;
@@ -589,7 +596,7 @@ class mar_router_tests;
   endfunction
 
   // One selection case: hold credits, set the threshold, send a loose packet
-  task selection_case(int kind, int descriptor, bit path, int threshold, int held_y, int held_x,
+  task selection_case(int kind, int descriptor, bit path, int threshold, int free_y, int free_x,
                       bit expect_y);
     mar_packet packet;
     bit [`MAR_SET_W-1:0] set;
@@ -606,16 +613,15 @@ class mar_router_tests;
     x_port = mar_route_model::preferred(set, 1);
 
     env.set_threshold(threshold);
-    hold_credits(y_port, held_y);
-    hold_credits(x_port, held_x);
+    hold_credits(y_port, FULL - free_y);
+    hold_credits(x_port, FULL - free_x);
     env.run(10);
 
     packet.expect_port = expect_y ? y_port : x_port;
     env.send(packet);
     env.wait_flits(packet, 1, "selection");
     mar_log::info($sformatf("selection: mode %0d path %0d threshold %0d, room %0d on Y, %0d on X",
-                            packet.mode, path, threshold, 2 * `MAR_VC_DEPTH - held_y,
-                            2 * `MAR_VC_DEPTH - held_x));
+                            packet.mode, path, threshold, free_y, free_x));
     mar_log::info($sformatf("selection: took %0s", (packet.out_port == y_port) ? "Y" : "X"));
     release_all();
     env.drain("selection");
@@ -623,7 +629,7 @@ class mar_router_tests;
   endtask
 
   // One selection case against the neighbors' reports and the credits held at each output
-  task remote_case(int kind, int descriptor, bit path, int threshold, int held_y, int held_x,
+  task remote_case(int kind, int descriptor, bit path, int threshold, int free_y, int free_x,
                    int remote_y, int remote_x, bit expect_y);
     mar_packet packet;
     bit [`MAR_SET_W-1:0] set;
@@ -641,8 +647,8 @@ class mar_router_tests;
 
     // Report a saturated link beyond a neighbor while its own buffer stays empty
     env.set_threshold(threshold);
-    if (held_y > 0) hold_credits(y_port, held_y);
-    if (held_x > 0) hold_credits(x_port, held_x);
+    if (free_y < FULL) hold_credits(y_port, FULL - free_y);
+    if (free_x < FULL) hold_credits(x_port, FULL - free_x);
     env.sinks[y_port].report = remote_y;
     env.sinks[x_port].report = remote_x;
     env.run(4);
@@ -652,8 +658,8 @@ class mar_router_tests;
     env.wait_flits(packet, 1, "remote selection");
     mar_log::info($sformatf("remote: mode %0d %s path %0d threshold %0d, free %0d and report %0d on Y, free %0d and report %0d on X, took %0s",
                             packet.mode, packet.strict ? "strict" : "loose", path, threshold,
-                            2 * `MAR_VC_DEPTH - held_y, remote_y, 2 * `MAR_VC_DEPTH - held_x,
-                            remote_x, (packet.out_port == y_port) ? "Y" : "X"));
+                            free_y, remote_y, free_x, remote_x,
+                            (packet.out_port == y_port) ? "Y" : "X"));
     release_all();
     env.drain("remote selection");
     env.run(10);
@@ -675,31 +681,31 @@ class mar_router_tests;
     end
 
     // Loose dual-path heads: the free credits trigger, the reports only judge the other side
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 7, 0, 12, 12, 0);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 7, 0, 12, 4, 1);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 7, 0, 2, 4, 0);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 0, 0, 0, 12, 1);
-    remote_case(KIND_DP_LOOSE, loose, 0, 6, 6, 0, 0, 12, 1);
-    remote_case(KIND_DP_LOOSE, loose, 1, 6, 0, 7, 12, 3, 1);
-    remote_case(KIND_DP_LOOSE, loose, 1, 6, 0, 7, 5, 12, 0);
-    remote_case(KIND_DP_LOOSE, loose, 0, 12, 1, 0, 12, 12, 0);
-    remote_case(KIND_DP_LOOSE, loose, 0, 12, 0, 0, 0, 12, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 5, FULL, FULL, FULL, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 5, FULL, FULL, 4, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 5, FULL, 2, 4, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, FULL, FULL, 0, FULL, 1);
+    remote_case(KIND_DP_LOOSE, loose, 0, 6, 6, FULL, 0, FULL, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 6, FULL, 5, FULL, 3, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 6, FULL, 5, 5, FULL, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 12, 11, FULL, FULL, FULL, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 12, FULL, FULL, 0, FULL, 1);
 
     // Threshold 0 never falls back
-    remote_case(KIND_DP_LOOSE, loose, 0, 0, 11, 0, 0, 12, 1);
-    remote_case(KIND_DP_LOOSE, loose, 1, 0, 0, 11, 12, 0, 0);
+    remote_case(KIND_DP_LOOSE, loose, 0, 0, 1, FULL, 0, FULL, 1);
+    remote_case(KIND_DP_LOOSE, loose, 1, 0, FULL, 1, FULL, 0, 0);
 
     // Strict heads never fall back
-    remote_case(KIND_DP_STRICT0, strict0, 0, 6, 10, 0, 0, 12, 1);
-    remote_case(KIND_DP_STRICT0, strict0, 0, 12, 10, 0, 0, 12, 1);
-    remote_case(KIND_DP_STRICT1, strict1, 1, 6, 0, 10, 12, 0, 0);
-    remote_case(KIND_DP_STRICT1, strict1, 1, 12, 0, 10, 12, 0, 0);
+    remote_case(KIND_DP_STRICT0, strict0, 0, 6, 2, FULL, 0, FULL, 1);
+    remote_case(KIND_DP_STRICT0, strict0, 0, 12, 2, FULL, 0, FULL, 1);
+    remote_case(KIND_DP_STRICT1, strict1, 1, 6, FULL, 2, FULL, 0, 0);
+    remote_case(KIND_DP_STRICT1, strict1, 1, 12, FULL, 2, FULL, 0, 0);
 
     // Loose odd-even heads take the larger measure
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 0, 0, 3, 12, 0);
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 0, 0, 12, 3, 1);
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 0, 0, 4, 4, 1);
-    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 3, 0, 12, 12, 0);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, FULL, FULL, 3, FULL, 0);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, FULL, FULL, FULL, 3, 1);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, FULL, FULL, 4, 4, 1);
+    remote_case(KIND_OE_LOOSE, odd_even, 0, 6, 9, FULL, FULL, FULL, 0);
   endtask
 
   // The local room and the report combine by taking the smaller
@@ -726,7 +732,7 @@ class mar_router_tests;
       packet.path = 0;
       packet.build(env.node_x, env.node_y);
       env.set_threshold(8);
-      hold_credits(y_port, 6);
+      hold_credits(y_port, FULL - 6);
       env.sinks[x_port].report = (k == 0) ? 7 : 5;
       env.run(10);
       packet.expect_port = (k == 0) ? x_port : y_port;
@@ -742,7 +748,7 @@ class mar_router_tests;
   endtask
 
   // One case against local room and reports, logging the hops left on each axis
-  task straight_case(int descriptor, bit path, int held_y, int held_x, int report_y,
+  task straight_case(int descriptor, bit path, int free_y, int free_x, int report_y,
                      int report_x, bit expect_y);
     mar_packet packet;
     bit [`MAR_SET_W-1:0] set;
@@ -760,8 +766,8 @@ class mar_router_tests;
 
     // Settle the room and the reports before the head arrives
     env.set_threshold(6);
-    if (held_y > 0) hold_credits(y_port, held_y);
-    if (held_x > 0) hold_credits(x_port, held_x);
+    if (free_y < FULL) hold_credits(y_port, FULL - free_y);
+    if (free_x < FULL) hold_credits(x_port, FULL - free_x);
     env.sinks[y_port].report = report_y;
     env.sinks[x_port].report = report_x;
     env.run(10);
@@ -770,8 +776,7 @@ class mar_router_tests;
     env.send(packet);
     env.wait_flits(packet, 1, "straight selection");
     mar_log::info($sformatf("straight: to (%0d,%0d) path %0d, free %0d and report %0d on Y, free %0d and report %0d on X, took %0s",
-                            packet.dst_x, packet.dst_y, path, 2 * `MAR_VC_DEPTH - held_y, report_y,
-                            2 * `MAR_VC_DEPTH - held_x, report_x,
+                            packet.dst_x, packet.dst_y, path, free_y, report_y, free_x, report_x,
                             (packet.out_port == y_port) ? "Y" : "X"));
     release_all();
     env.drain("straight selection");
@@ -792,25 +797,25 @@ class mar_router_tests;
     end
 
     // Preferred Y with 5 free credits: a report of 0 on Y counts only when the head goes on
-    straight_case(y_turn, 0, 7, 0, 0, 3, 1);
-    straight_case(both_straight, 0, 7, 0, 0, 3, 0);
+    straight_case(y_turn, 0, 5, FULL, 0, 3, 1);
+    straight_case(both_straight, 0, 5, FULL, 0, 3, 0);
 
     // Preferred X: the same on east or west
-    straight_case(x_turn, 1, 0, 7, 3, 0, 0);
-    straight_case(both_straight, 1, 0, 7, 3, 0, 1);
+    straight_case(x_turn, 1, FULL, 5, 3, 0, 0);
+    straight_case(both_straight, 1, FULL, 5, 3, 0, 1);
 
     // Other axis: 3 free credits on Y against a report of 2 on X
-    straight_case(x_turn, 0, 9, 0, 12, 2, 0);
-    straight_case(both_straight, 0, 9, 0, 12, 2, 1);
+    straight_case(x_turn, 0, 3, FULL, FULL, 2, 0);
+    straight_case(both_straight, 0, 3, FULL, FULL, 2, 1);
 
     // Other axis: 5 free credits and a report of 3 on X against a report of 2 on Y
-    straight_case(y_turn, 1, 0, 7, 2, 3, 1);
-    straight_case(both_straight, 1, 0, 7, 2, 3, 0);
+    straight_case(y_turn, 1, FULL, 5, 2, 3, 1);
+    straight_case(both_straight, 1, FULL, 5, 2, 3, 0);
   endtask
 
   // The report on each input is the room of the output straight ahead, a cycle later
   task congestion_report();
-    int counts[3] = '{3, 7, 12};
+    int counts[4] = '{3, 7, 12, FULL};
     int checked;
     int ahead;
     int expected;
@@ -1015,22 +1020,22 @@ class mar_router_tests;
       mar_log::error("fallback_dp: no two-way route from this node");
       return;
     end
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 0, 0, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 0, 0, 0);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 6, 0, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 7, 0, 0);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 1, 0, 0);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 0, 0, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 8, 10, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 8, 8, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 0, 0, 11, 0, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 0, 7, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 0, 6, 0);
-    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 7, 9, 1);
-    selection_case(KIND_DP_LOOSE, descriptor, 1, 3, 11, 10, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, FULL, FULL, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, FULL, FULL, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 6, FULL, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 5, FULL, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 11, FULL, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 12, FULL, FULL, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 4, 2, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 6, 4, 4, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 0, 0, 1, FULL, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, FULL, 5, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, FULL, 6, 0);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 6, 5, 3, 1);
+    selection_case(KIND_DP_LOOSE, descriptor, 1, 3, 1, 2, 0);
   endtask
 
-  // Free credits against one threshold: 0 never falls back, 8 catches a busy link, 12 any load
+  // Free credits against one threshold: 0 never falls back, 12 catches a busy link
   task fallback_threshold(int threshold);
     int descriptor;
     int straight;
@@ -1056,37 +1061,38 @@ class mar_router_tests;
     case (threshold)
       0: begin
         // One credit left and flits parked on the preferred output still keep the head there
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 0, 11, 0, 1);
-        selection_case(KIND_DP_LOOSE, descriptor, 1, 0, 0, 11, 0);
-        remote_case(KIND_DP_LOOSE, straight, 0, 0, 11, 0, 0, 12, 1);
-        parked_case("threshold 0 parked on Y", descriptor, 0, 0, 0, 0, y_port, 6, 0, 1);
-        parked_case("threshold 0 parked on X", descriptor, 1, 0, 0, 0, x_port, 6, 0, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 0, 1, FULL, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 0, FULL, 1, 0);
+        remote_case(KIND_DP_LOOSE, straight, 0, 0, 1, FULL, 0, FULL, 1);
+        parked_case("threshold 0 parked on Y", descriptor, 0, 0, 6, FULL, y_port, 6, 0, 1);
+        parked_case("threshold 0 parked on X", descriptor, 1, 0, FULL, 6, x_port, 6, 0, 0);
       end
       8: begin
         // Seven free credits fall back to a better output, eight stay
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 5, 0, 0);
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 4, 0, 1);
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 5, 6, 1);
-        selection_case(KIND_DP_LOOSE, descriptor, 1, 8, 0, 4, 0);
-        selection_case(KIND_DP_LOOSE, descriptor, 1, 8, 4, 5, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 7, FULL, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 8, FULL, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 8, 7, 6, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 8, FULL, 8, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 8, 8, 7, 1);
 
         // Nine free credits stay even when the measure beyond reads 0
-        remote_case(KIND_DP_LOOSE, straight, 0, 8, 3, 0, 0, 12, 1);
-        remote_case(KIND_DP_LOOSE, straight, 1, 8, 0, 3, 12, 0, 0);
+        remote_case(KIND_DP_LOOSE, straight, 0, 8, 9, FULL, 0, FULL, 1);
+        remote_case(KIND_DP_LOOSE, straight, 1, 8, FULL, 9, FULL, 0, 0);
 
-        // Six free credits with six parked flits fall back to an output with room
-        parked_case("threshold 8 parked on Y", descriptor, 0, 8, 0, 8, y_port, 6, 0, 0);
-        parked_case("threshold 8 parked on X", descriptor, 1, 8, 8, 0, x_port, 6, 0, 1);
+        // Six free credits with six parked flits fall back to an output with room, with
+        // lane 0 of the preferred output full
+        parked_case("threshold 8 parked on Y", descriptor, 0, 8, 6, 4, y_port, 6, 0, 0);
+        parked_case("threshold 8 parked on X", descriptor, 1, 8, 4, 6, x_port, 6, 0, 1);
       end
       12: begin
-        // Any credit in use triggers, and only a better output takes the head
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 1, 0, 0);
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 1, 1, 1);
-        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 0, 0, 1);
-        selection_case(KIND_DP_LOOSE, descriptor, 1, 12, 2, 1, 0);
-        selection_case(KIND_DP_LOOSE, descriptor, 1, 12, 0, 1, 1);
-        parked_case("threshold 12 parked on Y", descriptor, 0, 12, 0, 8, y_port, 2, 0, 1);
-        parked_case("threshold 12 parked on Y low", descriptor, 0, 12, 0, 7, y_port, 2, 0, 0);
+        // Eleven free credits trigger, as on a busy link, and only a better output takes the head
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 11, FULL, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, 11, 11, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 0, 12, FULL, FULL, 1);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 12, 10, 11, 0);
+        selection_case(KIND_DP_LOOSE, descriptor, 1, 12, FULL, 11, 1);
+        parked_case("threshold 12 parked on Y", descriptor, 0, 12, 6, 4, y_port, 2, 0, 1);
+        parked_case("threshold 12 parked on Y low", descriptor, 0, 12, 6, 5, y_port, 2, 0, 0);
       end
       default: mar_log::error($sformatf("fallback_threshold: no cases for threshold %0d", threshold));
     endcase
@@ -1136,15 +1142,16 @@ class mar_router_tests;
     env.sinks[y_port].hold_class(`MAR_CLASS_RSP, 1'b1);
     env.wait_done("fallback_parked");
 
-    // Park six flits of a lane-0 packet in the input buffer, allocated to the Y output
+    // Fill an input buffer with a lane-0 packet allocated to the Y output
     env.send(parked);
     env.run(20);
     if (parked.flits_sent != `MAR_VC_DEPTH || parked.flits_seen != 0)
       mar_log::error($sformatf("fallback_parked: %0d flits parked, %0d left", parked.flits_sent,
                                parked.flits_seen));
 
-    // Six free credits are below the threshold, and less six parked flits they leave nothing
-    env.set_threshold(8);
+    // The free credits of lane 1 alone are below the threshold, and less the parked flits
+    // they leave nothing
+    env.set_threshold(`MAR_THRESH_RESET);
     env.run(5);
     packet.expect_port = x_port;
     env.send(packet);
@@ -1187,8 +1194,8 @@ class mar_router_tests;
   // One case of flits parked for one output while a loose packet picks between X and Y.
   // The parked packet owns lane 0 of park_port with no credits, so it is allocated there,
   // and a second packet for the same lane waits behind it with no allocation.
-  task parked_case(string label, int descriptor, bit path, int threshold, int held_y,
-                   int held_x, int park_port, int allocated_flits, int waiting_flits,
+  task parked_case(string label, int descriptor, bit path, int threshold, int free_y,
+                   int free_x, int park_port, int allocated_flits, int waiting_flits,
                    bit expect_y);
     mar_packet packet;
     mar_packet filler;
@@ -1222,10 +1229,13 @@ class mar_router_tests;
       return;
     end
 
-    // Withhold credits on the loose packet's outputs
+    // Withhold credits on the loose packet's outputs. Lane 0 of the parking output fills up
+    // below, so its own free credits are taken from lane 1 alone.
     env.set_threshold(threshold);
-    if (held_y > 0) hold_credits(y_port, held_y);
-    if (held_x > 0) hold_credits(x_port, held_x);
+    if (park_port == y_port) hold_credits(y_port, `MAR_VC_DEPTH - free_y, 1);
+    else if (free_y < FULL) hold_credits(y_port, FULL - free_y);
+    if (park_port == x_port) hold_credits(x_port, `MAR_VC_DEPTH - free_x, 1);
+    else if (free_x < FULL) hold_credits(x_port, FULL - free_x);
 
     // Use up every credit of lane 0 at the parking output
     for (int k = 0; k < `MAR_VC_DEPTH; k++) begin
@@ -1246,9 +1256,7 @@ class mar_router_tests;
     env.send(packet);
     env.wait_flits(packet, 1, label);
     mar_log::info($sformatf("%s: path %0d threshold %0d, free credits %0d on Y and %0d on X",
-                            label, path, threshold,
-                            2 * `MAR_VC_DEPTH - held_y - (park_port == y_port) * `MAR_VC_DEPTH,
-                            2 * `MAR_VC_DEPTH - held_x - (park_port == x_port) * `MAR_VC_DEPTH));
+                            label, path, threshold, free_y, free_x));
     mar_log::info($sformatf("%s: %0d flits allocated and %0d waiting for port %0d, took %0s",
                             label, allocated_flits, waiting_flits, park_port,
                             (packet.out_port == y_port) ? "Y" : "X"));
@@ -1287,22 +1295,22 @@ class mar_router_tests;
                             y_port, x_port, other_port));
 
     // Check that the parking is seen on its own output
-    parked_case("parked on Y", descriptor, 0, 8, 0, 0, y_port, 3, 0, 0);
+    parked_case("parked on Y", descriptor, 0, 8, 6, FULL, y_port, 3, 0, 0);
 
     // Flits allocated to X count against X
-    parked_case("parked on X", descriptor, 0, 8, 7, 0, x_port, 3, 0, 1);
-    parked_case("parked on X low", descriptor, 0, 4, 9, 0, x_port, 2, 0, 0);
+    parked_case("parked on X", descriptor, 0, 8, 5, 6, x_port, 3, 0, 1);
+    parked_case("parked on X low", descriptor, 0, 4, 3, 6, x_port, 2, 0, 0);
 
     // Flits allocated to Y count against Y
-    parked_case("parked on Y path 1", descriptor, 1, 8, 0, 7, y_port, 3, 0, 0);
+    parked_case("parked on Y path 1", descriptor, 1, 8, 6, 5, y_port, 3, 0, 0);
 
     // Flits for a third output, allocated or waiting, count against neither
-    parked_case("parked elsewhere", descriptor, 0, 9, 4, 5, other_port, 2, 2, 1);
-    parked_case("parked elsewhere path 1", descriptor, 1, 9, 5, 4, other_port, 2, 2, 0);
+    parked_case("parked elsewhere", descriptor, 0, 9, 8, 7, other_port, 2, 2, 1);
+    parked_case("parked elsewhere path 1", descriptor, 1, 9, 7, 8, other_port, 2, 2, 0);
 
     // Flits waiting for the X lane count against nothing
-    parked_case("waiting on X", descriptor, 1, 8, 8, 0, x_port, 2, 3, 0);
-    parked_case("waiting on Y", descriptor, 0, 8, 0, 8, y_port, 2, 3, 1);
+    parked_case("waiting on X", descriptor, 1, 8, 4, 6, x_port, 2, 3, 0);
+    parked_case("waiting on Y", descriptor, 0, 8, 6, 4, y_port, 2, 3, 1);
   endtask
 
   // Odd-even loose: more room wins, Y on a tie
@@ -1313,14 +1321,14 @@ class mar_router_tests;
       mar_log::error("fallback_oe: no two-way route from this node");
       return;
     end
-    selection_case(KIND_OE_LOOSE, descriptor, 0, 6, 0, 0, 1);
-    selection_case(KIND_OE_LOOSE, descriptor, 1, 6, 0, 0, 1);
-    selection_case(KIND_OE_LOOSE, descriptor, 0, 6, 3, 0, 0);
-    selection_case(KIND_OE_LOOSE, descriptor, 1, 6, 0, 3, 1);
-    selection_case(KIND_OE_LOOSE, descriptor, 0, 12, 3, 3, 1);
-    selection_case(KIND_OE_LOOSE, descriptor, 1, 0, 5, 4, 0);
-    selection_case(KIND_OE_LOOSE, descriptor, 0, 12, 4, 5, 1);
-    selection_case(KIND_OE_LOOSE, descriptor, 1, 0, 1, 0, 0);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 6, FULL, FULL, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 6, FULL, FULL, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 6, 9, FULL, 0);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 6, FULL, 9, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 12, 9, 9, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 0, 7, 8, 0);
+    selection_case(KIND_OE_LOOSE, descriptor, 0, 12, 8, 7, 1);
+    selection_case(KIND_OE_LOOSE, descriptor, 1, 0, 11, FULL, 0);
   endtask
 
   // A source in the destination's column never splits, even when congested
@@ -1388,6 +1396,138 @@ class mar_router_tests;
     mar_log::info($sformatf("route table: %0d packets checked", sent));
   endtask
 
+  // Every age from 0 to 4,095 in both priorities, with the subtraction wrapping or not
+  task age_key_table();
+    int checked;
+    int wrapped;
+    int expected;
+    bit [`MAR_TIME_W-1:0] mesh_time;
+
+    checked = 0;
+    wrapped = 0;
+    for (int age = 0; age < (1 << `MAR_TIME_W); age++)
+      for (int prio = 0; prio < 2; prio++) begin
+        // The key is used a cycle later, so it is that of the age plus one
+        mesh_time = $urandom();
+        env.vif.key_mesh_time = mesh_time;
+        env.vif.key_packet_time = mesh_time + 1'b1 - `MAR_TIME_W'(age);
+        env.vif.key_prio = prio[0];
+        #1;
+        expected = age_key(age, prio[0]);
+        if (int'(env.vif.key_value) != expected)
+          mar_log::error($sformatf("age key: age %0d priority %0d gave key %0d, expected %0d", age,
+                                   prio, env.vif.key_value, expected));
+        if (int'(mesh_time) + 1 < age) wrapped++;
+        checked++;
+      end
+    mar_log::info($sformatf("age key: %0d ages checked, %0d of them across the wrap of the time",
+                            checked, wrapped));
+    if (wrapped == 0) mar_log::error("age key: no age crossed the wrap of the time");
+  endtask
+
+  // A response without a head flit from (1,0) to (4,2) leaves router (1,0) east with the set {E}
+  // of (2,0), which only the source column in the router fields gives
+  task headless_source_column();
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] set;
+    int north;
+    int lengths[3] = '{`MAR_PKT_FLITS, 2, 5};
+    int cases;
+
+    if (env.node_x != 1 || env.node_y != 0) begin
+      mar_log::error("headless_source_column: runs at node (1,0) only");
+      return;
+    end
+    set = mar_route_model::admissible(`MAR_MODE_DP, 2, 0, 1, 4, 2);
+    if (set != `MAR_SET_EAST)
+      mar_log::error($sformatf("headless_source_column: model set %b at (2,0)", set));
+    north = `MAR_PORT_NORTH;
+    cases = 0;
+
+    // Dual-path on PATH 1, dual-path on PATH 0 with north congested, odd-even with north congested
+    for (int mode_case = 0; mode_case < 3; mode_case++)
+      foreach (lengths[l]) begin
+        env.set_threshold(`MAR_THRESH_RESET);
+        packet = env.make_packet(`MAR_PORT_LOCAL, (mode_case == 2) ? `MAR_MODE_OE : `MAR_MODE_DP,
+                                 1'b0, mode_case == 0, `MAR_CLASS_RSP, $urandom_range(1), 1, 0, 4,
+                                 2, lengths[l]);
+        if (!packet.headless() || packet.flits[0][`MAR_RT_HEADER])
+          mar_log::error($sformatf("%s: built with a head flit", packet.describe()));
+        if (mode_case > 0) hold_credits(north, 7);
+        env.run(10);
+        packet.expect_port = `MAR_PORT_EAST;
+        env.send(packet);
+        env.wait_flits(packet, packet.length(), "headless_source_column");
+        if (packet.flits_out[0][`MAR_RT_SET] != `MAR_SET_EAST)
+          mar_log::error($sformatf("%s: set %b for (2,0), expected {E}", packet.describe(),
+                                   packet.flits_out[0][`MAR_RT_SET]));
+        mar_log::info($sformatf("headless_source_column: mode %0d path %0d, %0d flits, left on port %0d with set %b",
+                                packet.mode, packet.path, packet.length(), packet.out_port,
+                                packet.flits_out[0][`MAR_RT_SET]));
+        release_all();
+        env.drain("headless_source_column");
+        env.run(5);
+        cases++;
+      end
+    mar_log::info($sformatf("headless_source_column: %0d cases checked", cases));
+  endtask
+
+  // The first flit of a response without a head flit keeps its data field while SET is
+  // rewritten, and the second keeps the reorder fields in its strobe field
+  task headless_passthrough();
+    mar_packet packet;
+    bit [`MAR_SET_W-1:0] sent_set;
+    bit [`MAR_SET_W-1:0] left_set;
+    bit [`MAR_STRB_W-1:0] order;
+    int kinds[3] = '{KIND_XY, KIND_OE_LOOSE, KIND_DP_LOOSE};
+    int descriptor;
+    int sent;
+    int rewritten;
+    int order_unlike_set;
+
+    sent = 0;
+    rewritten = 0;
+    order_unlike_set = 0;
+    env.set_threshold(6);
+    for (int p = 0; p < `MAR_PORTS; p++)
+      foreach (kinds[k])
+        for (int n = 0; n < 8; n++) begin
+          descriptor = env.pick(p, kinds[k]);
+          if (descriptor < 0) break;
+          packet = env.packet_of(p, kinds[k], descriptor, `MAR_CLASS_RSP, $urandom_range(1),
+                                 2 + $urandom_range(`MAR_PKT_FLITS - 2), $urandom_range(1));
+          if (kinds[k] == KIND_XY) begin
+            packet.strict = 1'b0;
+            packet.build(env.node_x, env.node_y);
+          end
+          env.send(packet);
+          env.drain("headless_passthrough");
+          env.run(3);
+          sent++;
+
+          // Compare the strobe fields by hand, the data fields are checked on every flit
+          sent_set = packet.flits[0][`MAR_RT_SET];
+          left_set = packet.flits_out[0][`MAR_RT_SET];
+          order = packet.flits[1][`MAR_F_STRB];
+          if (packet.flits_out[0][`MAR_F_DATA] != packet.flits[0][`MAR_F_DATA])
+            mar_log::error($sformatf("%s: data field of the first flit changed", packet.describe()));
+          if (packet.flits_out[1][`MAR_F_STRB] != order)
+            mar_log::error($sformatf("%s: reorder fields %h left as %h", packet.describe(), order,
+                                     packet.flits_out[1][`MAR_F_STRB]));
+          for (int f = 2; f < packet.length(); f++)
+            if (packet.flits_out[f][`MAR_F_STRB] != '0)
+              mar_log::error($sformatf("%s: strobe field of flit %0d not zero", packet.describe(), f));
+          if (packet.out_port != `MAR_PORT_LOCAL) begin
+            if (left_set != sent_set) rewritten++;
+            if (order[`MAR_SET_W-1:0] != left_set) order_unlike_set++;
+          end
+        end
+    mar_log::info($sformatf("headless_passthrough: %0d packets, SET rewritten in %0d, reorder bits unlike the new set in %0d",
+                            sent, rewritten, order_unlike_set));
+    if (rewritten == 0 || order_unlike_set == 0)
+      mar_log::error("headless_passthrough: no packet changed its set, so the case was not reached");
+  endtask
+
   // Random traffic on every input with random backpressure
   function void queue_random(int per_input, int max_idle);
     mar_packet packet;
@@ -1401,7 +1541,7 @@ class mar_router_tests;
         if (packet != null) env.send(packet);
       end
     end
-    env.set_threshold($urandom_range(12));
+    env.set_threshold($urandom_range(`MAR_THRESH_MAX));
     mar_log::info($sformatf("random: %0d packets queued", env.scoreboard.packets_added));
   endfunction
 
@@ -1430,11 +1570,11 @@ class mar_router_tests;
       for (int p = 0; p < `MAR_PORTS; p++)
         for (int v = 0; v < `MAR_NUM_VC; v++)
           if (env.cycle >= hold_until[p][v]) env.sinks[p].hold[v] = 1'b0;
-      if ($urandom_range(999) == 0) env.set_threshold($urandom_range(12));
+      if ($urandom_range(999) == 0) env.set_threshold($urandom_range(`MAR_THRESH_MAX));
 
       // Change a neighbor's report now and then
       if ($urandom_range(99) == 0)
-        env.sinks[$urandom_range(`MAR_PORTS - 1)].report = $urandom_range(12);
+        env.sinks[$urandom_range(`MAR_PORTS - 1)].report = $urandom_range(`MAR_MEASURE_FULL);
 
       if (env.scoreboard.flits_out != last_out) begin
         last_out = env.scoreboard.flits_out;
@@ -1539,6 +1679,9 @@ class mar_router_tests;
       "fallback_parked_other": fallback_parked_other();
       "same_column": same_column();
       "route_table": route_table();
+      "age_key_table": age_key_table();
+      "headless_source_column": headless_source_column();
+      "headless_passthrough": headless_passthrough();
       "random": begin
         queue_random(packets, max_idle);
         random_traffic();

@@ -4,6 +4,7 @@ class mar_scoreboard;
   int node_x;
   int node_y;
   mar_packet packets[int];
+  mar_packet by_first[string];
   mar_packet open[`MAR_PORTS][`MAR_NUM_VC];
   int last_strict[`MAR_PORTS][`MAR_NUM_VC][`MAR_PORTS];
   int packets_added;
@@ -21,6 +22,7 @@ class mar_scoreboard;
 
   function void clear();
     packets.delete();
+    by_first.delete();
     for (int p = 0; p < `MAR_PORTS; p++)
       for (int v = 0; v < `MAR_NUM_VC; v++) begin
         open[p][v] = null;
@@ -36,8 +38,18 @@ class mar_scoreboard;
     foreach (kinds[m, k]) kinds[m][k] = 0;
   endfunction
 
+  // Know a packet by the data field of its first flit, which holds a header or random data
+  function string key_of(bit [`MAR_FLIT_W-1:0] flit);
+    return $sformatf("%h", flit[`MAR_F_DATA]);
+  endfunction
+
   function void add(mar_packet packet);
+    string key = key_of(packet.flits[0]);
+    if (by_first.exists(key))
+      mar_log::error($sformatf("%s: first flit equal to that of packet %0d", packet.describe(),
+                               by_first[key].serial));
     packets[packet.serial] = packet;
+    by_first[key] = packet;
     packets_added++;
   endfunction
 
@@ -102,9 +114,9 @@ class mar_scoreboard;
       mar_route_model::neighbor(node_x, node_y, port, next_x, next_y);
       next_set = mar_route_model::admissible(packet.mode, next_x, next_y, packet.src_x,
                                              packet.dst_x, packet.dst_y);
-      if (head[`MAR_H_SET] != next_set)
+      if (head[`MAR_RT_SET] != next_set)
         mar_log::error($sformatf("%s: lookahead set %b on port %0d, expected %b",
-                                 packet.describe(), head[`MAR_H_SET], port, next_set));
+                                 packet.describe(), head[`MAR_RT_SET], port, next_set));
     end
 
     // Strict packets of one input VC keep arrival order per output
@@ -121,10 +133,9 @@ class mar_scoreboard;
   function void observe(int port, bit [`MAR_VC_W-1:0] vc, bit head, bit tail,
                         bit [`MAR_FLIT_W-1:0] data, longint cycle);
     mar_packet packet;
-    bit [`MAR_ADDR_W-1:0] addr;
     bit [`MAR_FLIT_W-1:0] mask;
     bit [`MAR_FLIT_W-1:0] expected;
-    int serial;
+    string key;
     int index;
 
     flits_out++;
@@ -133,14 +144,14 @@ class mar_scoreboard;
       if (open[port][vc] != null)
         mar_log::error($sformatf("port %0d vc %0d: head inside %s", port, vc,
                                  open[port][vc].describe()));
-      addr = data[`MAR_H_ADDR];
-      serial = addr[31:0];
-      if (!packets.exists(serial)) begin
-        mar_log::error($sformatf("port %0d vc %0d: head of unknown packet %0d", port, vc, serial));
+      key = key_of(data);
+      if (!by_first.exists(key)) begin
+        mar_log::error($sformatf("port %0d vc %0d: head of unknown packet, data field %h", port,
+                                 vc, data[`MAR_F_DATA]));
         open[port][vc] = null;
         return;
       end
-      packet = packets[serial];
+      packet = by_first[key];
       if (packet.out_port >= 0) begin
         mar_log::error($sformatf("%s: head left twice (ports %0d and %0d)", packet.describe(),
                                  packet.out_port, port));
@@ -153,13 +164,13 @@ class mar_scoreboard;
       // Compare all but the lookahead set, which the local port may carry as it likes.
       // A head from the injection link carries the router's time of its link cycle.
       mask = '1;
-      mask[`MAR_H_SET] = '0;
+      mask[`MAR_RT_SET] = '0;
       expected = packet.flits[0];
       if (packet.in_port == `MAR_PORT_LOCAL)
-        expected[`MAR_H_TIME] = `MAR_TIME_W'(mar_time_of(packet.head_in_cycle));
+        expected[`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(packet.head_in_cycle));
       if (((data ^ expected) & mask) != 0)
-        mar_log::error($sformatf("%s: head changed, seen %h expected %h", packet.describe(),
-                                 data[`MAR_H_USED_W-1:0], expected[`MAR_H_USED_W-1:0]));
+        mar_log::error($sformatf("%s: head changed, strobe field %h expected %h",
+                                 packet.describe(), data[`MAR_F_STRB], expected[`MAR_F_STRB]));
       open[port][vc] = packet;
     end else begin
       packet = open[port][vc];
@@ -180,6 +191,7 @@ class mar_scoreboard;
       mar_log::error($sformatf("%s: tail flag %0d on flit %0d", packet.describe(), tail, index));
     packet.flits_seen++;
     packet.flit_out_cycle.push_back(cycle);
+    packet.flits_out.push_back(data);
 
     // Close the packet on its tail
     if (tail || packet.flits_seen == packet.length()) begin

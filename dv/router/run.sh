@@ -90,6 +90,10 @@ run route_table_corner_ne +TEST=route_table +X=5 +Y=5 +SEED=13 +verilator+seed+1
 run route_table_edge +TEST=route_table +X=0 +Y=3 +SEED=14 +verilator+seed+14
 run route_table_even +TEST=route_table +X=2 +Y=3 +SEED=15 +verilator+seed+15
 run route_table_odd +TEST=route_table +X=3 +Y=2 +SEED=16 +verilator+seed+16
+run age_key_table +TEST=age_key_table +X=2 +Y=2 +SEED=50 +verilator+seed+50
+run headless_source_column +TEST=headless_source_column +X=1 +Y=0 +SEED=51 +verilator+seed+51
+run headless_passthrough_centre +TEST=headless_passthrough +X=2 +Y=3 +SEED=52 +verilator+seed+52
+run headless_passthrough_odd +TEST=headless_passthrough +X=3 +Y=1 +SEED=53 +verilator+seed+53
 
 # Reset under load
 run reset_mid_traffic_centre +TEST=reset_mid_traffic +X=2 +Y=3 +SEED=18 +PACKETS=100 \

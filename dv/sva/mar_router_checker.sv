@@ -81,9 +81,16 @@ module mar_router_checker (
 
   // Keep the arriving flits of every input VC and expect each one two cycles after its grant.
   // Heads are compared without the lookahead set and injection time, which the router rewrites.
-  localparam int SHADOW = 8;
-  localparam logic [`MAR_FLIT_W-1:0] HEAD_MASK = ~((`MAR_FLIT_W'(1) << `MAR_SET_W) - 1)
-      & ~(((`MAR_FLIT_W'(1) << `MAR_TIME_W) - 1) << `MAR_H_USED_W);
+  localparam int SHADOW = DEPTH;
+
+  function automatic logic [`MAR_FLIT_W-1:0] head_mask();
+    logic [`MAR_FLIT_W-1:0] mask = '1;
+    mask[`MAR_RT_SET]  = '0;
+    mask[`MAR_RT_TIME] = '0;
+    return mask;
+  endfunction
+
+  localparam logic [`MAR_FLIT_W-1:0] HEAD_MASK = head_mask();
 
   logic [`MAR_FLIT_W-1:0] shadow_data[VCS][SHADOW];
   logic [SHADOW-1:0] shadow_head[VCS];
@@ -267,13 +274,15 @@ module mar_router_checker (
       wire [`MAR_FLIT_W-1:0] in_data = s_flit_data[g*`MAR_FLIT_W+:`MAR_FLIT_W];
       wire [`MAR_FLIT_W-1:0] out_data = m_flit_data[g*`MAR_FLIT_W+:`MAR_FLIT_W];
 
-      // Check strict packets on their lane at both ends
+      // Check strict packets on the lane of their header at both ends
       a_strict_lane_in :
       assert property (@(posedge clk) disable iff (!rst_n)
-        s_flit_valid[g] && s_flit_head[g] && in_data[`MAR_H_STRICT] |-> s_flit_vc[g*`MAR_VC_W+`MAR_VC_LANE] == in_data[`MAR_H_LANE]);
+        s_flit_valid[g] && s_flit_head[g] && in_data[`MAR_RT_STRICT] && in_data[`MAR_RT_HEADER]
+          |-> s_flit_vc[g*`MAR_VC_W+`MAR_VC_LANE] == in_data[`MAR_H_LANE]);
       a_strict_lane_out :
       assert property (@(posedge clk) disable iff (!rst_n)
-        m_flit_valid[g] && m_flit_head[g] && out_data[`MAR_H_STRICT] |-> m_flit_vc[g*`MAR_VC_W+`MAR_VC_LANE] == out_data[`MAR_H_LANE]);
+        m_flit_valid[g] && m_flit_head[g] && out_data[`MAR_RT_STRICT] && out_data[`MAR_RT_HEADER]
+          |-> m_flit_vc[g*`MAR_VC_W+`MAR_VC_LANE] == out_data[`MAR_H_LANE]);
 
       a_input_grant_onehot :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

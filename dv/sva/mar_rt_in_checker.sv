@@ -11,15 +11,15 @@ module mar_rt_in_checker (
     input logic [              `MAR_NUM_VC-1:0] sa_grant,
     input logic [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
     input logic                                 grant_any,
-    input logic [  `MAR_VC_W+`MAR_CREDIT_W-1:0] write_row,
-    input logic [  `MAR_VC_W+`MAR_CREDIT_W-1:0] read_row,
+    input logic [    `MAR_VC_W+`MAR_SLOT_W-1:0] write_row,
+    input logic [    `MAR_VC_W+`MAR_SLOT_W-1:0] read_row,
 
     input logic [              `MAR_NUM_VC-1:0] vc_routing,
     input logic [              `MAR_NUM_VC-1:0] vc_active,
     input logic [              `MAR_NUM_VC-1:0] front_head,
     input logic [              `MAR_NUM_VC-1:0] front_tail,
-    input logic [            `MAR_CREDIT_W-1:0] write_pointer[`MAR_NUM_VC],
-    input logic [            `MAR_CREDIT_W-1:0] read_pointer [`MAR_NUM_VC],
+    input logic [              `MAR_SLOT_W-1:0] write_pointer[`MAR_NUM_VC],
+    input logic [              `MAR_SLOT_W-1:0] read_pointer [`MAR_NUM_VC],
     input logic [`MAR_NUM_VC*`MAR_VC_DEPTH-1:0] head_bits,
     input logic [`MAR_NUM_VC*`MAR_VC_DEPTH-1:0] tail_bits,
 
@@ -48,8 +48,8 @@ module mar_rt_in_checker (
 
       // Check packet state against the buffer
       wire [`MAR_CREDIT_W-1:0] count = vc_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W];
-      wire [`MAR_CREDIT_W-1:0] front = read_pointer[v];
-      wire [`MAR_CREDIT_W-1:0] last = (write_pointer[v] == 0) ? DEPTH - 1 : write_pointer[v] - 1;
+      wire [`MAR_SLOT_W-1:0] front = read_pointer[v];
+      wire [`MAR_SLOT_W-1:0] last = (write_pointer[v] == 0) ? `MAR_SLOT_W'(DEPTH - 1) : write_pointer[v] - 1'b1;
 
       a_idle_empty :
       assert property (@(posedge clk) disable iff (!rst_n) !vc_routing[v] && !vc_active[v] |-> count == 0);

@@ -13,7 +13,6 @@ module mar_router_formal (
     input wire [`MAR_PORTS*`MAR_MODE_W-1:0] in_mode,
     input wire [            `MAR_PORTS-1:0] in_strict,
     input wire [            `MAR_PORTS-1:0] in_path,
-    input wire [            `MAR_PORTS-1:0] in_lane,
     input wire [            `MAR_PORTS-1:0] in_prio,
 
     input wire [          `MAR_PORTS-1:0] ret_valid,
@@ -30,13 +29,13 @@ module mar_router_formal (
   localparam VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam DEPTH = `MAR_VC_DEPTH;
   localparam SEQ_W = 4;
-  localparam COUNT_W = 4;
+  localparam COUNT_W = `MAR_CREDIT_W + 1;
   localparam [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
   localparam [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
 
-  // Tag bits placed in the strobe field, which the router never rewrites
-  localparam WATCH_BIT = `MAR_FLIT_W - 1;
-  localparam SEQ_LSB = `MAR_FLIT_W - 1 - SEQ_W;
+  // Tag bits placed in the data field, which the router never rewrites
+  localparam WATCH_BIT = `MAR_DATA_W - 1;
+  localparam SEQ_LSB = `MAR_DATA_W - 1 - SEQ_W;
 
   function automatic at_most_one(input [31:0] bits);
     at_most_one = (bits & (bits - 1)) == 32'd0;
@@ -146,20 +145,22 @@ module mar_router_formal (
       assign watched_in[p] = (watch_port_reg == p) && (vc == watch_vc_reg);
       assign watched_out[p] = m_flit_valid[p] && out_data[WATCH_BIT];
 
-      // Build the flit from its routing fields and the watch tag
+      // Build the flit from its router fields and the watch tag
+      reg [`MAR_FLIT_W-1:0] flit;
+
       always @(*) begin
-        in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W] = {`MAR_FLIT_W{1'b0}};
-        in_data[p*`MAR_FLIT_W+`MAR_SET_W-1-:`MAR_SET_W] = set;
-        in_data[p*`MAR_FLIT_W+18-:`MAR_MODE_W] = in_mode[p*`MAR_MODE_W+:`MAR_MODE_W];
-        in_data[p*`MAR_FLIT_W+19] = in_strict[p];
-        in_data[p*`MAR_FLIT_W+20] = in_path[p];
-        in_data[p*`MAR_FLIT_W+21] = in_lane[p];
-        in_data[p*`MAR_FLIT_W+22] = in_prio[p];
-        in_data[p*`MAR_FLIT_W+WATCH_BIT] = watched_in[p];
-        in_data[p*`MAR_FLIT_W+SEQ_LSB+:SEQ_W] = watched_in[p] ? sent_seq_reg : {SEQ_W{1'b0}};
+        flit = {`MAR_FLIT_W{1'b0}};
+        flit[`MAR_RT_SET] = set;
+        flit[`MAR_RT_MODE] = in_mode[p*`MAR_MODE_W+:`MAR_MODE_W];
+        flit[`MAR_RT_STRICT] = in_strict[p];
+        flit[`MAR_RT_PATH] = in_path[p];
+        flit[`MAR_RT_PRIO] = in_prio[p];
+        flit[WATCH_BIT] = watched_in[p];
+        flit[SEQ_LSB+:SEQ_W] = watched_in[p] ? sent_seq_reg : {SEQ_W{1'b0}};
+        in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W] = flit;
       end
 
-      // Send heads with a legal lookahead set, no U-turn and a kept lane when strict
+      // Send heads with a legal lookahead set and no U-turn
       always @(*) begin
         if (in_valid[p] && in_head[p]) begin
           assume (set != {`MAR_SET_W{1'b0}});
@@ -168,7 +169,6 @@ module mar_router_formal (
           assume ((set & Y_MASK) != Y_MASK);
           assume ((set & X_MASK) != X_MASK);
           assume (in_mode[p*`MAR_MODE_W+:`MAR_MODE_W] != 2'd3);
-          assume (!in_strict[p] || (in_lane[p] == vc[`MAR_VC_LANE]));
         end
       end
 
@@ -300,9 +300,9 @@ module mar_router_formal (
 
         wire [              1:0] state;
         wire [`MAR_CREDIT_W-1:0] count;
-        wire [`MAR_CREDIT_W-1:0] read_pointer;
-        wire [`MAR_CREDIT_W-1:0] write_pointer;
-        wire [`MAR_CREDIT_W-1:0] last_pointer;
+        wire [  `MAR_SLOT_W-1:0] read_pointer;
+        wire [  `MAR_SLOT_W-1:0] write_pointer;
+        wire [  `MAR_SLOT_W-1:0] last_pointer;
         wire [  DEPTH-1:0] head_bits;
         wire [  DEPTH-1:0] tail_bits;
         wire [   `MAR_PORTS-1:0] out_port;
@@ -325,11 +325,11 @@ module mar_router_formal (
         assign front_tail = dut.g_in[p].u_in.g_vc[v].front_tail_reg;
         assign route_port = dut.route_port[J*`MAR_PORTS+:`MAR_PORTS];
         assign sa_port = dut.sa_port[J*`MAR_PORTS+:`MAR_PORTS];
-        assign last_pointer = (write_pointer == 3'd0) ? DEPTH - 1 : write_pointer - 1'b1;
+        assign last_pointer = (write_pointer == {`MAR_SLOT_W{1'b0}}) ? DEPTH - 1 : write_pointer - 1'b1;
 
         // Mark the slots between the read and write pointers
         for (j = 0; j < DEPTH; j = j + 1) begin : g_slot
-          wire [`MAR_CREDIT_W:0] distance;
+          wire [`MAR_SLOT_W:0] distance;
           wire [`MAR_SET_W-1:0] slot_set;
 
           assign distance = (j >= read_pointer) ? j - read_pointer : j + DEPTH - read_pointer;
@@ -354,13 +354,13 @@ module mar_router_formal (
             assert (write_pointer < DEPTH);
             assert (write_pointer == ((read_pointer + count >= DEPTH) ? read_pointer + count - DEPTH : read_pointer + count));
             assert (state != 2'd3);
-            assert (state != 2'd0 || (count == 3'd0 && !open_reg[J]));
-            assert (state != 2'd1 || (count != 3'd0 && front_head && legal_set(front_set, OWN_PORT)));
+            assert (state != 2'd0 || (count == 0 && !open_reg[J]));
+            assert (state != 2'd1 || (count != 0 && front_head && legal_set(front_set, OWN_PORT)));
             assert (state != 2'd2 || (at_most_one(out_port) && ((out_port & OWN_PORT) == {`MAR_PORTS{1'b0}}) && out_port != 0));
-            assert (count == 3'd0 || (front_head == head_bits[read_pointer] && front_tail == tail_bits[read_pointer]
+            assert (count == 0 || (front_head == head_bits[read_pointer] && front_tail == tail_bits[read_pointer]
                 && front_set == dut.g_in[p].u_in.g_vc[v].fields_reg[read_pointer][`MAR_SET_W-1:0]));
-            assert (count == 3'd0 || (open_reg[J] == !tail_bits[last_pointer]));
-            assert (count != 3'd0 || (open_reg[J] == (state == 2'd2)));
+            assert (count == 0 || (open_reg[J] == !tail_bits[last_pointer]));
+            assert (count != 0 || (open_reg[J] == (state == 2'd2)));
 
             // Meet the input assumptions of the allocator proofs
             assert (!dut.vc_routing[J] || (route_port != {`MAR_PORTS{1'b0}} && at_most_one(route_port)
@@ -373,10 +373,10 @@ module mar_router_formal (
         // Tie the tags of buffered flits to the watched sequence
         for (j = 0; j < DEPTH; j = j + 1) begin : g_tag
           wire [`MAR_FLIT_W-1:0] row;
-          wire [`MAR_CREDIT_W:0] distance;
+          wire [`MAR_SLOT_W:0] distance;
           wire watched;
 
-          assign row = dut.g_in[p].u_in.u_buffer.u_model.memory[v*8+j];
+          assign row = dut.g_in[p].u_in.u_buffer.u_model.memory[v*(1<<`MAR_SLOT_W)+j];
           assign distance = (j >= read_pointer) ? j - read_pointer : j + DEPTH - read_pointer;
           assign watched = (watch_port_reg == p) && (watch_vc_reg == v);
 
@@ -463,7 +463,7 @@ module mar_router_formal (
   reg emptied_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (checking_reg && (dut.credit_reg[8] == 3'd0)) begin
+    if (checking_reg && (dut.credit_reg[8] == 0)) begin
       emptied_reg <= 1'b1;
     end
   end
@@ -472,10 +472,10 @@ module mar_router_formal (
   always @(posedge clk) begin
     if (checking_reg) begin
       cover (|watched_out && m_flit_tail[0]);
-      cover (dut.credit_reg[8] == 3'd0);
+      cover (dut.credit_reg[8] == 0);
       cover (&dut.u_vca.busy_reg[11:8]);
       cover (dut.vc_count[4*`MAR_CREDIT_W+:`MAR_CREDIT_W] == DEPTH);
-      cover (emptied_reg && (dut.credit_reg[8] != 3'd0));
+      cover (emptied_reg && (dut.credit_reg[8] != 0));
     end
   end
 `endif

@@ -16,7 +16,7 @@ module mar_rt_in_formal (
 
     input wire [    `MAR_VC_W-1:0] start_watch_vc,
     input wire [`MAR_CREDIT_W-1:0] start_outstanding,
-    input wire [             23:0] start_ages
+    input wire [`MAR_VC_DEPTH*4-1:0] start_ages
 );
 
   localparam AGE_W = 4;
@@ -302,15 +302,15 @@ module mar_rt_in_formal (
   // Select the buffer state of the watched VC
   reg [1:0] state;
   reg [`MAR_CREDIT_W-1:0] count;
-  reg [`MAR_CREDIT_W-1:0] read_pointer;
-  reg [`MAR_CREDIT_W-1:0] write_pointer;
+  reg [`MAR_SLOT_W-1:0] read_pointer;
+  reg [`MAR_SLOT_W-1:0] write_pointer;
   reg [DEPTH-1:0] tail_bits;
   reg [`MAR_PORTS-1:0] out_port;
-  reg [`MAR_CREDIT_W-1:0] last_pointer;
+  reg [`MAR_SLOT_W-1:0] last_pointer;
   wire [1:0] state_at[0:`MAR_NUM_VC-1];
   wire [`MAR_CREDIT_W-1:0] count_at[0:`MAR_NUM_VC-1];
-  wire [`MAR_CREDIT_W-1:0] read_pointer_at[0:`MAR_NUM_VC-1];
-  wire [`MAR_CREDIT_W-1:0] write_pointer_at[0:`MAR_NUM_VC-1];
+  wire [`MAR_SLOT_W-1:0] read_pointer_at[0:`MAR_NUM_VC-1];
+  wire [`MAR_SLOT_W-1:0] write_pointer_at[0:`MAR_NUM_VC-1];
   wire [DEPTH-1:0] tail_bits_at[0:`MAR_NUM_VC-1];
   wire [`MAR_PORTS-1:0] out_port_at[0:`MAR_NUM_VC-1];
   integer vc_index;
@@ -330,8 +330,8 @@ module mar_rt_in_formal (
   always @(*) begin
     state = 2'd0;
     count = {`MAR_CREDIT_W{1'b0}};
-    read_pointer = {`MAR_CREDIT_W{1'b0}};
-    write_pointer = {`MAR_CREDIT_W{1'b0}};
+    read_pointer = {`MAR_SLOT_W{1'b0}};
+    write_pointer = {`MAR_SLOT_W{1'b0}};
     tail_bits = {DEPTH{1'b0}};
     out_port = {`MAR_PORTS{1'b0}};
     for (vc_index = 0; vc_index < `MAR_NUM_VC; vc_index = vc_index + 1) begin
@@ -344,7 +344,7 @@ module mar_rt_in_formal (
         out_port = out_port_at[vc_index];
       end
     end
-    last_pointer = (write_pointer == 3'd0) ? DEPTH - 1 : write_pointer - 1'b1;
+    last_pointer = (write_pointer == {`MAR_SLOT_W{1'b0}}) ? DEPTH - 1 : write_pointer - 1'b1;
   end
 
   // Bound the cycles until the next flit leaves, from its arrival, its credit and the switch
@@ -377,12 +377,12 @@ module mar_rt_in_formal (
   // Count the flits of the held packet still to leave, up to its tail
   reg [3:0] packet_left;
   reg tail_found;
-  reg [`MAR_CREDIT_W-1:0] slot_at[0:DEPTH-1];
+  reg [`MAR_SLOT_W-1:0] slot_at[0:DEPTH-1];
   integer distance;
 
   always @(*) begin
     tail_found = 1'b0;
-    packet_left = {1'b0, count} + (open_reg ? left_reg : 4'd0);
+    packet_left = count + (open_reg ? left_reg : 4'd0);
     for (distance = 0; distance < DEPTH; distance = distance + 1) begin
       slot_at[distance] = (read_pointer + distance >= DEPTH) ? read_pointer + distance - DEPTH : read_pointer + distance;
       if (!tail_found && (distance < count) && tail_bits[slot_at[distance]]) begin
@@ -462,17 +462,17 @@ module mar_rt_in_formal (
       assert (write_pointer < DEPTH);
       assert (write_pointer == ((read_pointer + count >= DEPTH) ? read_pointer + count - DEPTH : read_pointer + count));
       assert (state != 2'd3);
-      assert ((state != 2'd0) || ((count == 3'd0) && !open_reg));
-      assert ((state != 2'd1) || (count != 3'd0));
-      assert ((count != 3'd0) || (open_reg == (state == 2'd2)));
-      assert ((count == 3'd0) || (open_reg == !tail_bits[last_pointer]));
-      assert ((count == 3'd0) || (watch_front_tail == tail_bits[read_pointer]));
+      assert ((state != 2'd0) || ((count == 0) && !open_reg));
+      assert ((state != 2'd1) || (count != 0));
+      assert ((count != 0) || (open_reg == (state == 2'd2)));
+      assert ((count == 0) || (open_reg == !tail_bits[last_pointer]));
+      assert ((count == 0) || (watch_front_tail == tail_bits[read_pointer]));
       assert (watch_active == (state == 2'd2));
       assert (!watch_active || (at_most_one(out_port) && (out_port != {`MAR_PORTS{1'b0}})));
       assert (!watch_active || (gap_reg + next_send <= GAP_MAX));
       assert (watch_active || (gap_reg == 8'd0));
       assert (open_reg ? ((up_index_reg != 4'd0) && (left_reg != 4'd0) && (up_index_reg + left_reg <= `MAR_PKT_FLITS + 1)) : (up_index_reg == 4'd0));
-      assert ((count == 3'd0) || (up_index_reg == (open_reg ? index_reg[last_pointer] + 1'b1 : 4'd0)));
+      assert ((count == 0) || (up_index_reg == (open_reg ? index_reg[last_pointer] + 1'b1 : 4'd0)));
       assert ((state != 2'd1) || (index_reg[read_pointer] == 4'd0));
       for (check_slot = 0; check_slot < DEPTH; check_slot = check_slot + 1) begin
         if (check_slot < count) begin

@@ -37,7 +37,7 @@ module mar_rt_swa_formal (
   wire [VCS-1:0] sa_grant;
   wire [VCS-1:0] sent_vc;
   wire [VCS-1:0] release_vc;
-  wire [`MAR_PORTS*`MAR_H_USED_W-1:0] out_head;
+  wire [`MAR_PORTS*`MAR_STRB_W-1:0] out_fields;
   wire [`MAR_PORTS-1:0] m_flit_valid;
   wire [`MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc;
   wire [`MAR_PORTS-1:0] m_flit_head;
@@ -62,7 +62,7 @@ module mar_rt_swa_formal (
       .release_vc(release_vc),
       .read_data({(`MAR_PORTS * `MAR_FLIT_W) {1'b0}}),
       .next_set({(`MAR_PORTS * `MAR_SET_W) {1'b0}}),
-      .out_head(out_head),
+      .out_fields(out_fields),
       .m_flit_valid(m_flit_valid),
       .m_flit_vc(m_flit_vc),
       .m_flit_head(m_flit_head),

@@ -71,7 +71,7 @@ module mar_router (
 
   // Stage 2 datapath
   wire [             `MAR_PORTS*`MAR_FLIT_W-1:0] read_data;
-  wire [           `MAR_PORTS*`MAR_H_USED_W-1:0] out_head;
+  wire [             `MAR_PORTS*`MAR_STRB_W-1:0] out_fields;
   wire [              `MAR_PORTS*`MAR_SET_W-1:0] next_set;
 
   // Count mesh cycles, the same in every router after the mesh reset
@@ -87,7 +87,7 @@ module mar_router (
   always @(*) begin
     in_data = s_flit_data;
     if (s_flit_head[`MAR_PORT_LOCAL]) begin
-      in_data[`MAR_H_TIME] = time_reg;
+      in_data[`MAR_RT_TIME] = time_reg;
     end
   end
 
@@ -187,7 +187,7 @@ module mar_router (
       .front_path(front_path),
       .front_straight(front_straight),
       .route_port(route_port),
-      .out_head(out_head),
+      .out_fields(out_fields),
       .next_set(next_set)
   );
 
@@ -227,7 +227,7 @@ module mar_router (
       .release_vc(release_vc),
       .read_data(read_data),
       .next_set(next_set),
-      .out_head(out_head),
+      .out_fields(out_fields),
       .m_flit_valid(m_flit_valid),
       .m_flit_vc(m_flit_vc),
       .m_flit_head(m_flit_head),

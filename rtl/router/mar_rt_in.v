@@ -5,9 +5,9 @@
 module mar_rt_in #(
     parameter RANK_W = 6
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire [`MAR_TIME_W-1:0] mesh_time,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire [ `MAR_TIME_W-1:0] mesh_time,
     input wire [`MAR_COORD_W-1:0] node_x,
     input wire [`MAR_COORD_W-1:0] node_y,
 
@@ -51,10 +51,12 @@ module mar_rt_in #(
   // High priority adds this many keys to the age key
   localparam [KEY_W-1:0] PRIO_BONUS = 2;
 
-  localparam [`MAR_CREDIT_W-1:0] LAST_SLOT = `MAR_VC_DEPTH - 1;
+  localparam integer LAST_INDEX = `MAR_VC_DEPTH - 1;
+  localparam [`MAR_SLOT_W-1:0] LAST_SLOT = LAST_INDEX[`MAR_SLOT_W-1:0];
+  localparam [`MAR_CREDIT_W-1:0] ONE_FLIT = 1;
 
-  // Buffer rows are {vc, slot}, so two rows of every VC stay unused
-  localparam ROW_W = `MAR_VC_W + `MAR_CREDIT_W;
+  // Buffer rows are {vc, slot}, so rows past the depth of a VC stay unused
+  localparam ROW_W = `MAR_VC_W + `MAR_SLOT_W;
   localparam ROWS = 1 << ROW_W;
 
   // Head fields kept beside the buffer for the front copies
@@ -70,12 +72,12 @@ module mar_rt_in #(
   localparam [1:0] VC_ROUTING = 2'd1;
   localparam [1:0] VC_ACTIVE = 2'd2;
 
-  reg                      credit_valid_reg;
-  reg  [    `MAR_VC_W-1:0] credit_vc_reg;
-  wire [      FIELD_W-1:0] link_fields;
-  wire [`MAR_CREDIT_W-1:0] write_pointer    [0:`MAR_NUM_VC-1];
-  wire [`MAR_CREDIT_W-1:0] read_pointer     [0:`MAR_NUM_VC-1];
-  wire [              1:0] incoming_straight;
+  reg                    credit_valid_reg;
+  reg  [  `MAR_VC_W-1:0] credit_vc_reg;
+  wire [    FIELD_W-1:0] link_fields;
+  wire [`MAR_SLOT_W-1:0] write_pointer     [0:`MAR_NUM_VC-1];
+  wire [`MAR_SLOT_W-1:0] read_pointer      [0:`MAR_NUM_VC-1];
+  wire [            1:0] incoming_straight;
 
   // Flag an axis with two or more hops left
   function axis_straight;
@@ -88,17 +90,18 @@ module mar_rt_in #(
   endfunction
 
   // Flag both axes, X in bit 0
-  assign incoming_straight[0] = axis_straight(node_x, s_flit_data[`MAR_H_DST_X]);
-  assign incoming_straight[1] = axis_straight(node_y, s_flit_data[`MAR_H_DST_Y]);
+  assign incoming_straight[0] = axis_straight(node_x, s_flit_data[`MAR_RT_DST_X]);
+  assign incoming_straight[1] = axis_straight(node_y, s_flit_data[`MAR_RT_DST_Y]);
 
+  // Take the router fields from the strobe field, never from the data field
   assign link_fields = {
     incoming_straight,
-    s_flit_data[`MAR_H_TIME],
-    s_flit_data[`MAR_H_PRIO],
-    s_flit_data[`MAR_H_PATH],
-    s_flit_data[`MAR_H_STRICT],
-    s_flit_data[`MAR_H_MODE],
-    s_flit_data[`MAR_H_SET]
+    s_flit_data[`MAR_RT_TIME],
+    s_flit_data[`MAR_RT_PRIO],
+    s_flit_data[`MAR_RT_PATH],
+    s_flit_data[`MAR_RT_STRICT],
+    s_flit_data[`MAR_RT_MODE],
+    s_flit_data[`MAR_RT_SET]
   };
 
   genvar v;
@@ -107,13 +110,13 @@ module mar_rt_in #(
     for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
       localparam [`MAR_VC_W-1:0] VC_ID = v;
 
-      reg  [      FIELD_W-1:0] fields_reg        [0:`MAR_VC_DEPTH-1];
+      reg  [      FIELD_W-1:0] fields_reg         [0:`MAR_VC_DEPTH-1];
       wire [      FIELD_W-1:0] next_fields;
       wire [      FIELD_W-1:0] arriving_fields;
       reg  [`MAR_VC_DEPTH-1:0] head_bits_reg;
       reg  [`MAR_VC_DEPTH-1:0] tail_bits_reg;
-      reg  [`MAR_CREDIT_W-1:0] write_pointer_reg;
-      reg  [`MAR_CREDIT_W-1:0] read_pointer_reg;
+      reg  [  `MAR_SLOT_W-1:0] write_pointer_reg;
+      reg  [  `MAR_SLOT_W-1:0] read_pointer_reg;
       reg  [`MAR_CREDIT_W-1:0] count_reg;
       reg  [`MAR_CREDIT_W-1:0] count_next;
       reg  [              1:0] state_reg;
@@ -137,7 +140,7 @@ module mar_rt_in #(
       reg  [              1:0] front_straight_reg;
       reg                      front_head_reg;
       reg                      front_tail_reg;
-      wire [`MAR_CREDIT_W-1:0] next_pointer;
+      wire [  `MAR_SLOT_W-1:0] next_pointer;
       wire                     take_next;
       wire                     take_incoming;
 
@@ -180,12 +183,12 @@ module mar_rt_in #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          write_pointer_reg <= {`MAR_CREDIT_W{1'b0}};
-          read_pointer_reg <= {`MAR_CREDIT_W{1'b0}};
+          write_pointer_reg <= {`MAR_SLOT_W{1'b0}};
+          read_pointer_reg <= {`MAR_SLOT_W{1'b0}};
           count_reg <= {`MAR_CREDIT_W{1'b0}};
         end else begin
           if (write) begin
-            write_pointer_reg <= (write_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : write_pointer_reg + 1'b1;
+            write_pointer_reg <= (write_pointer_reg == LAST_SLOT) ? {`MAR_SLOT_W{1'b0}} : write_pointer_reg + 1'b1;
           end
           if (read) begin
             read_pointer_reg <= next_pointer;
@@ -195,11 +198,11 @@ module mar_rt_in #(
       end
 
       // Keep the front flit fields in flops, refilled from the field copies or the link
-      assign next_pointer = (read_pointer_reg == LAST_SLOT) ? {`MAR_CREDIT_W{1'b0}} : read_pointer_reg + 1'b1;
-      assign take_next = read && (count_reg > 3'd1);
-      assign take_incoming = read ? (count_reg <= 3'd1) : (count_reg == {`MAR_CREDIT_W{1'b0}});
+      assign next_pointer = (read_pointer_reg == LAST_SLOT) ? {`MAR_SLOT_W{1'b0}} : read_pointer_reg + 1'b1;
+      assign take_next = read && (count_reg > ONE_FLIT);
+      assign take_incoming = read ? (count_reg <= ONE_FLIT) : (count_reg == {`MAR_CREDIT_W{1'b0}});
       assign next_fields = fields_reg[next_pointer];
-      assign arriving_fields = (count_reg > 3'd1) ? next_fields : link_fields;
+      assign arriving_fields = (count_reg > ONE_FLIT) ? next_fields : link_fields;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -273,7 +276,7 @@ module mar_rt_in #(
       // Find the head that would come to the front, from registers and the link only
       assign arriving_time = arriving_fields[F_STRAIGHT-1:F_TIME];
       assign arriving_prio = arriving_fields[F_PRIO];
-      assign arriving_head = (count_reg > 3'd1) ? head_bits_reg[next_pointer] : (write && s_flit_head);
+      assign arriving_head = (count_reg > ONE_FLIT) ? head_bits_reg[next_pointer] : (write && s_flit_head);
       assign new_head = (take_next || take_incoming) && arriving_head;
 
       // Key both candidates ahead, so that only the final choice follows the grant
@@ -348,15 +351,15 @@ module mar_rt_in #(
   endgenerate
 
   // Return credit
-  reg                         grant_any;
-  reg     [    `MAR_VC_W-1:0] grant_vc;
-  reg     [`MAR_CREDIT_W-1:0] grant_slot;
-  integer                     k;
+  reg                       grant_any;
+  reg     [  `MAR_VC_W-1:0] grant_vc;
+  reg     [`MAR_SLOT_W-1:0] grant_slot;
+  integer                   k;
 
   always @(*) begin
     grant_any  = 1'b0;
     grant_vc   = {`MAR_VC_W{1'b0}};
-    grant_slot = {`MAR_CREDIT_W{1'b0}};
+    grant_slot = {`MAR_SLOT_W{1'b0}};
     for (k = 0; k < `MAR_NUM_VC; k = k + 1) begin
       if (sa_grant[k]) begin
         grant_any  = 1'b1;

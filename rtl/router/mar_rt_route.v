@@ -26,12 +26,13 @@ module mar_rt_route (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [ `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] route_port,
 
-    input  wire [`MAR_PORTS*`MAR_H_USED_W-1:0] out_head,
-    output wire [   `MAR_PORTS*`MAR_SET_W-1:0] next_set
+    input  wire [`MAR_PORTS*`MAR_STRB_W-1:0] out_fields,
+    output wire [ `MAR_PORTS*`MAR_SET_W-1:0] next_set
 );
 
   localparam INPUT_VCS = `MAR_PORTS * `MAR_NUM_VC;
-  localparam HELD_W = 6;
+  localparam HELD_MAX = `MAR_PORTS * `MAR_LANES * `MAR_VC_DEPTH;
+  localparam HELD_W = $clog2(HELD_MAX + 1);
   localparam MEASURE_W = HELD_W + 1;
   localparam FREE_PAD_W = MEASURE_W - `MAR_CLASS_CREDIT_W;
   localparam REPORT_PAD_W = MEASURE_W - `MAR_CONG_W;
@@ -228,24 +229,25 @@ module mar_rt_route (
 
     // Compute the next router's set
     for (o = 0; o < `MAR_PORTS; o = o + 1) begin : g_next
-      wire [ `MAR_COORD_W-1:0] next_x;
-      wire [ `MAR_COORD_W-1:0] next_y;
-      // The lookahead needs only the routing fields of the head.
+      wire [`MAR_COORD_W-1:0] next_x;
+      wire [`MAR_COORD_W-1:0] next_y;
+      // The flit is rebuilt around its strobe field so that the router field macros apply, and
+      // the lookahead reads only the routing fields of it.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [`MAR_H_USED_W-1:0] head;
+      wire [ `MAR_FLIT_W-1:0] head;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign head = out_head[o*`MAR_H_USED_W+:`MAR_H_USED_W];
+      assign head = {out_fields[o*`MAR_STRB_W+:`MAR_STRB_W], {`MAR_DATA_W{1'b0}}};
       assign next_x = (o == `MAR_PORT_EAST) ? node_x + 1'b1 : ((o == `MAR_PORT_WEST) ? node_x - 1'b1 : node_x);
       assign next_y = (o == `MAR_PORT_NORTH) ? node_y + 1'b1 : ((o == `MAR_PORT_SOUTH) ? node_y - 1'b1 : node_y);
 
       mar_route_set u_set (
-          .mode(head[`MAR_H_MODE]),
+          .mode(head[`MAR_RT_MODE]),
           .cur_x(next_x),
           .cur_y(next_y),
-          .src_x(head[`MAR_H_SRC_X]),
-          .dst_x(head[`MAR_H_DST_X]),
-          .dst_y(head[`MAR_H_DST_Y]),
+          .src_x(head[`MAR_RT_SRC_X]),
+          .dst_x(head[`MAR_RT_DST_X]),
+          .dst_y(head[`MAR_RT_DST_Y]),
           .route_set(next_set[o*`MAR_SET_W+:`MAR_SET_W])
       );
     end

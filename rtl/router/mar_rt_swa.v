@@ -20,9 +20,9 @@ module mar_rt_swa #(
     output wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] sent_vc,
     output wire [           `MAR_PORTS*`MAR_NUM_VC-1:0] release_vc,
 
-    input  wire [  `MAR_PORTS*`MAR_FLIT_W-1:0] read_data,
-    input  wire [   `MAR_PORTS*`MAR_SET_W-1:0] next_set,
-    output wire [`MAR_PORTS*`MAR_H_USED_W-1:0] out_head,
+    input  wire [`MAR_PORTS*`MAR_FLIT_W-1:0] read_data,
+    input  wire [ `MAR_PORTS*`MAR_SET_W-1:0] next_set,
+    output wire [`MAR_PORTS*`MAR_STRB_W-1:0] out_fields,
 
     output wire [            `MAR_PORTS-1:0] m_flit_valid,
     output wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
@@ -222,7 +222,7 @@ module mar_rt_swa #(
 
   generate
     for (o = 0; o < `MAR_PORTS; o = o + 1) begin : g_head
-      assign out_head[o*`MAR_H_USED_W+:`MAR_H_USED_W] = xbar_data[o][`MAR_H_USED_W-1:0];
+      assign out_fields[o*`MAR_STRB_W+:`MAR_STRB_W] = xbar_data[o][`MAR_F_STRB];
     end
   endgenerate
 
@@ -241,9 +241,22 @@ module mar_rt_swa #(
     end
   end
 
+  // Rewrite SET in heads only, because the strobe field of a later flit holds other fields
+  reg [`MAR_FLIT_W-1:0] leaving_data[0:`MAR_PORTS-1];
+  integer leave_index;
+
+  always @(*) begin
+    for (leave_index = 0; leave_index < `MAR_PORTS; leave_index = leave_index + 1) begin
+      leaving_data[leave_index] = xbar_data[leave_index];
+      if (xbar_head_reg[leave_index]) begin
+        leaving_data[leave_index][`MAR_RT_SET] = next_set[leave_index*`MAR_SET_W+:`MAR_SET_W];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (load_index = 0; load_index < `MAR_PORTS; load_index = load_index + 1) begin
-      flit_data_reg[load_index*`MAR_FLIT_W+:`MAR_FLIT_W] <= xbar_head_reg[load_index] ? {xbar_data[load_index][`MAR_FLIT_W-1:`MAR_SET_W], next_set[load_index*`MAR_SET_W+:`MAR_SET_W]} : xbar_data[load_index];
+      flit_data_reg[load_index*`MAR_FLIT_W+:`MAR_FLIT_W] <= leaving_data[load_index];
     end
   end
 
