@@ -33,6 +33,8 @@ module mar_link_checker (
   // Count flits still owed to the packet open on each VC
   int owed_out[`MAR_PORTS][`MAR_NUM_VC];
   int owed_in[`MAR_PORTS][`MAR_NUM_VC];
+  bit headless_out[`MAR_PORTS][`MAR_NUM_VC];
+  bit headless_in[`MAR_PORTS][`MAR_NUM_VC];
 
   int held[2];
   int node;
@@ -44,16 +46,6 @@ module mar_link_checker (
   // Start checking at the first reset, because the links carry random state before it
   bit armed = 0;
 
-  // Count the data flits a head announces
-  function automatic int data_flits(logic [`MAR_FLIT_W-1:0] head);
-    case (head[`MAR_H_TYPE])
-      `MAR_PKT_WR_REQ: return int'(head[`MAR_H_FLITS]);
-      `MAR_PKT_RD_RSP: return head[`MAR_H_RESP] inside {`MAR_RESP_SLVERR, `MAR_RESP_DECERR} ? 0 :
-          int'(head[`MAR_H_FLITS]);
-      default: return 0;
-    endcase
-  endfunction
-
   function automatic bit edge_port(int port);
     case (port)
       `MAR_PORT_NORTH: return int'(node_y) == mar_probe::mesh_y - 1;
@@ -64,35 +56,52 @@ module mar_link_checker (
     endcase
   endfunction
 
-  // Check packet framing on one VC
+  // Check packet framing on one VC. A head without a header leaves the count unknown until
+  // the reorder fields of its second flit give FLITS.
+  localparam int UNKNOWN = -1;
+
   function automatic int frame(string side, int port, int vc, logic head, logic tail,
-                               logic [`MAR_FLIT_W-1:0] data, int owed);
+                               logic [`MAR_FLIT_W-1:0] data, int owed, bit headless);
     int flits;
+    mar_packet_t packet;
+    string place = $sformatf("router (%0d,%0d) %s port %0d VC %0d", node_x, node_y, side, port, vc);
     if (head) begin
-      if (owed != 0)
-        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: head inside an open packet", node_x,
-                                 node_y, side, port, vc));
-      flits = data_flits(data);
-      if (flits > `MAR_PKT_FLITS)
-        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: head announces %0d data flits",
-                                 node_x, node_y, side, port, vc, flits));
-      if (tail != (flits == 0))
-        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: tail %0d on a head with %0d data flits",
-                                 node_x, node_y, side, port, vc, tail, flits));
-      owed = tail ? 0 : flits;
-    end else begin
-      if (owed == 0) begin
-        mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: data flit outside a packet",
-                                 node_x, node_y, side, port, vc));
-      end else begin
-        owed--;
-        if (tail != (owed == 0))
-          mar_log::error($sformatf("router (%0d,%0d) %s port %0d VC %0d: tail %0d with %0d flits still owed",
-                                   node_x, node_y, side, port, vc, tail, owed));
-        if (tail) owed = 0;
+      if (owed != 0) mar_log::error($sformatf("%s: head inside an open packet", place));
+      packet = mar_flit::decode(data);
+      if (!packet.header) begin
+        if (vc / `MAR_LANES != `MAR_CLASS_RSP)
+          mar_log::error($sformatf("%s: head without a header on the request class", place));
+        if (tail) mar_log::error($sformatf("%s: head without a header is also a tail", place));
+        return tail ? 0 : UNKNOWN;
       end
+      flits = mar_flit::data_after_header(packet);
+      if (flits > `MAR_PKT_FLITS) mar_log::error($sformatf("%s: head announces %0d data flits", place, flits));
+      if (tail != (flits == 0))
+        mar_log::error($sformatf("%s: tail %0d on a head with %0d data flits", place, tail, flits));
+      return tail ? 0 : flits;
     end
-    return owed;
+    if (owed == 0) begin
+      mar_log::error($sformatf("%s: data flit outside a packet", place));
+      return 0;
+    end
+
+    // Take the packet length from the reorder fields of a headless packet's second flit
+    if (owed == UNKNOWN) begin
+      packet = mar_flit::decode(data);
+      mar_flit::add_order(packet, data[`MAR_F_STRB]);
+      if (packet.kind != `MAR_PKT_RD_RSP || packet.flits < 2 || packet.flits > `MAR_PKT_FLITS ||
+          packet.resp inside {`MAR_RESP_SLVERR, `MAR_RESP_DECERR})
+        mar_log::error($sformatf("%s: second flit of a headless packet with TYPE %0d, FLITS %0d, RESP %0d",
+                                 place, packet.kind, packet.flits, packet.resp));
+      owed = packet.flits >= 2 ? int'(packet.flits) - 1 : 1;
+    end else if (headless && data[`MAR_F_STRB] != 0) begin
+      mar_log::error($sformatf("%s: later data flit of a headless packet with strobe field 0x%08h", place,
+                               data[`MAR_F_STRB]));
+    end
+    owed--;
+    if (tail != (owed == 0))
+      mar_log::error($sformatf("%s: tail %0d with %0d flits still owed", place, tail, owed));
+    return tail ? 0 : owed;
   endfunction
 
   always @(posedge clk) begin
@@ -149,8 +158,10 @@ module mar_link_checker (
           if (taken_in[port][vc] > `MAR_VC_DEPTH)
             mar_log::error($sformatf("router (%0d,%0d) input %0d VC %0d: %0d flits held against %0d slots",
                                      node_x, node_y, port, vc, taken_in[port][vc], `MAR_VC_DEPTH));
+          if (s_flit_head[port]) headless_in[port][vc] = !s_flit_data[port*`MAR_FLIT_W+`MAR_RT_HEADER];
           owed_in[port][vc] = frame("input", port, vc, s_flit_head[port], s_flit_tail[port],
-                                    s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_in[port][vc]);
+                                    s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_in[port][vc],
+                                    headless_in[port][vc]);
         end
         if (s_credit_valid[port]) begin
           vc = int'(s_credit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
@@ -166,7 +177,8 @@ module mar_link_checker (
           sent_out[port][vc]++;
           held[vc/2]--;
           mar_probe::out_flits[node][port][vc/2]++;
-          if (!m_flit_head[port]) mar_probe::out_data_flits[node][port][vc/2]++;
+          if (!m_flit_head[port] || !m_flit_data[port*`MAR_FLIT_W+`MAR_RT_HEADER])
+            mar_probe::out_data_flits[node][port][vc/2]++;
           if (m_flit_head[port]) mar_probe::out_heads[node][port][vc/2]++;
           if (edge_port(port))
             mar_log::error($sformatf("router (%0d,%0d): flit sent off the mesh on port %0d", node_x,
@@ -177,8 +189,10 @@ module mar_link_checker (
           if (held[vc/2] < 0)
             mar_log::error($sformatf("router (%0d,%0d): more class %0d flits out than in", node_x, node_y,
                                      vc / 2));
+          if (m_flit_head[port]) headless_out[port][vc] = !m_flit_data[port*`MAR_FLIT_W+`MAR_RT_HEADER];
           owed_out[port][vc] = frame("output", port, vc, m_flit_head[port], m_flit_tail[port],
-                                     m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_out[port][vc]);
+                                     m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_out[port][vc],
+                                     headless_out[port][vc]);
         end
         if (m_credit_valid[port]) begin
           vc = int'(m_credit_vc[port*`MAR_VC_W+:`MAR_VC_W]);

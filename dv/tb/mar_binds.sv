@@ -11,10 +11,12 @@ bind mar_router mar_route_checker u_route_checker (
     .s_flit_valid(s_flit_valid),
     .s_flit_vc(s_flit_vc),
     .s_flit_head(s_flit_head),
+    .s_flit_tail(s_flit_tail),
     .s_flit_data(s_flit_data),
     .m_flit_valid(m_flit_valid),
     .m_flit_vc(m_flit_vc),
     .m_flit_head(m_flit_head),
+    .m_flit_tail(m_flit_tail),
     .m_flit_data(m_flit_data)
 );
 

@@ -18,22 +18,23 @@ module mar_cover_monitor (
 );
   import mar_tb_pkg::*;
 
-  // Remember the input port of each head inside the router
-  int entered[logic [127:0]][$];
+  // Remember the input port of each head inside the router, keyed by the head without SET and TIME
+  int entered[logic [`MAR_FLIT_W-1:0]][$];
   int node;
   bit armed = 0;
   longint cycle_count = 0;
 
-  // Follow the packet on each ejection VC, and the last class-1 flit ejected
-  bit [15:0] eject_key[`MAR_NUM_VC];
-  bit [7:0] eject_packet[`MAR_NUM_VC];
-  bit [1:0] eject_resp[`MAR_NUM_VC];
-  bit [2:0] eject_type[`MAR_NUM_VC];
+  // Number the class-1 packets on the ejection link, and keep the fields of each once they are known
+  mar_assembler ejection = new();
+  longint eject_serial[`MAR_NUM_VC];
+  longint next_serial = 0;
+  mar_packet_t serial_packet[longint];
   longint last_eject_cycle = -10;
-  bit [15:0] last_eject_key;
-  bit [7:0] last_eject_packet;
-  bit [1:0] last_eject_resp;
-  bit [2:0] last_eject_type;
+  longint last_eject_serial;
+
+  // Pairs of packets whose flits were ejected in consecutive cycles, judged once both are known
+  longint pair_first[$];
+  longint pair_second[$];
 
   // Count the write data flits still to come on each request lane of the injection link
   int request_flits_left[2];
@@ -55,7 +56,11 @@ module mar_cover_monitor (
         "reset_tile_alone_first_cycle_access", "cc_write_responses_back_to_back",
         "cc_write_responses_back_to_back_mixed", "cc_read_packets_back_to_back",
         "cc_read_packets_back_to_back_mixed", "cc_target_r_and_b_same_edge", "cc_group_reopen_other_lane",
-        "cc_request_lanes_interleaved", "cc_loose_choice_at_thresh_zero"
+        "cc_request_lanes_interleaved", "cc_loose_choice_at_thresh_zero", "cc_split_last_first_headless",
+        "route_headless_hops", "eject_headless_second_next", "eject_headless_second_gap",
+        "eject_read_error_lane0", "eject_read_error_lane1", "eject_read_one_flit_lane0",
+        "eject_read_one_flit_lane1", "eject_read_two_flits_lane0", "eject_read_two_flits_lane1",
+        "eject_read_eight_flits_lane0", "eject_read_eight_flits_lane1"
     };
     foreach (points[index]) mar_cover::define(points[index]);
   end
@@ -106,24 +111,23 @@ module mar_cover_monitor (
   endfunction
 
   // Log a head of a group for the test that follows it
-  function automatic void log_group_event(bit [16:0] group, bit response, logic [`MAR_FLIT_W-1:0] head);
+  function automatic void log_group_event(bit [16:0] group, bit response, mar_packet_t head, int lane);
     mar_group_event_t event_entry;
     if (!mar_probe::group_events_on) return;
     event_entry.cycle = mar_probe::mesh_cycle;
     event_entry.response = response;
-    event_entry.path = head[`MAR_H_PATH];
-    event_entry.lane = head[`MAR_H_LANE];
-    event_entry.packet_number = head[`MAR_H_PKT_NUM];
+    event_entry.path = head.path;
+    event_entry.lane = 1'(lane);
+    event_entry.packet_number = 8'(head.packet_number);
     mar_probe::group_events[group].push_back(event_entry);
   endfunction
 
   // Note an injected request: its burst and its group
-  function automatic void injected(logic [`MAR_FLIT_W-1:0] head);
-    bit [15:0] key = {8'(node), head[`MAR_H_AXI_ID]};
-    bit [16:0] group = {head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ, key};
+  function automatic void injected(mar_packet_t head);
+    bit [15:0] key = {8'(node), 8'(head.axi_id)};
+    bit [16:0] group = {head.kind == `MAR_PKT_WR_REQ, key};
     mar_read_packet_t packet;
     bit same_cycle;
-    bit expected_path;
 
     // Spot a group that starts again just after its last response landed
     if (!mar_probe::group_in_flight.exists(group)) mar_probe::group_in_flight[group] = 0;
@@ -134,21 +138,20 @@ module mar_cover_monitor (
     // Count the first packet of a group that restarted at its last handshake on a new PATH or LANE
     if (mar_probe::group_restarts.exists(group) && mar_probe::group_restarts[group].size() > 0) begin
       same_cycle = mar_probe::group_restarts[group].pop_front();
-      expected_path = head[`MAR_H_MODE] == `MAR_MODE_DP ? head[`MAR_H_PKT_NUM] & 1'b1 : 1'b0;
-      if (mar_probe::group_issued_route.exists(group) && head[`MAR_H_PATH] == expected_path &&
-          mar_probe::group_issued_route[group] != {head[`MAR_H_PATH], head[`MAR_H_LANE]}) begin
+      if (mar_probe::group_issued_route.exists(group) &&
+          mar_probe::group_issued_route[group] != {head.path, 1'(head.lane)}) begin
         mar_cover::hit("cc_group_flip_at_landing");
         if (same_cycle) mar_probe::group_flips_same_cycle++;
       end
     end
     // Spot a group that starts again on the other lane once all its responses landed
     if (mar_probe::group_in_flight[group] == 0 && mar_probe::group_issued_route.exists(group) &&
-        mar_probe::group_issued_route[group][0] != head[`MAR_H_LANE])
+        mar_probe::group_issued_route[group][0] != 1'(head.lane))
       mar_cover::hit("cc_group_reopen_other_lane");
-    mar_probe::group_issued_route[group] = {head[`MAR_H_PATH], head[`MAR_H_LANE]};
+    mar_probe::group_issued_route[group] = {head.path, 1'(head.lane)};
     mar_probe::group_in_flight[group]++;
-    log_group_event(group, 0, head);
-    if (head[`MAR_H_TYPE] != `MAR_PKT_RD_REQ) return;
+    log_group_event(group, 0, head, head.lane);
+    if (head.kind != `MAR_PKT_RD_REQ) return;
 
     // Give each read packet its burst, in AR order per ID
     if (!mar_probe::read_bursts.exists(key) || mar_probe::read_bursts[key].size() == 0) return;
@@ -156,7 +159,7 @@ module mar_cover_monitor (
     mar_probe::pieces_injected[key]++;
     packet.serial = mar_probe::read_bursts[key][0].serial;
     packet.pieces = mar_probe::read_bursts[key][0].pieces;
-    packet.packet_number = head[`MAR_H_PKT_NUM];
+    packet.packet_number = 8'(head.packet_number);
     packet.last = mar_probe::pieces_injected[key] >= packet.pieces;
     if (packet.last) begin
       void'(mar_probe::read_bursts[key].pop_front());
@@ -165,62 +168,108 @@ module mar_cover_monitor (
     mar_probe::read_packets[key].push_back(packet);
   endfunction
 
-  // Note a response landing at its requester
-  function automatic void landed(logic [`MAR_FLIT_W-1:0] head);
-    bit [15:0] key = {8'(node), head[`MAR_H_AXI_ID]};
-    bit [16:0] group = {head[`MAR_H_TYPE] == `MAR_PKT_WR_RSP, key};
+  // Note a response landing at its requester, with the AXI ID of its group for a headless one
+  function automatic void landed(mar_packet_t head, int lane);
+    bit [`MAR_NODE_W+`MAR_RID_W:0] rid_group = mar_flit::group(head, mar_probe::mesh_x);
+    int axi_id = head.axi_id >= 0 ? head.axi_id :
+        mar_probe::group_axi_id.exists(rid_group) ? mar_probe::group_axi_id[rid_group] : -1;
+    bit [15:0] key = {8'(node), 8'(axi_id)};
+    bit [16:0] group = {head.kind == `MAR_PKT_WR_RSP, key};
     int position = -1;
     int same_burst = 0;
     mar_read_packet_t packet;
 
+    if (axi_id < 0) return;
+    head.axi_id = axi_id;
+    if (mar_probe::head_log_on) mar_probe::ejected_heads[node].push_back(head);
     if (mar_probe::group_in_flight.exists(group) && mar_probe::group_in_flight[group] > 0) begin
       mar_probe::group_in_flight[group]--;
       if (mar_probe::group_in_flight[group] == 0) begin
         mar_probe::group_landed_cycle[group] = mar_probe::mesh_cycle;
-        mar_probe::group_landed_route[group] = {head[`MAR_H_PATH], head[`MAR_H_LANE]};
+        mar_probe::group_landed_route[group] = {head.path, 1'(lane)};
       end
     end
-    log_group_event(group, 1, head);
-    if (head[`MAR_H_TYPE] != `MAR_PKT_RD_RSP || !mar_probe::read_packets.exists(key)) return;
+    log_group_event(group, 1, head, lane);
+    if (head.kind != `MAR_PKT_RD_RSP || !mar_probe::read_packets.exists(key)) return;
 
     // Find the packet and count its burst's packets still out
     foreach (mar_probe::read_packets[key][index])
-      if (position < 0 && mar_probe::read_packets[key][index].packet_number == head[`MAR_H_PKT_NUM])
+      if (position < 0 && mar_probe::read_packets[key][index].packet_number == 8'(head.packet_number))
         position = index;
     if (position < 0) return;
     packet = mar_probe::read_packets[key][position];
     foreach (mar_probe::read_packets[key][index])
       if (mar_probe::read_packets[key][index].serial == packet.serial) same_burst++;
     if (position > 0) mar_cover::hit("read_packet_overtook");
-    if (packet.last && packet.pieces > 1 && same_burst == packet.pieces) mar_cover::hit("cc_split_last_first");
+    if (packet.last && packet.pieces > 1 && same_burst == packet.pieces) begin
+      mar_cover::hit("cc_split_last_first");
+      if (!head.header) mar_cover::hit("cc_split_last_first_headless");
+    end
     mar_probe::read_packets[key].delete(position);
+  endfunction
+
+  // Judge a pair of packets ejected back to back once both are known: two packets of one group
+  function automatic void judge_pairs();
+    int index = 0;
+    while (index < pair_first.size()) begin
+      mar_packet_t first;
+      mar_packet_t second;
+      string kind;
+      if (!serial_packet.exists(pair_first[index]) || !serial_packet[pair_first[index]].order_known ||
+          !serial_packet.exists(pair_second[index]) || !serial_packet[pair_second[index]].order_known) begin
+        index++;
+        continue;
+      end
+      first = serial_packet[pair_first[index]];
+      second = serial_packet[pair_second[index]];
+      if (first.rid == second.rid && first.kind == second.kind) begin
+        kind = second.kind == `MAR_PKT_WR_RSP ? "cc_write_responses_back_to_back" : "cc_read_packets_back_to_back";
+        mar_cover::hit(kind);
+        if (first.resp != second.resp) mar_cover::hit({kind, "_mixed"});
+      end
+      pair_first.delete(index);
+      pair_second.delete(index);
+    end
   endfunction
 
   // Spot a class-1 flit ejected in the cycle after a flit of another packet of its group
   function automatic void ejected();
     logic [`MAR_FLIT_W-1:0] flit = m_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W];
     int vc = int'(m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]);
-    bit mixed;
-    string kind;
+    mar_packet_t packet;
+    logic [`MAR_FLIT_W-1:0] head_flit;
+    longint head_cycle;
+    mar_identity_t identity;
     if (!m_flit_valid[`MAR_PORT_LOCAL] || !m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+`MAR_VC_CLASS]) return;
-    if (m_flit_head[`MAR_PORT_LOCAL]) begin
-      eject_key[vc] = {8'(node), flit[`MAR_H_AXI_ID]};
-      eject_packet[vc] = flit[`MAR_H_PKT_NUM];
-      eject_resp[vc] = flit[`MAR_H_RESP];
-      eject_type[vc] = flit[`MAR_H_TYPE];
+    if (m_flit_head[`MAR_PORT_LOCAL]) eject_serial[vc] = next_serial++;
+    if (ejection.take(vc, m_flit_head[`MAR_PORT_LOCAL], flit, packet, head_flit, head_cycle, identity)) begin
+      serial_packet[eject_serial[vc]] = packet;
+      ejected_shape(vc, packet, head_cycle);
     end
-    if (last_eject_cycle == cycle_count - 1 && last_eject_key == eject_key[vc] &&
-        last_eject_type == eject_type[vc] && last_eject_packet != eject_packet[vc]) begin
-      mixed = last_eject_resp != eject_resp[vc];
-      kind = eject_type[vc] == `MAR_PKT_WR_RSP ? "cc_write_responses_back_to_back" : "cc_read_packets_back_to_back";
-      mar_cover::hit(kind);
-      if (mixed) mar_cover::hit({kind, "_mixed"});
+    if (last_eject_cycle == cycle_count - 1 && last_eject_serial != eject_serial[vc]) begin
+      pair_first.push_back(last_eject_serial);
+      pair_second.push_back(eject_serial[vc]);
     end
     last_eject_cycle = cycle_count;
-    last_eject_key = eject_key[vc];
-    last_eject_packet = eject_packet[vc];
-    last_eject_resp = eject_resp[vc];
-    last_eject_type = eject_type[vc];
+    last_eject_serial = eject_serial[vc];
+    judge_pairs();
+
+    // Forget packets no pair can still name
+    foreach (serial_packet[serial])
+      if (serial < next_serial - 8) serial_packet.delete(serial);
+  endfunction
+
+  // Count read response shapes per ejection VC, and how a headless packet's second flit followed its first
+  function automatic void ejected_shape(int vc, mar_packet_t packet, longint head_cycle);
+    string lane = $sformatf("_lane%0d", vc % `MAR_LANES);
+    if (!packet.header)
+      mar_cover::hit(mar_probe::mesh_cycle == head_cycle + 1 ? "eject_headless_second_next" :
+                     "eject_headless_second_gap");
+    if (packet.kind != `MAR_PKT_RD_RSP) return;
+    if (packet.header && packet.resp inside {`MAR_RESP_SLVERR, `MAR_RESP_DECERR}) mar_cover::hit({"eject_read_error", lane});
+    else if (packet.flits == 1) mar_cover::hit({"eject_read_one_flit", lane});
+    else if (packet.flits == 2) mar_cover::hit({"eject_read_two_flits", lane});
+    else if (packet.flits == `MAR_PKT_FLITS) mar_cover::hit({"eject_read_eight_flits", lane});
   endfunction
 
   // Spot a request flit sent on one lane while the other lane's write packet is unfinished
@@ -236,11 +285,10 @@ module mar_cover_monitor (
   endfunction
 
   // Classify one hop of a head
-  function automatic void hop(int from_port, int port, logic [`MAR_FLIT_W-1:0] head);
+  function automatic void hop(int from_port, int port, mar_packet_t head);
     int cur_x = int'(node_x);
     int cur_y = int'(node_y);
     int moving = travel(from_port);
-    bit strict = head[`MAR_H_STRICT];
     logic [`MAR_SET_W-1:0] allowed;
     bit preferred;
     string parity;
@@ -248,22 +296,21 @@ module mar_cover_monitor (
     if (cur_x % 2 == 1) parity = "odd";
     else parity = "even";
     if (port != `MAR_PORT_LOCAL && moving != `MAR_PORT_LOCAL && vertical_port(moving) != vertical_port(port) &&
-        head[`MAR_H_MODE] != `MAR_MODE_XY)
+        head.mode != `MAR_MODE_XY)
       mar_cover::hit({"turn_", direction(moving), "_", direction(port), "_", parity});
 
     // Judge fallback against the preferred axis of the path bit
-    allowed = admissible(int'(head[`MAR_H_MODE]), cur_x, cur_y, int'(head[`MAR_H_SRC_X]),
-                         int'(head[`MAR_H_DST_X]), int'(head[`MAR_H_DST_Y]));
-    if (!strict && head[`MAR_H_MODE] == `MAR_MODE_DP && $countones(allowed) == 2 && port != `MAR_PORT_LOCAL) begin
-      preferred = vertical_port(port) == (head[`MAR_H_PATH] == 1'b0);
+    allowed = admissible(int'(head.mode), cur_x, cur_y, head.src_x, head.dst_x, head.dst_y);
+    if (!head.strict && head.mode == `MAR_MODE_DP && $countones(allowed) == 2 && port != `MAR_PORT_LOCAL) begin
+      preferred = vertical_port(port) == (head.path == 1'b0);
       if (preferred) mar_cover::hit("fallback_refused");
       else mar_cover::hit("fallback_taken");
       if (!preferred && from_port == `MAR_PORT_LOCAL) mar_cover::hit("fallback_taken_at_source");
     end
 
     // Count packets that stay in the destination's column on the X-first path
-    if (port == `MAR_PORT_LOCAL && head[`MAR_H_SRC_X] == head[`MAR_H_DST_X] &&
-        head[`MAR_H_SRC_Y] != head[`MAR_H_DST_Y] && head[`MAR_H_PATH] && head[`MAR_H_MODE] == `MAR_MODE_DP)
+    if (port == `MAR_PORT_LOCAL && head.header && head.src_x == head.dst_x && head.src_y != head.dst_y && head.path &&
+        head.mode == `MAR_MODE_DP)
       mar_cover::hit("cc_column_no_split");
   endfunction
 
@@ -298,9 +345,32 @@ module mar_cover_monitor (
     end
   endtask
 
+  // Note the requests on the injection link and the responses landing on the ejection link
+  mar_assembler landing = new();
+
+  function automatic void follow_local();
+    mar_packet_t packet;
+    logic [`MAR_FLIT_W-1:0] head_flit;
+    longint head_cycle;
+    mar_identity_t identity;
+    int vc;
+    if (s_flit_valid[`MAR_PORT_LOCAL] && s_flit_head[`MAR_PORT_LOCAL]) begin
+      packet = mar_flit::decode(s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W]);
+      if (packet.header && packet.kind inside {`MAR_PKT_RD_REQ, `MAR_PKT_WR_REQ}) begin
+        injected(packet);
+        if (mar_probe::head_log_on) mar_probe::injected_heads[node].push_back(packet);
+      end
+    end
+    if (!m_flit_valid[`MAR_PORT_LOCAL]) return;
+    vc = int'(m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]);
+    if (landing.take(vc, m_flit_head[`MAR_PORT_LOCAL], m_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W], packet,
+                     head_flit, head_cycle, identity) && mar_flit::response(packet))
+      landed(packet, vc % `MAR_LANES);
+  endfunction
+
   always @(posedge clk) begin
-    logic [`MAR_FLIT_W-1:0] head;
-    logic [127:0] key;
+    logic [`MAR_FLIT_W-1:0] flit;
+    logic [`MAR_FLIT_W-1:0] key;
     int from_port;
     node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
     cycle_count++;
@@ -308,6 +378,10 @@ module mar_cover_monitor (
       entered.delete();
       request_flits_left = '{0, 0};
       last_eject_cycle = -10;
+      ejection.clear();
+      landing.clear();
+      pair_first.delete();
+      pair_second.delete();
       for (int vc = 0; vc < `MAR_NUM_VC; vc++) mar_probe::injection_held[node][vc] = 0;
       for (int lane = 0; lane < 2; lane++) mar_probe::lane_stall_run[node][lane] = 0;
       armed = 1;
@@ -315,31 +389,24 @@ module mar_cover_monitor (
       injection_credits();
       injected_flit();
       ejected();
+      follow_local();
       for (int port = 0; port < `MAR_PORTS; port++) begin
         if (!(s_flit_valid[port] && s_flit_head[port])) continue;
-        head = s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W];
-        entered[head[`MAR_H_USED_W-1:`MAR_SET_W]].push_back(port);
+        flit = s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W];
+        entered[mar_flit::key(flit)].push_back(port);
         if (port != `MAR_PORT_LOCAL && s_flit_vc[port*`MAR_VC_W+`MAR_VC_CLASS])
           mar_cover::hit($sformatf("link_vc_rsp_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
         else if (port != `MAR_PORT_LOCAL)
           mar_cover::hit($sformatf("link_vc_req_lane%0d", s_flit_vc[port*`MAR_VC_W+`MAR_VC_LANE]));
-        if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_REQ, `MAR_PKT_WR_REQ}) begin
-          injected(head);
-          if (mar_probe::head_log_on) mar_probe::injected_heads[node].push_back(head[`MAR_H_USED_W-1:0]);
-        end
       end
       for (int port = 0; port < `MAR_PORTS; port++) begin
         if (!(m_flit_valid[port] && m_flit_head[port])) continue;
-        head = m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W];
-        key = head[`MAR_H_USED_W-1:`MAR_SET_W];
+        flit = m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W];
+        key = mar_flit::key(flit);
         if (!entered.exists(key) || entered[key].size() == 0) continue;
         from_port = entered[key].pop_front();
         if (entered[key].size() == 0) entered.delete(key);
-        hop(from_port, port, head);
-        if (port == `MAR_PORT_LOCAL && head[`MAR_H_TYPE] inside {`MAR_PKT_RD_RSP, `MAR_PKT_WR_RSP}) begin
-          landed(head);
-          if (mar_probe::head_log_on) mar_probe::ejected_heads[node].push_back(head[`MAR_H_USED_W-1:0]);
-        end
+        hop(from_port, port, mar_flit::decode(flit));
       end
     end
   end

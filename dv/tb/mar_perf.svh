@@ -54,8 +54,8 @@ class mar_perf;
   static longint eject_full_cycles[64][2];
 
   // Time write packets from the injection link to the ejection link
-  static longint head_injected[bit [127:0]];
-  static longint tail_injected[bit [127:0]];
+  static longint head_injected[bit [`MAR_FLIT_W-1:0]];
+  static longint tail_injected[bit [`MAR_FLIT_W-1:0]];
   static int tail_cycles[$];
   static int packet_cycles[$];
   static int packet_hops[$];
@@ -168,24 +168,23 @@ class mar_perf;
   endfunction
 
   // Count a loose head's choice where two outputs were admissible
-  static function void note_choice(int node, int cur_x, int cur_y, int port, bit [`MAR_FLIT_W-1:0] head);
+  static function void note_choice(int node, int cur_x, int cur_y, int port, mar_packet_t head);
     bit [4:0] allowed;
     bit vertical = port == `MAR_PORT_NORTH || port == `MAR_PORT_SOUTH;
-    if (head[`MAR_H_STRICT]) return;
-    allowed = admissible(int'(head[`MAR_H_MODE]), cur_x, cur_y, int'(head[`MAR_H_SRC_X]), int'(head[`MAR_H_DST_X]),
-                         int'(head[`MAR_H_DST_Y]));
+    if (head.strict) return;
+    allowed = admissible(int'(head.mode), cur_x, cur_y, head.src_x, head.dst_x, head.dst_y);
     if ($countones(allowed) != 2) return;
     two_way[node]++;
     two_way_out[node][port]++;
-    if (vertical != (head[`MAR_H_PATH] == 1'b0)) begin
+    if (vertical != (head.path == 1'b0)) begin
       off_path[node]++;
       off_path_out[node][port]++;
     end
     if (vertical) took_y[node]++;
   endfunction
 
-  static function bit [31:0] trip_key(int node, bit [`MAR_FLIT_W-1:0] head);
-    return {12'(node), 8'(0), head[`MAR_H_TAG]};
+  static function bit [31:0] trip_key(int node, bit [`MAR_TAG_W-1:0] tag);
+    return {12'(node), 8'(0), tag};
   endfunction
 
   static function int coordinate_node(bit [2:0] x, bit [2:0] y);
@@ -202,8 +201,8 @@ class mar_perf;
 
   // Match a read request head on the injection link with the oldest AR of its ID not yet sent.
   // A burst split into several packets keeps the stamps of its first packet and is left out.
-  static function void note_read_injected(int node, bit [`MAR_FLIT_W-1:0] head);
-    bit [7:0] id = head[`MAR_H_AXI_ID];
+  static function void note_read_injected(int node, mar_packet_t head);
+    bit [7:0] id = 8'(head.axi_id);
     mar_trip previous = null;
     if (!trips_on) return;
     foreach (read_order[node][id][index]) begin
@@ -212,9 +211,9 @@ class mar_perf;
         previous = trip;
         continue;
       end
-      if (trip.address != head[`MAR_H_ADDR]) break;
+      if (trip.address != head.address) break;
       trip.mark(mar_trip::REQUEST_INJECTED);
-      read_by_tag[trip_key(node, head)] = trip;
+      read_by_tag[trip_key(node, head.tag)] = trip;
       return;
     end
 
@@ -225,27 +224,25 @@ class mar_perf;
 
   // Stamp a read by its head at a point in the mesh; the requester is the source of a
   // request head and the destination of a response head
-  static function mar_trip trip_of(bit [`MAR_FLIT_W-1:0] head);
-    bit request = head[`MAR_H_TYPE] == `MAR_PKT_RD_REQ;
-    int requester = request ? coordinate_node(head[`MAR_H_SRC_X], head[`MAR_H_SRC_Y]) :
-        coordinate_node(head[`MAR_H_DST_X], head[`MAR_H_DST_Y]);
-    bit [31:0] key = trip_key(requester, head);
+  static function mar_trip trip_of(int requester, bit [`MAR_TAG_W-1:0] tag);
+    bit [31:0] key = trip_key(requester, tag);
     if (!trips_on || !read_by_tag.exists(key)) return null;
     return read_by_tag[key];
   endfunction
 
-  static function void note_read_head(bit [`MAR_FLIT_W-1:0] head, mar_trip::stamp_e which);
-    mar_trip trip = trip_of(head);
+  static function void note_read_head(mar_packet_t head, mar_trip::stamp_e which);
+    int requester = mar_flit::requester(head, mar_probe::mesh_x);
+    mar_trip trip = trip_of(requester, head.tag);
     if (trip == null) return;
     trip.mark(which);
-    if (which == mar_trip::RESPONSE_EJECTED)
-      read_by_tag.delete(trip_key(coordinate_node(head[`MAR_H_DST_X], head[`MAR_H_DST_Y]), head));
+    if (which == mar_trip::RESPONSE_EJECTED) read_by_tag.delete(trip_key(requester, head.tag));
   endfunction
 
-  // Take a read into a target read table slot, and queue it for the memory port
-  static function void note_target_accepted(int target, int slot, bit [`MAR_FLIT_W-1:0] response_head,
-                                            bit [13:0] memory_id, bit memory);
-    mar_trip trip = trip_of(response_head);
+  // Take a read into a target read table slot, and queue it for the memory port. The requester is
+  // the node field of the m_axi ID.
+  static function void note_target_accepted(int target, int slot, bit [`MAR_TAG_W-1:0] tag, bit [13:0] memory_id,
+                                            bit memory);
+    mar_trip trip = trip_of(int'(memory_id[13:8]), tag);
     target_slot[target][slot] = trip;
     if (trip == null) return;
     trip.mark(mar_trip::TARGET_ACCEPTED);

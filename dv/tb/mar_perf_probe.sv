@@ -22,7 +22,7 @@ module mar_perf_probe (
 );
   import mar_tb_pkg::*;
 
-  typedef logic [`MAR_H_USED_W-1:`MAR_SET_W] key_t;
+  typedef logic [`MAR_FLIT_W-1:0] key_t;
 
   // Arrival cycles per input VC, and the input VC behind each output VC
   longint arrived[`MAR_PORTS][`MAR_NUM_VC][$];
@@ -37,33 +37,49 @@ module mar_perf_probe (
   // Flits on the ejection link not yet given back as credits
   int eject_owed[`MAR_NUM_VC];
 
+  // Assemble read responses on the injection and ejection links
+  mar_assembler injection = new();
+  mar_assembler ejection = new();
+
   int node;
   bit armed = 0;
 
   function automatic bit write_request(logic [`MAR_FLIT_W-1:0] head);
-    return head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ;
+    return head[`MAR_RT_HEADER] && head[`MAR_H_TYPE] == `MAR_PKT_WR_REQ;
   endfunction
 
-  function automatic int hops(logic [`MAR_FLIT_W-1:0] head);
-    int step_x = int'(head[`MAR_H_DST_X]) - int'(head[`MAR_H_SRC_X]);
-    int step_y = int'(head[`MAR_H_DST_Y]) - int'(head[`MAR_H_SRC_Y]);
+  function automatic int hops(mar_packet_t head);
+    int step_x = head.dst_x - head.src_x;
+    int step_y = head.dst_y - head.src_y;
     return (step_x < 0 ? -step_x : step_x) + (step_y < 0 ? -step_y : step_y);
   endfunction
 
+  // Stamp a read response once its reorder fields are known on the injection or ejection link
+  task automatic read_response(mar_assembler links, int vc, logic head, logic [`MAR_FLIT_W-1:0] data,
+                               mar_trip::stamp_e which);
+    mar_packet_t packet;
+    logic [`MAR_FLIT_W-1:0] head_flit;
+    longint head_cycle;
+    mar_identity_t identity;
+    if (vc / `MAR_LANES != `MAR_CLASS_RSP) return;
+    if (links.take(vc, head, data, packet, head_flit, head_cycle, identity) && packet.kind == `MAR_PKT_RD_RSP)
+      mar_perf::note_read_head(packet, which);
+  endtask
+
   // Note an arriving flit
   task automatic arrive(int port, int vc, logic head, logic tail, logic [`MAR_FLIT_W-1:0] data);
-    key_t key = data[`MAR_H_USED_W-1:`MAR_SET_W];
+    key_t key = mar_flit::key(data);
+    bit read_request = head && data[`MAR_RT_HEADER] && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ;
     arrived[port][vc].push_back(mar_probe::mesh_cycle);
     if (head) head_from[key].push_back(port * `MAR_NUM_VC + vc);
 
     // Stamp read requests and read responses entering from the interface
-    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ) mar_perf::note_read_injected(node, data);
-    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP)
-      mar_perf::note_read_head(data, mar_trip::RESPONSE_INJECTED);
+    if (port == `MAR_PORT_LOCAL && read_request) mar_perf::note_read_injected(node, mar_flit::decode(data));
+    if (port == `MAR_PORT_LOCAL) read_response(injection, vc, head, data, mar_trip::RESPONSE_INJECTED);
     if (port != `MAR_PORT_LOCAL || vc / 2 != 0) return;
 
     // Count the reorder-buffer slots a read reserves
-    if (head && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ) mar_perf::read_flits_issued[node] += int'(data[`MAR_H_FLITS]);
+    if (read_request) mar_perf::read_flits_issued[node] += int'(data[`MAR_H_FLITS]);
 
     // Time write packets from the injection link
     if (head && write_request(data)) begin
@@ -76,21 +92,20 @@ module mar_perf_probe (
 
   // Match a leaving flit with its arrival and count its wait beyond the three-cycle hop
   task automatic leave(int port, int vc, logic head, logic tail, logic [`MAR_FLIT_W-1:0] data);
-    key_t key = data[`MAR_H_USED_W-1:`MAR_SET_W];
+    key_t key = mar_flit::key(data);
     int source;
     longint waited;
 
     // Stamp read requests and read responses leaving to the interface
-    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ)
-      mar_perf::note_read_head(data, mar_trip::REQUEST_EJECTED);
-    if (port == `MAR_PORT_LOCAL && head && data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP)
-      mar_perf::note_read_head(data, mar_trip::RESPONSE_EJECTED);
+    if (port == `MAR_PORT_LOCAL && head && data[`MAR_RT_HEADER] && data[`MAR_H_TYPE] == `MAR_PKT_RD_REQ)
+      mar_perf::note_read_head(mar_flit::decode(data), mar_trip::REQUEST_EJECTED);
+    if (port == `MAR_PORT_LOCAL) read_response(ejection, vc, head, data, mar_trip::RESPONSE_EJECTED);
 
     if (head) begin
       if (!head_from.exists(key) || head_from[key].size() == 0) return;
       feeds[port][vc] = head_from[key].pop_front();
       if (head_from[key].size() == 0) head_from.delete(key);
-      if (port != `MAR_PORT_LOCAL) mar_perf::note_choice(node, int'(node_x), int'(node_y), port, data);
+      if (port != `MAR_PORT_LOCAL) mar_perf::note_choice(node, int'(node_x), int'(node_y), port, mar_flit::decode(data));
     end
     source = feeds[port][vc];
     if (source < 0 || arrived[source / `MAR_NUM_VC][source % `MAR_NUM_VC].size() == 0) return;
@@ -103,7 +118,7 @@ module mar_perf_probe (
     // Time write packets to the ejection link
     if (head && write_request(data)) begin
       ejecting[vc] = key;
-      ejecting_hops[vc] = hops(data);
+      ejecting_hops[vc] = hops(mar_flit::decode(data));
     end
     if (tail && !head && mar_perf::tail_injected.exists(ejecting[vc])) begin
       mar_perf::note_tail(mar_probe::mesh_cycle - mar_perf::tail_injected[ejecting[vc]] + 1,
@@ -121,6 +136,8 @@ module mar_perf_probe (
         feeds[port][vc] = -1;
       end
       head_from.delete();
+      injection.clear();
+      ejection.clear();
       foreach (eject_owed[vc]) eject_owed[vc] = 0;
       armed = 1;
     end else if (armed) begin

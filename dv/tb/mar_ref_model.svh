@@ -76,7 +76,7 @@ class mar_ref_model;
     applied[tile][`MAR_REG_ID] = `MAR_ID_VALUE;
     applied[tile][`MAR_REG_NODE] = (y << 8) | x;
     applied[tile][`MAR_REG_CTRL] = 32'h32;
-    applied[tile][`MAR_REG_THRESH] = 6;
+    applied[tile][`MAR_REG_THRESH] = 32'(`MAR_THRESH_RESET);
     applied[tile][`MAR_REG_TILE_BASE_LO] = 0;
     applied[tile][`MAR_REG_TILE_BASE_HI] = 0;
     applied[tile][`MAR_REG_TILE_SHIFT] = 28;
@@ -118,7 +118,7 @@ class mar_ref_model;
   static function bit [31:0] writable_mask(bit [11:0] offset);
     case (offset)
       `MAR_REG_CTRL: return 32'h33;
-      `MAR_REG_THRESH: return 32'hF;
+      `MAR_REG_THRESH: return (32'd1 << `MAR_THRESH_W) - 1;
       `MAR_REG_TILE_BASE_HI, `MAR_REG_ILV_BASE_HI: return 32'hFF;
       `MAR_REG_TILE_SHIFT, `MAR_REG_ILV_SHIFT: return 32'h3F;
       `MAR_REG_ILV_TILES: return 32'hFF3F_3F3F;
@@ -151,7 +151,7 @@ class mar_ref_model;
     if (offset == `MAR_REG_TILE_SHIFT && (new_value < 12 || new_value > 33)) return 1;
     if (offset == `MAR_REG_ILV_SHIFT && (new_value < 14 || new_value > 39)) return 1;
     if (offset == `MAR_REG_ILV_TILES && new_value[31:30] == 2'd3) return 1;
-    if (offset == `MAR_REG_THRESH && new_value > 12) new_value = 12;
+    if (offset == `MAR_REG_THRESH && new_value > 32'(`MAR_THRESH_MAX)) new_value = 32'(`MAR_THRESH_MAX);
 
     if (is_held(offset)) begin
       pending[tile][offset] = new_value;
@@ -277,6 +277,55 @@ class mar_ref_model;
     for (int beat = 0; beat < txn.beats(); beat++)
       if (expected_beat_resp(txn, beat) == `MAR_RESP_SLVERR) worst = `MAR_RESP_SLVERR;
     return worst;
+  endfunction
+
+  // Count the data flits of one packet of a burst: one per beat for FIXED, else one per 32-byte word touched
+  function int packet_data_flits(mar_axi_txn txn, int packet);
+    bit words[bit [39:0]];
+    int count = 0;
+    for (int beat = 0; beat < txn.beats(); beat++) begin
+      if (txn.packet_of(beat) != packet) continue;
+      count++;
+      words[txn.beat_address(beat) >> 5] = 1;
+    end
+    return txn.burst == `MAR_BURST_FIXED ? count : words.size();
+  endfunction
+
+  // Find an error response among the beats of one packet of a read
+  function bit packet_answers_error(mar_axi_txn txn, int packet);
+    for (int beat = 0; beat < txn.beats(); beat++)
+      if (txn.packet_of(beat) == packet && expected_beat_resp(txn, beat) inside {`MAR_RESP_SLVERR, `MAR_RESP_DECERR})
+        return 1;
+    return 0;
+  endfunction
+
+  // Add a finished transaction's packets to the link counters of its two nodes, in the order of the
+  // counter registers from INJ_FLITS_REQ to EJ_PKTS_RSP. A read response of two or more data flits
+  // has no head flit, and one of one data flit or with an error keeps it.
+  function void predict_counters(mar_axi_txn txn, ref longint counts[64][8]);
+    int target = txn.dest >= 0 ? txn.dest : txn.tile;
+    int request_flits;
+    int response_flits;
+    int data_flits;
+    for (int packet = 0; packet < txn.packets(); packet++) begin
+      data_flits = packet_data_flits(txn, packet);
+      if (txn.write) begin
+        request_flits = 1 + (txn.dest < 0 ? 0 : data_flits);
+        response_flits = 1;
+      end else begin
+        request_flits = 1;
+        if (packet_answers_error(txn, packet)) response_flits = 1;
+        else response_flits = data_flits == 1 ? 2 : data_flits;
+      end
+      counts[txn.tile][0] += request_flits;
+      counts[txn.tile][4] += 1;
+      counts[target][2] += request_flits;
+      counts[target][6] += 1;
+      counts[target][1] += response_flits;
+      counts[target][5] += 1;
+      counts[txn.tile][3] += response_flits;
+      counts[txn.tile][7] += 1;
+    end
   endfunction
 
   static function bit [7:0] initial_byte(int tile, bit [39:0] address);

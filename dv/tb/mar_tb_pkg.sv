@@ -55,6 +55,160 @@ package mar_tb_pkg;
     bit [7:0] packet_number;
   } mar_group_event_t;
 
+  // One packet as the link shows it, from the router fields and the header or reorder fields.
+  // A read response without a head flit leaves the header-only fields unknown (-1).
+  typedef struct {
+    bit header;
+    bit order_known;
+    bit [`MAR_TYPE_W-1:0] kind;
+    bit [`MAR_FLITS_W-1:0] flits;
+    bit [`MAR_RESP_W-1:0] resp;
+    bit [`MAR_TAG_W-1:0] tag;
+    bit [`MAR_RID_W-1:0] rid;
+    bit [`MAR_PKT_NUM_W-1:0] packet_number;
+    int src_x;
+    int src_y;
+    int dst_x;
+    int dst_y;
+    bit [`MAR_MODE_W-1:0] mode;
+    bit strict;
+    bit path;
+    bit prio;
+    int lane;
+    int axi_id;
+    bit [`MAR_SET_W-1:0] set;
+    bit [`MAR_TIME_W-1:0] stamp;
+    bit [`MAR_ADDR_W-1:0] address;
+    bit [`MAR_LEN_W-1:0] length;
+    bit lock;
+    bit [`MAR_CACHE_W-1:0] cache;
+    bit [`MAR_PROT_W-1:0] prot;
+    bit [`MAR_QOS_W-1:0] qos;
+    bit [`MAR_REGION_W-1:0] region;
+  } mar_packet_t;
+
+  typedef struct {
+    longint cycle;
+    bit [`MAR_TIME_W-1:0] stamp;
+  } mar_network_entry_t;
+
+  // Name a packet across hops: the head flit without SET and TIME, joined to the
+  // strobe field of the second flit when the head carries data
+  typedef logic [`MAR_FLIT_W+`MAR_STRB_W-1:0] mar_identity_t;
+
+  // Decode flits by the router fields in the strobe field of every head
+  class mar_flit;
+
+    static function bit header(logic [`MAR_FLIT_W-1:0] flit);
+      return flit[`MAR_RT_HEADER];
+    endfunction
+
+    // Read the router fields, and the header when the data field holds one
+    static function mar_packet_t decode(logic [`MAR_FLIT_W-1:0] flit);
+      mar_packet_t packet;
+      packet.header = flit[`MAR_RT_HEADER];
+      packet.set = flit[`MAR_RT_SET];
+      packet.dst_x = int'(flit[`MAR_RT_DST_X]);
+      packet.dst_y = int'(flit[`MAR_RT_DST_Y]);
+      packet.src_x = int'(flit[`MAR_RT_SRC_X]);
+      packet.mode = flit[`MAR_RT_MODE];
+      packet.strict = flit[`MAR_RT_STRICT];
+      packet.path = flit[`MAR_RT_PATH];
+      packet.prio = flit[`MAR_RT_PRIO];
+      packet.stamp = flit[`MAR_RT_TIME];
+      packet.src_y = -1;
+      packet.lane = -1;
+      packet.axi_id = -1;
+      packet.order_known = 0;
+      packet.kind = `MAR_PKT_RD_RSP;
+      packet.flits = 0;
+      packet.resp = 0;
+      packet.tag = 0;
+      packet.rid = 0;
+      packet.packet_number = 0;
+      packet.address = 0;
+      packet.length = 0;
+      packet.lock = 0;
+      packet.cache = 0;
+      packet.prot = 0;
+      packet.qos = 0;
+      packet.region = 0;
+      if (!packet.header) return packet;
+      add_order(packet, flit[`MAR_H_ORDER_W-1:0]);
+      packet.src_y = int'(flit[`MAR_H_SRC_Y]);
+      packet.lane = int'(flit[`MAR_H_LANE]);
+      packet.axi_id = int'(flit[`MAR_H_AXI_ID]);
+      packet.address = flit[`MAR_H_ADDR];
+      packet.length = flit[`MAR_H_LEN];
+      packet.lock = flit[`MAR_H_LOCK];
+      packet.cache = flit[`MAR_H_CACHE];
+      packet.prot = flit[`MAR_H_PROT];
+      packet.qos = flit[`MAR_H_QOS];
+      packet.region = flit[`MAR_H_REGION];
+      return packet;
+    endfunction
+
+    // Take the reorder fields, from a header or from the strobe field of a second flit
+    static function void add_order(ref mar_packet_t packet, input logic [`MAR_H_ORDER_W-1:0] order);
+      packet.order_known = 1;
+      packet.flits = order[`MAR_H_FLITS];
+      packet.resp = order[`MAR_H_RESP];
+      packet.tag = order[`MAR_H_TAG];
+      packet.rid = order[`MAR_H_RID];
+      packet.kind = order[`MAR_H_TYPE];
+      packet.packet_number = order[`MAR_H_PKT_NUM];
+    endfunction
+
+    // Clear SET, which every hop rewrites, and TIME, which the source router writes
+    static function logic [`MAR_FLIT_W-1:0] key(logic [`MAR_FLIT_W-1:0] flit);
+      logic [`MAR_FLIT_W-1:0] result = flit;
+      result[`MAR_RT_SET] = '0;
+      result[`MAR_RT_TIME] = '0;
+      return result;
+    endfunction
+
+    // Clear SET only, for heads that have left their source router
+    static function logic [`MAR_FLIT_W-1:0] key_with_time(logic [`MAR_FLIT_W-1:0] flit);
+      logic [`MAR_FLIT_W-1:0] result = flit;
+      result[`MAR_RT_SET] = '0;
+      return result;
+    endfunction
+
+    static function bit response(mar_packet_t packet);
+      return packet.kind inside {`MAR_PKT_RD_RSP, `MAR_PKT_WR_RSP};
+    endfunction
+
+    // Count the data flits that follow a head flit that carries a header
+    static function int data_after_header(mar_packet_t packet);
+      case (packet.kind)
+        `MAR_PKT_WR_REQ: return int'(packet.flits);
+        `MAR_PKT_RD_RSP: return packet.resp inside {`MAR_RESP_SLVERR, `MAR_RESP_DECERR} ? 0 : int'(packet.flits);
+        default: return 0;
+      endcase
+    endfunction
+
+    // Give the requester and the group of a packet, as {write, requester node, RID}
+    static function int requester(mar_packet_t packet, int mesh_x);
+      return response(packet) ? packet.dst_y * mesh_x + packet.dst_x : packet.src_y * mesh_x + packet.src_x;
+    endfunction
+
+    static function bit [`MAR_NODE_W+`MAR_RID_W:0] group(mar_packet_t packet, int mesh_x);
+      bit write = packet.kind inside {`MAR_PKT_WR_REQ, `MAR_PKT_WR_RSP};
+      return {write, `MAR_NODE_W'(requester(packet, mesh_x)), packet.rid};
+    endfunction
+
+    static function string describe(mar_packet_t packet);
+      string order = packet.order_known ?
+          $sformatf("type %0d flits %0d resp %0d rid %0d tag 0x%0h pkt %0d", packet.kind, packet.flits, packet.resp,
+                    packet.rid, packet.tag, packet.packet_number) : "reorder fields not yet seen";
+      string rest = packet.header ? $sformatf(" lane %0d id 0x%0h addr 0x%010h", packet.lane, packet.axi_id,
+                                              packet.address) : " no header";
+      return $sformatf("src (%0d,%0s) dst (%0d,%0d) mode %0d strict %0d path %0d prio %0d time 0x%0h, %s%s",
+                       packet.src_x, packet.src_y < 0 ? "?" : $sformatf("%0d", packet.src_y), packet.dst_x,
+                       packet.dst_y, packet.mode, packet.strict, packet.path, packet.prio, packet.stamp, order, rest);
+    endfunction
+  endclass
+
   // Count hits of the cover points, reported in a fixed order
   class mar_cover;
     static longint hits[string];
@@ -105,8 +259,8 @@ package mar_tb_pkg;
     static longint in_heads[64][5][2];
     static longint out_heads[64][5][2];
 
-    // Note the injection cycle of each head, keyed by head bits above SET
-    static longint inject_cycle[bit [127:0]];
+    // Note the injection cycle of each single-flit head, keyed by the head without SET and TIME
+    static longint inject_cycle[bit [`MAR_FLIT_W-1:0]];
     static int latency_samples[$];
     static int latency_hops[$];
     static int heads_checked = 0;
@@ -116,13 +270,29 @@ package mar_tb_pkg;
     static int router_credits[64];
     static int router_heads[64];
 
-    // Track the last read response packet per ordering group
-    static int last_packet[bit [31:0]];
+    // Track the last read response packet per ordering group {write, requester, RID}
+    static int last_packet[bit [`MAR_NODE_W+`MAR_RID_W:0]];
     static int packets_overtaken = 0;
 
-    // Count request packets in flight per ordering group, with the group's path and lane
-    static int group_packets[bit [31:0]];
-    static bit [1:0] group_route[bit [31:0]];
+    // Count request packets in flight per ordering group {write, requester, RID}, with the group's path and lane
+    static int group_packets[bit [`MAR_NODE_W+`MAR_RID_W:0]];
+    static bit [1:0] group_route[bit [`MAR_NODE_W+`MAR_RID_W:0]];
+
+    // Follow each packet from its head on the injection link to its tail on the ejection link
+    static mar_network_entry_t network_entries[mar_identity_t][$];
+    static longint network_time_most = 0;
+    static longint packets_timed = 0;
+
+    // Count headless read responses on the ejection links by the cycles between their first two flits
+    static longint headless_second_next[2];
+    static longint headless_second_gap[2];
+    static longint headless_ejected[2];
+
+    // Count response packets ejected by data flits, per ejection VC lane: index 0 error, 1 to 8 flits
+    static longint responses_by_flits[2][`MAR_PKT_FLITS+1];
+
+    // Keep the AXI ID of each group's requests, to name the headless responses of the group
+    static int group_axi_id[bit [`MAR_NODE_W+`MAR_RID_W:0]];
 
     // Follow read bursts from the AR handshake to their packets, per {tile, AXI ID}
     static mar_burst_info_t read_bursts[bit [15:0]][$];
@@ -165,8 +335,8 @@ package mar_tb_pkg;
 
     // Keep the request heads injected and the response heads ejected at each node while a test asks for them
     static bit head_log_on = 0;
-    static bit [`MAR_H_USED_W-1:0] injected_heads[64][$];
-    static bit [`MAR_H_USED_W-1:0] ejected_heads[64][$];
+    static mar_packet_t injected_heads[64][$];
+    static mar_packet_t ejected_heads[64][$];
 
     static function void clear_head_log();
       foreach (injected_heads[node]) begin
@@ -210,6 +380,49 @@ package mar_tb_pkg;
         in_heads[node][port][class_index] = 0;
         out_heads[node][port][class_index] = 0;
       end
+    endfunction
+  endclass
+
+  // Follow the packets on the VCs of one link, and give each one's fields once they are known:
+  // at the head flit when it holds a header, at the second flit otherwise
+  class mar_assembler;
+    bit waiting[`MAR_NUM_VC];
+    mar_packet_t held[`MAR_NUM_VC];
+    logic [`MAR_FLIT_W-1:0] first[`MAR_NUM_VC];
+    longint first_cycle[`MAR_NUM_VC];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (waiting[vc]) waiting[vc] = 0;
+    endfunction
+
+    // Return 1 in the cycle a packet's fields become known, with its head flit and the cycle of that head
+    function bit take(int vc, bit head, logic [`MAR_FLIT_W-1:0] flit, output mar_packet_t packet,
+                      output logic [`MAR_FLIT_W-1:0] head_flit, output longint head_cycle,
+                      output mar_identity_t identity);
+      head_flit = flit;
+      head_cycle = mar_probe::mesh_cycle;
+      identity = {`MAR_STRB_W'(0), mar_flit::key(flit)};
+      if (head) begin
+        packet = mar_flit::decode(flit);
+        waiting[vc] = !packet.header;
+        if (packet.header) return 1;
+        held[vc] = packet;
+        first[vc] = flit;
+        first_cycle[vc] = mar_probe::mesh_cycle;
+        return 0;
+      end
+      if (!waiting[vc]) return 0;
+      waiting[vc] = 0;
+      packet = held[vc];
+      mar_flit::add_order(packet, flit[`MAR_F_STRB]);
+      head_flit = first[vc];
+      head_cycle = first_cycle[vc];
+      identity = {flit[`MAR_F_STRB], mar_flit::key(first[vc])};
+      return 1;
     endfunction
   endclass
 

@@ -6,6 +6,9 @@ class mar_tests;
   int idle_limit = 200000;
   string label = "";
 
+  // Keep the transactions of random traffic for the counter prediction
+  mar_axi_txn submitted[$];
+
   function new(mar_env env);
     this.env = env;
     nodes = env.nodes;
@@ -236,6 +239,10 @@ class mar_tests;
       env.read_register(tile, `MAR_REG_ID, data);
 
       env.progress($sformatf("tile %0d: writable fields, strobes and clamps", tile));
+      env.write_register(tile, `MAR_REG_THRESH, 32'h1F);
+      env.read_register(tile, `MAR_REG_THRESH, data);
+      env.write_register(tile, `MAR_REG_THRESH, 32'(`MAR_THRESH_MAX) + 32'h1);
+      env.read_register(tile, `MAR_REG_THRESH, data);
       env.write_register(tile, `MAR_REG_THRESH, 32'hF);
       env.read_register(tile, `MAR_REG_THRESH, data);
       env.write_register(tile, `MAR_REG_THRESH, 32'h3);
@@ -357,6 +364,7 @@ class mar_tests;
             txn.burst == `MAR_BURST_INCR) txn.len = 0;
         if (txn.write) txn.fill_write(txn.serial, 100 - 30 * (index % 3));
         env.managers[tile].submit(txn);
+        submitted.push_back(txn);
       end
     end
     env.progress("traffic submitted");
@@ -535,6 +543,10 @@ class mar_tests;
     int handshake_latency;
     int entry_latency;
     int last_lane = -1;
+    int next_path = -1;
+    bit [16:0] other_group = {1'b0, 8'd0, 8'h6};
+    mar_group_event_t others[$];
+    mar_group_event_t other_landings[$];
     int delay;
     longint accept_gap;
     bit kept;
@@ -566,6 +578,7 @@ class mar_tests;
     entry_latency = int'(mar_probe::crossing_entries[group][0] - landings[1].cycle);
     handshake_latency = int'(first.done_cycle - landings[1].cycle);
     last_lane = requests[0].lane;
+    next_path = !requests[0].path;
     env.progress($sformatf("%s alone: issued after %0d cycles, injected after %0d, last landing after %0d, crossing entry %0d later, last handshake %0d later",
                            kind, int'(mar_probe::group_issues[group][0] - start), inject_latency, landing_latency,
                            entry_latency, handshake_latency));
@@ -576,11 +589,23 @@ class mar_tests;
       delay = landing_latency - inject_latency + offset;
       if (delay < 0) delay = 0;
 
-      // Shift PKT_NUM by one packet of another ID on odd steps, so groups start on both paths
+      // Start one group of another ID toward the target on odd steps, so groups of this ID start on both paths
       if (offset % 2 != 0) begin
+        mar_probe::group_events[other_group].delete();
         transfer(0, make(0, 8'h6, base + 40'hF800, 0, 4));
         env.mesh_cycles(40);
         last_lane = -1;
+        split_group_log(other_group, others, other_landings);
+        if (others.size() != 1) begin
+          mar_log::error($sformatf("%s step %0d: %0d request heads logged for the read of the other ID", kind, offset,
+                                   others.size()));
+          next_path = -1;
+        end else begin
+          if (next_path >= 0 && others[0].path != 1'(next_path))
+            mar_log::error($sformatf("%s step %0d: group of the other ID started on PATH %0d, the previous group start toward the target took %0d",
+                                     kind, offset, others[0].path, !next_path));
+          next_path = !others[0].path;
+        end
       end
       mar_probe::group_events[group].delete();
       mar_probe::crossing_entries[group].delete();
@@ -601,10 +626,11 @@ class mar_tests;
         continue;
       end
 
-      // Check that the first burst starts a group
-      if (requests[0].path != requests[0].packet_number[0])
-        mar_log::error($sformatf("%s step %0d: new group on PATH %0d with PKT_NUM 0x%02h", kind, offset,
-                                 requests[0].path, requests[0].packet_number));
+      // Check that the first burst starts a group on the other PATH than the group started before it
+      if (next_path >= 0 && requests[0].path != 1'(next_path))
+        mar_log::error($sformatf("%s step %0d: new group on PATH %0d, the previous group start toward the target took %0d",
+                                 kind, offset, requests[0].path, !next_path));
+      next_path = !requests[0].path;
       if (requests[0].lane == last_lane)
         mar_log::error($sformatf("%s step %0d: new group kept LANE %0d of the group before", kind, offset,
                                  last_lane));
@@ -632,7 +658,7 @@ class mar_tests;
 
       // Keep the group for a second burst issued up to the cycle the first leaves, and start a new one after it
       kept = requests[2].path == requests[0].path && requests[2].lane == requests[0].lane;
-      restarted = requests[2].lane != requests[0].lane && requests[2].path == requests[2].packet_number[0];
+      restarted = requests[2].lane != requests[0].lane && requests[2].path == 1'(next_path);
       accept_gap = second.issue_tile_cycle - first.done_tile_cycle;
       if (issue_cycle <= end_cycle) begin
         outcome = issue_cycle == end_cycle ? "issued as the group left" : "in the group";
@@ -652,9 +678,10 @@ class mar_tests;
           steps["window"]++;
         end
         if (!restarted)
-          mar_log::error($sformatf("%s step %0d: issued %0d cycles after the group left, on PATH %0d LANE %0d with PKT_NUM 0x%02h, group before on LANE %0d",
+          mar_log::error($sformatf("%s step %0d: issued %0d cycles after the group left, on PATH %0d LANE %0d, group before on PATH %0d LANE %0d",
                                    kind, offset, int'(issue_cycle - end_cycle), requests[2].path, requests[2].lane,
-                                   requests[2].packet_number, requests[0].lane));
+                                   requests[0].path, requests[0].lane));
+        if (restarted) next_path = !requests[2].path;
 
         // Check that the monitor saw the restart at the handshake
         if (accept_gap >= 0 && accept_gap <= 1) begin
@@ -682,7 +709,7 @@ class mar_tests;
     int above = env.node(0, 1);
     int top = env.node(0, env.mesh_y - 1);
     int far = env.node(env.mesh_x - 1, env.mesh_y - 1);
-    int threshold[2] = '{6, 12};
+    int threshold[2] = '{`MAR_THRESH_RESET, `MAR_THRESH_MAX};
     longint taken[2];
     longint at_source[2];
     longint refused[2];
@@ -1857,12 +1884,30 @@ class mar_tests;
                               `MAR_REG_EJ_FLITS_RSP, `MAR_REG_INJ_PKTS_REQ, `MAR_REG_INJ_PKTS_RSP,
                               `MAR_REG_EJ_PKTS_REQ, `MAR_REG_EJ_PKTS_RSP};
     longint expected;
+    longint predicted[64][8];
+    int headless_reads = 0;
     for (int tile = 0; tile < nodes; tile++) env.write_register(tile, `MAR_REG_CNT_CTRL, 32'h1);
     env.mesh_cycles(4);
     mar_probe::clear_counts();
+    submitted.delete();
     random_traffic(`MAR_MODE_DP, 10, 10);
     env.wait_idle(idle_limit, idle);
     env.mesh_cycles(100);
+
+    // Predict every counter from the transactions, each packet counted at both of its nodes
+    foreach (predicted[tile, index]) predicted[tile][index] = 0;
+    foreach (submitted[index]) begin
+      if (!submitted[index].done) continue;
+      env.model.predict_counters(submitted[index], predicted);
+      if (!submitted[index].write)
+        for (int packet = 0; packet < submitted[index].packets(); packet++)
+          if (!env.model.packet_answers_error(submitted[index], packet) &&
+              env.model.packet_data_flits(submitted[index], packet) >= 2)
+            headless_reads++;
+    end
+    env.progress($sformatf("%0d transactions predicted, %0d of their read responses without a head flit", submitted.size(),
+                           headless_reads));
+    if (headless_reads == 0) mar_log::error("no read response of two or more data flits, so the prediction was not tested");
     for (int tile = 0; tile < nodes; tile++) begin
       foreach (offsets[index]) begin
         env.apbs[tile].read(offsets[index], data, error);
@@ -1879,6 +1924,9 @@ class mar_tests;
         if (data != 32'(expected))
           mar_log::error($sformatf("tile %0d counter 0x%03h reads %0d, the link probe counted %0d", tile,
                                    offsets[index], data, expected));
+        if (data != 32'(predicted[tile][index]))
+          mar_log::error($sformatf("tile %0d counter 0x%03h reads %0d, the model predicts %0d", tile, offsets[index],
+                                   data, predicted[tile][index]));
       end
     end
   endtask
@@ -2513,7 +2561,7 @@ class mar_tests;
   endtask
 
   task thresh_zero_no_fallback();
-    int thresholds[3] = '{0, 12, 0};
+    int thresholds[3] = '{0, `MAR_THRESH_MAX, 0};
     longint taken;
     longint refused;
     foreach (thresholds[phase]) begin
@@ -2649,25 +2697,24 @@ class mar_tests;
 
     // Check each request head injected for the transaction
     foreach (mar_probe::injected_heads[txn.tile][index]) begin
-      bit [`MAR_H_USED_W-1:0] head = mar_probe::injected_heads[txn.tile][index];
-      if (head[`MAR_H_TYPE] != request_type || head[`MAR_H_AXI_ID] != txn.id) continue;
+      mar_packet_t head = mar_probe::injected_heads[txn.tile][index];
+      if (head.kind != request_type || head.axi_id != int'(txn.id)) continue;
       requests++;
-      if (head[`MAR_H_PRIO] != priority_expected || head[`MAR_H_QOS] != txn.qos || head[`MAR_H_LOCK] != txn.lock ||
-          head[`MAR_H_CACHE] != txn.cache || head[`MAR_H_PROT] != txn.prot || head[`MAR_H_REGION] != txn.region)
+      if (head.prio != priority_expected || head.qos != txn.qos || head.lock != txn.lock || head.cache != txn.cache ||
+          head.prot != txn.prot || head.region != txn.region)
         mar_log::error($sformatf("%s qos %0d at LEVEL %0d: request head PRIO %0d QOS %0d LOCK %0d CACHE %0d PROT %0d REGION %0d, expected PRIO %0d and the AXI fields %0d %0d %0d %0d %0d",
-                                 name, txn.qos, level, head[`MAR_H_PRIO], head[`MAR_H_QOS], head[`MAR_H_LOCK],
-                                 head[`MAR_H_CACHE], head[`MAR_H_PROT], head[`MAR_H_REGION], priority_expected, txn.qos,
-                                 txn.lock, txn.cache, txn.prot, txn.region));
+                                 name, txn.qos, level, head.prio, head.qos, head.lock, head.cache, head.prot,
+                                 head.region, priority_expected, txn.qos, txn.lock, txn.cache, txn.prot, txn.region));
     end
 
-    // Check each response head that landed for it
+    // Check each response that landed for it, PRIO from the router fields of its head flit
     foreach (mar_probe::ejected_heads[txn.tile][index]) begin
-      bit [`MAR_H_USED_W-1:0] head = mar_probe::ejected_heads[txn.tile][index];
-      if (head[`MAR_H_TYPE] != response_type || head[`MAR_H_AXI_ID] != txn.id) continue;
+      mar_packet_t head = mar_probe::ejected_heads[txn.tile][index];
+      if (head.kind != response_type || head.axi_id != int'(txn.id)) continue;
       responses++;
-      if (head[`MAR_H_PRIO] != priority_expected)
+      if (head.prio != priority_expected)
         mar_log::error($sformatf("%s qos %0d at LEVEL %0d: response head PRIO %0d, expected the request's %0d", name,
-                                 txn.qos, level, head[`MAR_H_PRIO], priority_expected));
+                                 txn.qos, level, head.prio, priority_expected));
     end
 
     // Check each piece the target memory took
@@ -2791,7 +2838,7 @@ class mar_tests;
     int expected = limit + crossing_responses;
     int accepted_most = expected + waiting_requests + crossing_requests;
     bit seen_ids[bit [7:0]];
-    bit seen_rids[bit [3:0]];
+    bit seen_rids[bit [`MAR_RID_W-1:0]];
     bit idle;
     string kind = write ? "writes" : "reads";
     bit [2:0] request_type = write ? `MAR_PKT_WR_REQ : `MAR_PKT_RD_REQ;
@@ -2821,11 +2868,11 @@ class mar_tests;
 
     // Count the request packets injected and the IDs they carry
     foreach (mar_probe::injected_heads[requester][index]) begin
-      bit [`MAR_H_USED_W-1:0] head = mar_probe::injected_heads[requester][index];
-      if (head[`MAR_H_TYPE] != request_type) continue;
+      mar_packet_t head = mar_probe::injected_heads[requester][index];
+      if (head.kind != request_type) continue;
       injected++;
-      seen_ids[head[`MAR_H_AXI_ID]] = 1;
-      seen_rids[head[`MAR_H_RID]] = 1;
+      seen_ids[8'(head.axi_id)] = 1;
+      seen_rids[head.rid] = 1;
     end
     env.progress($sformatf("%s: %0d accepted on s_axi, %0d injected over %0d IDs and %0d remapped IDs, limit %0d plus %0d in the crossing",
                            kind, accepted, injected, seen_ids.size(), seen_rids.size(), limit, crossing_responses));
@@ -2861,10 +2908,10 @@ class mar_tests;
     env.managers[0].max_reads = 64;
     env.managers[0].max_writes = 64;
     env.managers[0].early_w_percent = 0;
-    limit_phase(0, 2, 56, 32);
-    limit_phase(0, 30, 30, 16);
-    limit_phase(1, 2, 56, 32);
-    limit_phase(1, 30, 30, 16);
+    limit_phase(0, 2, 56, `MAR_OUTSTANDING);
+    limit_phase(0, 48, 48, `MAR_REMAP_ENTRIES);
+    limit_phase(1, 2, 56, `MAR_OUTSTANDING);
+    limit_phase(1, 48, 48, `MAR_REMAP_ENTRIES);
   endtask
 
   // Check that a port of a tile in reset presents no request to its memory

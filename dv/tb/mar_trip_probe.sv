@@ -21,7 +21,6 @@ module mar_trip_probe (
 
   // Module variables, assigned before each use, since they keep no value between cycles
   int node;
-  logic [`MAR_FLIT_W-1:0] head;
 
   always @(posedge clk) begin : stamp
     node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
@@ -31,11 +30,7 @@ module mar_trip_probe (
       if (r_last)
         for (int slot = 0; slot < 4; slot++) if (hit[slot]) mar_perf::note_target_slot(node, slot, mar_trip::RESPONSE_DONE);
       if (release_take) mar_perf::note_target_slot(node, int'(release_slot), mar_trip::RESPONSE_RELEASED);
-      if (alloc_valid) begin
-        head = '0;
-        head[`MAR_H_USED_W-1:0] = alloc_head;
-        mar_perf::note_target_accepted(node, int'(alloc_slot), head, alloc_id, alloc_memory);
-      end
+      if (alloc_valid) mar_perf::note_target_accepted(node, int'(alloc_slot), alloc_head[`MAR_H_TAG], alloc_id, alloc_memory);
     end
   end
 
