@@ -180,6 +180,7 @@ module mar_link_checker (
           if (!m_flit_head[port] || !m_flit_data[port*`MAR_FLIT_W+`MAR_RT_HEADER])
             mar_probe::out_data_flits[node][port][vc/2]++;
           if (m_flit_head[port]) mar_probe::out_heads[node][port][vc/2]++;
+          if (m_flit_tail[port]) mar_probe::out_tails[node][port][vc/2]++;
           if (edge_port(port))
             mar_log::error($sformatf("router (%0d,%0d): flit sent off the mesh on port %0d", node_x,
                                      node_y, port));

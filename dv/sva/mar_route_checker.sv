@@ -48,6 +48,7 @@ module mar_route_checker (
 
   // Start checking at the first reset, because the links carry random state before it
   bit armed = 0;
+  bit in_service = 0;
 
   // Compute Chiu's minimal odd-even set, or the single XY step
   function automatic logic [`MAR_SET_W-1:0] admissible(int mode, int cur_x, int cur_y, int src_x,
@@ -89,6 +90,16 @@ module mar_route_checker (
 
   function automatic bit vertical_port(int port);
     return port == `MAR_PORT_NORTH || port == `MAR_PORT_SOUTH;
+  endfunction
+
+  function automatic int node_index();
+    return int'(node_y) * mar_probe::mesh_x + int'(node_x);
+  endfunction
+
+  function automatic int waiting_flits();
+    int count = 0;
+    foreach (ejection.waiting[vc]) count += ejection.waiting[vc];
+    return count;
   endfunction
 
   function automatic string where();
@@ -151,6 +162,8 @@ module mar_route_checker (
       // Keep one path and lane while a group has packets in flight
       if (!response) note_request(head);
     end
+
+    if (!head.header && head.dst_x == cur_x && head.dst_y == cur_y) mar_probe::headless_arrivals[node_index()]++;
 
     entry.port = port;
     entry.vc = vc;
@@ -326,6 +339,8 @@ module mar_route_checker (
     end
     if (!packet.header) begin
       mar_probe::headless_ejected[lane]++;
+      if (mar_probe::tile_reset_cycle[node_index()] > head_cycle)
+        mar_cover::hit("cc_tile_reset_headless_half_ejected");
       if (mar_probe::mesh_cycle == head_cycle + 1) mar_probe::headless_second_next[lane]++;
       else mar_probe::headless_second_gap[lane]++;
     end
@@ -384,10 +399,14 @@ module mar_route_checker (
         ejected_packet(vc, packet, head_flit, head_cycle, identity);
       if (m_flit_tail[`MAR_PORT_LOCAL]) ejected_tail(vc);
     end
+    mar_probe::half_ejected[node_index()] = waiting_flits();
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (armed && in_service && waiting_flits() > 0) mar_cover::hit("cc_mesh_reset_headless_half_ejected");
+      in_service = 0;
+      mar_probe::half_ejected[node_index()] = 0;
       present.delete();
       fresh.delete();
       held_heads = 0;
@@ -400,6 +419,7 @@ module mar_route_checker (
       mar_probe::router_heads[int'(node_y) * mar_probe::mesh_x + int'(node_x)] = 0;
       armed = 1;
     end else if (armed) begin
+      in_service = 1;
       if (mar_probe::checkers_on) begin
         for (int port = 0; port < `MAR_PORTS; port++)
           if (s_flit_valid[port] && s_flit_head[port])

@@ -74,6 +74,7 @@ class mar_axi_memory;
   int read_bursts = 0;
   int write_bursts = 0;
   int aw_accepted = 0;
+  int w_bursts_done = 0;
   int w_bursts_started = 0;
   bit w_in_burst = 0;
   int presented_read = -1;
@@ -393,7 +394,10 @@ class mar_axi_memory;
         if (w_bursts_started > aw_accepted + (vif.awvalid && !vif.awready ? 1 : 0))
           mar_log::error($sformatf("tile %0d m_axi: W burst presented before its AW", tile));
       end
-      if (vif.wvalid && vif.wready && vif.wlast) w_in_burst = 0;
+      if (vif.wvalid && vif.wready && vif.wlast) begin
+        w_in_burst = 0;
+        w_bursts_done++;
+      end
       if (vif.wvalid && vif.wready) begin
         beat_data.data = vif.wdata;
         beat_data.strobe = vif.wstrb;

@@ -60,7 +60,8 @@ module mar_cover_monitor (
         "route_headless_hops", "eject_headless_second_next", "eject_headless_second_gap",
         "eject_read_error_lane0", "eject_read_error_lane1", "eject_read_one_flit_lane0",
         "eject_read_one_flit_lane1", "eject_read_two_flits_lane0", "eject_read_two_flits_lane1",
-        "eject_read_eight_flits_lane0", "eject_read_eight_flits_lane1"
+        "eject_read_eight_flits_lane0", "eject_read_eight_flits_lane1", "cc_tile_reset_headless_half_ejected",
+        "cc_mesh_reset_headless_half_ejected", "cc_target_store_full_ejection"
     };
     foreach (points[index]) mar_cover::define(points[index]);
   end

@@ -258,6 +258,7 @@ package mar_tb_pkg;
     static longint in_flits[64][5][2];
     static longint in_heads[64][5][2];
     static longint out_heads[64][5][2];
+    static longint out_tails[64][5][2];
 
     // Note the injection cycle of each single-flit head, keyed by the head without SET and TIME
     static longint inject_cycle[bit [`MAR_FLIT_W-1:0]];
@@ -287,6 +288,11 @@ package mar_tb_pkg;
     static longint headless_second_next[2];
     static longint headless_second_gap[2];
     static longint headless_ejected[2];
+
+    // Count the ejection VCs that hold the first flit of a headless packet, and note resets that a test times
+    static int half_ejected[64];
+    static longint headless_arrivals[64];
+    static longint tile_reset_cycle[64];
 
     // Count response packets ejected by data flits, per ejection VC lane: index 0 error, 1 to 8 flits
     static longint responses_by_flits[2][`MAR_PKT_FLITS+1];
@@ -379,6 +385,7 @@ package mar_tb_pkg;
         in_flits[node][port][class_index] = 0;
         in_heads[node][port][class_index] = 0;
         out_heads[node][port][class_index] = 0;
+        out_tails[node][port][class_index] = 0;
       end
     endfunction
   endclass

@@ -111,6 +111,8 @@ class mar_tests;
     env.model.check_pieces_done();
     env.progress($sformatf("%0d m_axi requests matched with their s_axi bursts", env.model.pieces_checked));
     env.progress($sformatf("%0d heads checked by the route checkers", mar_probe::heads_checked));
+    env.progress($sformatf("%0d packets timed from injection to ejection, the longest %0d cycles in the network, limit %0d",
+                           mar_probe::packets_timed, mar_probe::network_time_most, 1 << `MAR_TIME_W));
     env.progress($sformatf("%0d AXI handshakes checked by the protocol checkers", mar_probe::axi_handshakes));
     mar_cover::report();
     env.progress($sformatf("%0d target flits sent while both response lanes could send", mar_probe::lane_turns));
@@ -187,6 +189,12 @@ class mar_tests;
       "error_beat_in_packet": error_beat_in_packet();
       "exclusive_lost": exclusive_lost();
       "read_interleave_boundaries": read_interleave_boundaries();
+      "mixed_read_sizes": mixed_read_sizes();
+      "headless_route_every_hop": headless_route_every_hop();
+      "reset_headless_half_ejected": reset_headless_half_ejected();
+      "target_store_full_ejection": target_store_full_ejection();
+      "remap_full_table": remap_full_table();
+      "path_split": path_split();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -424,6 +432,7 @@ class mar_tests;
     int corner = env.node(east, 0);
     int beside = env.node(east - 1, 0);
     longint hits_before = mar_cover::count("cc_split_last_first");
+    longint headless_before = mar_cover::count("cc_split_last_first_headless");
     longint overtaken;
     mar_axi_txn txn;
 
@@ -444,9 +453,11 @@ class mar_tests;
     start_feed(env.node(east - 1, 1), 1, mar_ref_model::tile_address(corner, 40'h5_C000), 1, 2, 15);
     env.mesh_cycles(600);
 
-    // Read 256 bytes from offset 0x10, so one full packet is followed by a one-flit packet
+    // Read 256 bytes from offset 0x10, so one full packet is followed by a one-flit packet, or
+    // 320 or 512 bytes from offset 0, so the last packet has two or eight data flits and no head flit
     for (int round = 0; round < 24; round++) begin
-      int length = round % 3 == 2 ? 31 : 15;
+      int lengths[3] = '{15, 19, 31};
+      int length = lengths[round % 3];
       txn = make(0, 8'h7, mar_ref_model::tile_address(target, 40'h6_0000 + 40'(round * 512) + (length == 15 ? 40'h10 : 40'h0)),
                  length, 4);
       transfer(reader, txn);
@@ -459,6 +470,9 @@ class mar_tests;
     env.progress($sformatf("%0d of 24 two-packet reads had their last packet land first, %0d packets overtook in all",
                            overtaken, mar_cover::count("read_packet_overtook")));
     if (overtaken == 0) mar_log::error("no split read had its last packet land first, so the case was not reached");
+    env.progress($sformatf("%0d of them had a last packet without a head flit",
+                           mar_cover::count("cc_split_last_first_headless") - headless_before));
+    require_hits("cc_split_last_first_headless", headless_before, "no headless last packet of a split read landed first");
   endtask
 
   // Reuse one ID toward one target with growing gaps
@@ -2181,9 +2195,10 @@ class mar_tests;
     mar_perf_report report = new(env, label);
     void'($value$plusargs("WARMUP=%d", warmup));
     void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("WRITE_IDS=%d", write_ids));
     if (mode != `MAR_MODE_DP) env.set_mode_all(mode);
-    env.progress($sformatf("uniform random writes in %s mode, warm-up %0d, window %0d cycles", mode_name(mode), warmup,
-                           window));
+    env.progress($sformatf("uniform random writes in %s mode over %0d AXI IDs per tile, warm-up %0d, window %0d cycles",
+                           mode_name(mode), write_ids, warmup, window));
     foreach (env.managers[tile]) begin
       env.managers[tile].max_writes = 32;
       env.managers[tile].early_w_percent = 100;
@@ -2222,6 +2237,8 @@ class mar_tests;
     if (lowest == 0.0) mar_log::error($sformatf("tile %0d injected no write flit in the window", slowest));
   endtask
 
+  int write_ids = `MAR_REMAP_ENTRIES;
+
   task feed_writes(int tile, int cycles);
     longint stop = mar_probe::mesh_cycle + cycles;
     int block = 0;
@@ -2230,10 +2247,10 @@ class mar_tests;
       while (env.managers[tile].aw_queue.size() < 4) begin
         int dest = $urandom_range(nodes - 2);
         if (dest >= tile) dest++;
-        // Spread the writes over 16 AXI IDs, the size of the remap table. A write waits
+        // Spread the writes over as many AXI IDs as the remap table has entries. A write waits
         // while its ID is in flight to another tile, so four IDs would cap a tile at four
         // writes per round trip whatever the mesh can carry.
-        txn = make(1, 8'(block % 16), mar_ref_model::tile_address(dest, 40'(tile) * 40'h1_0000 + 40'(block % 32) * 256), 15, 4);
+        txn = make(1, 8'(block % write_ids), mar_ref_model::tile_address(dest, 40'(tile) * 40'h1_0000 + 40'(block % 32) * 256), 15, 4);
         env.managers[tile].submit(txn);
         block++;
       end
@@ -3684,6 +3701,356 @@ class mar_tests;
                                  boundary_reads[key].size()));
     if (total < 200)
       mar_log::error($sformatf("R switched ID in mid burst only %0d times, so the case was not reached", total));
+  endtask
+
+  // Require a cover point hit since a count taken earlier
+  function void require_hits(string point, longint earlier, string reason);
+    if (mar_cover::count(point) - earlier == 0) mar_log::error($sformatf("%s was not hit, so %s", point, reason));
+  endfunction
+
+  // Read one-, two- and eight-flit responses and error responses from every other tile into one
+  // tile at once, so that packets of every shape eject on both response VCs back to back
+  task mixed_read_sizes();
+    int reader = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    string shapes[] = '{"eject_read_error", "eject_read_one_flit", "eject_read_two_flits", "eject_read_eight_flits"};
+    longint counts[string];
+    longint next_before[2];
+    longint gap_before[2];
+    longint next;
+    longint gap;
+    mar_axi_txn reads[$];
+    mar_axi_txn txn;
+    foreach (shapes[index])
+      for (int lane = 0; lane < `MAR_LANES; lane++) begin
+        string point = $sformatf("%s_lane%0d", shapes[index], lane);
+        counts[point] = mar_cover::count(point);
+      end
+    counts["route_headless_hops"] = mar_cover::count("route_headless_hops");
+    foreach (next_before[lane]) begin
+      next_before[lane] = mar_probe::headless_second_next[lane];
+      gap_before[lane] = mar_probe::headless_second_gap[lane];
+    end
+    env.managers[reader].max_reads = 32;
+
+    // Let the memories fail the reads of one 256-byte window of every tile
+    for (int tile = 0; tile < nodes; tile++) begin
+      mar_range_t range;
+      range.lowest = mar_ref_model::tile_address(tile, 40'hA_7000);
+      range.highest = range.lowest + 40'hFF;
+      env.model.error_ranges[tile].push_back(range);
+    end
+
+    for (int phase = 0; phase < 2; phase++) begin
+      env.progress(phase == 0 ? "one read at a time of each shape from every tile" :
+                   "reads of every shape from every tile at once, with other tiles writing to the reader");
+      if (phase == 1) begin
+        feeding = 1;
+        for (int tile = 0; tile < nodes; tile++)
+          if (tile != reader) start_feed(tile, 1, mar_ref_model::tile_address(reader, 40'hB_0000 + 40'(tile) * 40'h1000), 1, 2, 15, 2);
+      end
+      for (int round = 0; round < 8; round++) begin
+        for (int tile = 0; tile < nodes; tile++) begin
+          bit [39:0] base = mar_ref_model::tile_address(tile, 40'hA_0000 + 40'(round) * 40'h800);
+          bit [7:0] id = 8'(16 * phase + (tile + round) % 16);
+          case ((tile + round) % 5)
+            0: txn = make(0, id, base + 40'h20, 0, 4);
+            1: txn = make(0, id, base + 40'h40, 3, 4);
+            2: txn = make(0, id, base, 15, 4);
+            3: txn = make(0, id, mar_ref_model::tile_address(tile, 40'hA_7000 + 40'(round) * 40'h20), 3, 4);
+            default: txn = make(0, id, 40'h10_0000_0000 | 40'(round * 256 + tile * 16), 15, 4);
+          endcase
+          env.managers[reader].submit(txn);
+          reads.push_back(txn);
+          if (phase == 0) wait_done(txn);
+        end
+      end
+      foreach (reads[index]) wait_done(reads[index]);
+      feeding = 0;
+    end
+
+    // Report the shapes and the spacing of the first two flits of headless packets
+    foreach (shapes[index])
+      for (int lane = 0; lane < `MAR_LANES; lane++) begin
+        string point = $sformatf("%s_lane%0d", shapes[index], lane);
+        env.progress($sformatf("%s: %0d", point, mar_cover::count(point) - counts[point]));
+        require_hits(point, counts[point], "that shape did not eject on that VC");
+      end
+    for (int lane = 0; lane < `MAR_LANES; lane++) begin
+      next = mar_probe::headless_second_next[lane] - next_before[lane];
+      gap = mar_probe::headless_second_gap[lane] - gap_before[lane];
+      env.progress($sformatf("response VC %0d: second flit of a headless packet in the next cycle %0d times, after a gap %0d times",
+                             lane, next, gap));
+    end
+    next = mar_probe::headless_second_next[0] + mar_probe::headless_second_next[1] - next_before[0] - next_before[1];
+    gap = mar_probe::headless_second_gap[0] + mar_probe::headless_second_gap[1] - gap_before[0] - gap_before[1];
+    if (next == 0) mar_log::error("no headless packet had its second flit ejected in the cycle after its first");
+    if (gap == 0) mar_log::error("no headless packet had a gap between its first two ejected flits");
+    require_hits("route_headless_hops", counts["route_headless_hops"], "the route checker saw no headless head");
+  endtask
+
+  // Read one 256-byte block from every tile into every tile, and count the router hops the route
+  // checker judged for heads without a header: each such packet leaves h + 1 routers
+  task headless_route_every_hop();
+    longint counted = mar_cover::count("route_headless_hops");
+    longint expected = 0;
+    longint seen;
+    mar_axi_txn reads[$];
+    mar_axi_txn txn;
+    for (int reader = 0; reader < nodes; reader++) begin
+      for (int target = 0; target < nodes; target++) begin
+        int hops = (reader % env.mesh_x > target % env.mesh_x ? reader % env.mesh_x - target % env.mesh_x :
+                    target % env.mesh_x - reader % env.mesh_x) +
+                   (reader / env.mesh_x > target / env.mesh_x ? reader / env.mesh_x - target / env.mesh_x :
+                    target / env.mesh_x - reader / env.mesh_x);
+        txn = make(0, 8'(target), mar_ref_model::tile_address(target, 40'hC_0000 + 40'(reader) * 40'h100), 15, 4);
+        env.managers[reader].submit(txn);
+        reads.push_back(txn);
+        expected += hops + 1;
+      end
+    end
+    foreach (reads[index]) wait_done(reads[index]);
+    env.mesh_cycles(50);
+    seen = mar_cover::count("route_headless_hops") - counted;
+    env.progress($sformatf("%0d 256-byte reads: the route checker judged %0d router hops of their headless responses, %0d expected",
+                           reads.size(), seen, expected));
+    if (seen != expected)
+      mar_log::error($sformatf("the route checker judged %0d hops of headless heads, %0d expected", seen, expected));
+  endtask
+
+  // Reset the reader's tile, and then the mesh, while a headless response to it is half ejected
+  task reset_headless_half_ejected();
+    int reader = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    int far = nodes - 1 == reader ? 0 : nodes - 1;
+    longint tile_before = mar_cover::count("cc_tile_reset_headless_half_ejected");
+    longint mesh_before = mar_cover::count("cc_mesh_reset_headless_half_ejected");
+    int attempts;
+    mar_axi_txn txn;
+
+    // Load the reader's ejection link with 256-byte reads from every tile and writes to it
+    for (int round = 0; round < 2; round++) begin
+      string kind = round == 0 ? "tile" : "mesh";
+      string point = round == 0 ? "cc_tile_reset_headless_half_ejected" : "cc_mesh_reset_headless_half_ejected";
+      longint hits_before = mar_cover::count(point);
+      for (attempts = 0; attempts < 16 && mar_cover::count(point) == hits_before; attempts++) begin
+        longint arrivals;
+        env.progress($sformatf("%s reset, attempt %0d: load the ejection link of tile %0d", kind, attempts, reader));
+        env.managers[reader].max_reads = 32;
+        feeding = 1;
+        for (int tile = 0; tile < nodes; tile++) begin
+          if (tile == reader) continue;
+          start_feed(reader, 0, mar_ref_model::tile_address(tile, 40'hD_0000 + 40'(attempts) * 40'h4000), 1 + tile % 8, 1, 15, 3);
+          start_feed(tile, 1, mar_ref_model::tile_address(reader, 40'hD_8000 + 40'(tile) * 40'h800), 1, 2, 15, 2);
+        end
+        env.mesh_cycles(300 + 37 * attempts);
+
+        // Assert a tile reset in the cycle after a headless first flit ejects at the reader. The
+        // mesh reset passes a synchronizer first, so it is asserted up to three cycles after a
+        // headless head enters the reader's router, the lead changing with each attempt.
+        if (round == 0) begin
+          while (mar_probe::half_ejected[reader] == 0) @(negedge env.resets.mesh_clk);
+        end else begin
+          arrivals = mar_probe::headless_arrivals[reader];
+          while (mar_probe::headless_arrivals[reader] == arrivals) @(negedge env.resets.mesh_clk);
+          repeat (attempts % 4) @(negedge env.resets.mesh_clk);
+        end
+        if (round == 0) begin
+          mar_probe::tile_reset_cycle[reader] = mar_probe::mesh_cycle;
+          feeding = 0;
+          env.assert_tile_reset(reader);
+          env.mesh_cycles(30);
+          env.release_tile_reset(reader, "30-cycle");
+          env.wait_isolation_end(reader);
+        end else begin
+          feeding = 0;
+          foreach (env.managers[tile]) env.managers[tile].cancel_unissued();
+          env.reset_mesh(40);
+          env.mesh_cycles(100);
+        end
+        foreach (env.managers[tile]) wait_manager_idle(tile);
+      end
+      env.progress($sformatf("%s reset: %0d attempts, half-ejected headless response caught %0d times", kind, attempts,
+                             mar_cover::count(point) - hits_before));
+
+      // Access at once after the reset, and read back what was written
+      txn = make(1, 8'h2, mar_ref_model::tile_address(far, 40'hE_0000 + 40'(round) * 40'h100), 15, 4);
+      transfer(reader, txn);
+      transfer(reader, make(0, 8'h2, txn.addr, 15, 4));
+      transfer(far, make(0, 8'h3, mar_ref_model::tile_address(reader, 40'hD_8000 + 40'(far) * 40'h800), 15, 4));
+    end
+    require_hits("cc_tile_reset_headless_half_ejected", tile_before, "no tile reset met a half-ejected headless response");
+    require_hits("cc_mesh_reset_headless_half_ejected", mesh_before, "no mesh reset reached a router holding half a headless response on its ejection link");
+  endtask
+
+  // Wait until a manager has nothing queued or outstanding
+  task wait_manager_idle(int tile, int limit = 50000);
+    int waited = 0;
+    while (!env.managers[tile].idle() && waited < limit) begin
+      env.mesh_cycles(8);
+      waited += 8;
+    end
+    if (!env.managers[tile].idle()) mar_log::error($sformatf("tile %0d: master not idle after %0d cycles", tile, limit));
+  endtask
+
+  // Fill the target's write store while 9-flit write packets eject, the memory holding WREADY low
+  task target_store_full_ejection();
+    int target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    mar_axi_memory memory = env.memories[target];
+    longint tails_before = mar_probe::out_tails[target][`MAR_PORT_LOCAL][0];
+    int done_before = memory.w_bursts_done;
+    longint held;
+    longint held_most = 0;
+    longint flits_last;
+    longint moved_full = 0;
+    longint full_cycles = 0;
+    longint hits_before = mar_cover::count("cc_target_store_full_ejection");
+
+    // Take the write store size from the specification's limits table
+    int store_packets = 16;
+
+    env.progress($sformatf("tile %0d holds WREADY low while every other tile writes 256-byte blocks to it", target));
+    memory.wready_percent = 0;
+    feeding = 1;
+    for (int tile = 0; tile < nodes; tile++)
+      if (tile != target) start_feed(tile, 1, mar_ref_model::tile_address(target, 40'hF_0000 + 40'(tile) * 40'h1000), 1, 4, 15, 4);
+
+    // Count write packets taken off the ejection link and not yet written, and the flits still
+    // ejected while they fill the store
+    flits_last = mar_probe::out_flits[target][`MAR_PORT_LOCAL][0];
+    repeat (3000) begin
+      env.mesh_cycles(1);
+      held = mar_probe::out_tails[target][`MAR_PORT_LOCAL][0] - tails_before - (memory.w_bursts_done - done_before);
+      if (held > held_most) held_most = held;
+      if (held >= store_packets) begin
+        full_cycles++;
+        moved_full += mar_probe::out_flits[target][`MAR_PORT_LOCAL][0] - flits_last;
+      end
+      flits_last = mar_probe::out_flits[target][`MAR_PORT_LOCAL][0];
+    end
+    mar_cover::hit("cc_target_store_full_ejection", moved_full);
+    env.progress($sformatf("at most %0d write packets held at the target, %0d cycles with %0d or more, %0d request flits ejected in them",
+                           held_most, full_cycles, store_packets, moved_full));
+    if (held_most < store_packets) mar_log::error($sformatf("the target held at most %0d write packets, so its store never filled", held_most));
+    require_hits("cc_target_store_full_ejection", hits_before, "no flit ejected while the write store was full");
+
+    env.progress("release WREADY and drain");
+    memory.wready_percent = 100;
+    feeding = 0;
+  endtask
+
+  // Open 32 groups in each direction at one tile, then offer a 33rd ID and a second request of one
+  // open ID, which must not inject while the 32 groups stay open
+  task remap_full_table();
+    int requester = 0;
+    int read_target = env.node(env.mesh_x - 1, 0);
+    int write_target = env.node(0, env.mesh_y - 1);
+    int groups = `MAR_REMAP_ENTRIES;
+    mar_axi_txn txns[$];
+    mar_axi_txn extra[$];
+    int heads[2];
+    int early[2];
+    bit seen_ids[2][bit [7:0]];
+
+    env.managers[requester].max_reads = 64;
+    env.managers[requester].max_writes = 64;
+    env.memories[read_target].latency = 3000;
+    env.memories[write_target].latency = 3000;
+    mar_probe::clear_head_log();
+    mar_probe::head_log_on = 1;
+
+    env.progress($sformatf("tile %0d reads from tile %0d and writes to tile %0d on %0d IDs each", requester, read_target,
+                           write_target, groups));
+    for (int id = 0; id < groups; id++) begin
+      txns.push_back(make(0, 8'(id), mar_ref_model::tile_address(read_target, 40'h10_0000 + 40'(id) * 40'h100), 0, 4));
+      txns.push_back(make(1, 8'(id), mar_ref_model::tile_address(write_target, 40'h10_0000 + 40'(id) * 40'h100), 0, 4));
+    end
+    foreach (txns[index]) env.managers[requester].submit(txns[index]);
+    env.mesh_cycles(600);
+
+    // Offer the 33rd ID and a second request of ID 0 in each direction
+    for (int write = 0; write < 2; write++) begin
+      int target = write ? write_target : read_target;
+      extra.push_back(make(write, 8'(groups), mar_ref_model::tile_address(target, 40'h10_8000), 0, 4));
+      extra.push_back(make(write, 8'h0, mar_ref_model::tile_address(target, 40'h10_0000), 0, 4));
+    end
+    foreach (extra[index]) env.managers[requester].submit(extra[index]);
+    env.mesh_cycles(1500);
+
+    // Count the request heads injected while all groups wait for the slow memories
+    heads = '{0, 0};
+    foreach (mar_probe::injected_heads[requester][index]) begin
+      mar_packet_t head = mar_probe::injected_heads[requester][index];
+      int write = head.kind == `MAR_PKT_WR_REQ;
+      heads[write]++;
+      seen_ids[write][8'(head.axi_id)] = 1;
+    end
+    early = '{heads[0] - groups, heads[1] - groups};
+    env.progress($sformatf("with %0d groups open: %0d read and %0d write request heads injected over %0d and %0d IDs",
+                           groups, heads[0], heads[1], seen_ids[0].size(), seen_ids[1].size()));
+    for (int write = 0; write < 2; write++) begin
+      string kind = write ? "write" : "read";
+      if (seen_ids[write].size() != groups)
+        mar_log::error($sformatf("%0d %s IDs injected while the memory held them all, expected %0d", seen_ids[write].size(),
+                                 kind, groups));
+      if (early[write] != 0)
+        mar_log::error($sformatf("%0d %s requests beyond the %0d open groups were injected before any group closed", early[write],
+                                 kind, groups));
+    end
+    mar_probe::head_log_on = 0;
+
+    // Let the memories answer, after which the held requests go and every ID returns in order
+    foreach (txns[index]) wait_done(txns[index], 20000);
+    foreach (extra[index]) wait_done(extra[index], 20000);
+    env.memories[read_target].latency = 40;
+    env.memories[write_target].latency = 40;
+    foreach (extra[index])
+      if (extra[index].done_time < txns[0].done_time && extra[index].id == 0 && !extra[index].write)
+        mar_log::error("the second read of ID 0 completed before the first");
+  endtask
+
+  // Start groups toward one destination back to back, reads and writes, and check that each pair
+  // takes both PATHs, while groups toward another destination in between count apart
+  task path_split();
+    int requester = 0;
+    int target = nodes - 1;
+    int other = env.node(env.mesh_x - 1, 0);
+    int pairs = 0;
+    int split = 0;
+    mar_axi_txn first;
+    mar_axi_txn second;
+    mar_packet_t toward[$];
+    for (int round = 0; round < 12; round++) begin
+      bit first_write = round % 3 == 1;
+      bit second_write = round % 3 != 0;
+      mar_probe::clear_head_log();
+      mar_probe::head_log_on = 1;
+      first = make(first_write, 8'h20, mar_ref_model::tile_address(target, 40'h11_0000 + 40'(round) * 40'h100), 0, 4);
+      second = make(second_write, 8'h21, mar_ref_model::tile_address(target, 40'h11_8000 + 40'(round) * 40'h100), 0, 4);
+      env.managers[requester].submit(first);
+      env.managers[requester].submit(second);
+      if (round % 2 == 1) env.managers[requester].submit(make(0, 8'h22, mar_ref_model::tile_address(other, 40'h12_0000), 0, 4));
+      wait_done(first);
+      wait_done(second);
+      env.mesh_cycles(100);
+      mar_probe::head_log_on = 0;
+
+      // Take the PATH of the two request heads toward the destination from their router fields
+      toward.delete();
+      foreach (mar_probe::injected_heads[requester][index])
+        if (mar_probe::injected_heads[requester][index].dst_x == target % env.mesh_x &&
+            mar_probe::injected_heads[requester][index].dst_y == target / env.mesh_x)
+          toward.push_back(mar_probe::injected_heads[requester][index]);
+      if (toward.size() != 2) begin
+        mar_log::error($sformatf("round %0d: %0d request heads toward tile %0d, expected 2", round, toward.size(), target));
+        continue;
+      end
+      pairs++;
+      if (toward[0].path != toward[1].path) split++;
+      else
+        mar_log::error($sformatf("round %0d: groups of IDs 0x%0h and 0x%0h started back to back both took PATH %0d", round,
+                                 toward[0].axi_id, toward[1].axi_id, toward[0].path));
+    end
+    env.progress($sformatf("%0d of %0d pairs of groups started back to back took different PATHs", split, pairs));
+    if (pairs == 0) mar_log::error("no pair of groups was seen, so the case was not reached");
   endtask
 
 endclass

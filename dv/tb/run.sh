@@ -81,6 +81,13 @@ quick_tests=(
   "error_beat_in_packet 3 error_beat_in_packet"
   "exclusive_lost 3 exclusive_lost"
   "read_interleave_boundaries 3 read_interleave_boundaries"
+  "mixed_read_sizes 3 mixed_read_sizes"
+  "headless_route_every_hop 3 headless_route_every_hop"
+  "reset_headless_half_ejected 3 reset_headless_half_ejected"
+  "target_store_full_ejection 3 target_store_full_ejection"
+  "remap_full_table 3 remap_full_table"
+  "path_split 3 path_split"
+  "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
@@ -93,12 +100,16 @@ perf_tests=(
   "perf_transpose_xy 6 perf_transpose_xy"
   "perf_thresh_0 6 perf_transpose +THRESH=0 +WARMUP=2000 +WINDOW=5000"
   "perf_thresh_4 6 perf_transpose +THRESH=4 +WARMUP=2000 +WINDOW=5000"
-  "perf_thresh_6 6 perf_transpose +THRESH=6 +WARMUP=2000 +WINDOW=5000"
   "perf_thresh_8 6 perf_transpose +THRESH=8 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_10 6 perf_transpose +THRESH=10 +WARMUP=2000 +WINDOW=5000"
   "perf_thresh_12 6 perf_transpose +THRESH=12 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_14 6 perf_transpose +THRESH=14 +WARMUP=2000 +WINDOW=5000"
+  "perf_thresh_16 6 perf_transpose +THRESH=16 +WARMUP=2000 +WINDOW=5000"
   "perf_uniform 6 perf_uniform"
   "perf_uniform_oe 6 perf_uniform_oe"
   "perf_uniform_xy 6 perf_uniform_xy"
+  "perf_uniform_16ids 6 perf_uniform +WRITE_IDS=16"
+  "perf_uniform_xy_16ids 6 perf_uniform_xy +WRITE_IDS=16"
   "perf_uniform_3x3 3 perf_uniform +WARMUP=2000 +WINDOW=4000"
 )
 
