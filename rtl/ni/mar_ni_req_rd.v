@@ -221,7 +221,7 @@ module mar_ni_req_rd #(
   );
 
   // Report a new group, which takes the path given for its destination
-  assign group_node = ar_node;
+  assign group_node  = ar_node;
   assign group_start = rd_admit && rd_new_group;
 
   // Open a group on the lane with the shorter queue

@@ -242,7 +242,7 @@ module mar_ni_req_wr #(
   );
 
   // Report a new group, which takes the path given for its destination
-  assign group_node = aw_node;
+  assign group_node  = aw_node;
   assign group_start = wr_admit && wr_new_group;
 
   always @(posedge clk) begin
