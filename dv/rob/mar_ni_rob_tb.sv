@@ -166,6 +166,7 @@ module mar_ni_rob_tb;
   int gap_max;
   int exokay_percent;
   int lane_of_next;
+  int gap_fixed;
   longint land_cycles[$];
   logic [1:0] land_codes[$];
   longint beat_cycles[$];
@@ -275,7 +276,7 @@ module mar_ni_rob_tb;
       packet.parked = id == park_id;
       packet.sent   = 0;
       packet.hold   = (hold_max > 0) ? int'($urandom % hold_max) : 0;
-      packet.gap    = (gap_max > 0) ? int'($urandom % (gap_max + 1)) : 0;
+      packet.gap    = (gap_max > 0) ? int'($urandom % (gap_max + 1)) : gap_fixed;
       packet.lane   = lane_of_next;
       for (int f = 0; f < 8; f++) begin
         packet.word[f] = {
@@ -700,6 +701,58 @@ module mar_ni_rob_tb;
     issue_read(id, 64'h10_0000_0000 + start, size, len, burst, error_piece);
   endtask
 
+  // Read of one, two or eight data flits, or an error response, with write responses mixed in
+  task automatic mixed_read(int id_count);
+    int id = int'($urandom % id_count) * 5 % 256;
+    longint base = 64'hA0_0000_0000 + (longint'($urandom % 64) << 8);
+    case ($urandom % 5)
+      0: issue_read(id, base + 32 * ($urandom % 8), 4, 1, 1, -1);
+      1: issue_read(id, base + 64 * ($urandom % 4), 4, 3, 1, -1);
+      2: issue_read(id, base, 4, 15, 1, -1);
+      3: issue_read(id, base + 64 * ($urandom % 4), 3, 7, 1, -1);
+      default: issue_read(id, base + 32 * ($urandom % 4), 4, 1 + 2 * ($urandom % 3), 1, 0);
+    endcase
+    if ($urandom % 6 == 0) issue_write_response(int'($urandom % 32), ($urandom % 4 == 0) ? 2'b10 : 2'b00);
+  endtask
+
+  // Deliver a stream of headless reads on alternating lanes and check one pop per cycle
+  // An older read of each ID is held back until the stream has been taken, so nothing is
+  // released and no read-out competes for the banks meanwhile.
+  task automatic headless_stream(int count, int len, int mode);
+    int flits = count * (len + 1);
+    int waited = 0;
+    longint stream[$];
+    network_paused = 1;
+    in_order_delivery = 1;
+    lane_mode = mode;
+    lane_of_next = 0;
+    issue_read(1, 64'hB2_0000_0000, 4, 1, 1, -1);
+    lane_of_next = 1;
+    issue_read(2, 64'hB2_0000_0100, 4, 1, 1, -1);
+    foreach (pool[i]) pool[i].parked = 1;
+    for (int t = 0; t < count; t++) begin
+      lane_of_next = 0;
+      issue_read(1, 64'hB0_0000_0000 + 256 * t, 4, len, 1, -1);
+      lane_of_next = 1;
+      issue_read(2, 64'hB1_0000_0000 + 256 * t, 4, len, 1, -1);
+    end
+    lane_of_next = -1;
+    pop_cycles.delete();
+    network_paused = 0;
+    while (pop_cycles.size() < flits && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    stream = pop_cycles;
+    if (stream.size() > 0)
+      $display("  %0d flits taken in %0d cycles", stream.size(), stream[$] - stream[0] + 1);
+    check_consecutive("flit pop", stream, flits);
+    foreach (pool[i]) pool[i].parked = 0;
+    drain(4000);
+    in_order_delivery = 0;
+    lane_mode = 0;
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -712,6 +765,7 @@ module mar_ni_rob_tb;
     one_lane = 0;
     lane_mode = 0;
     gap_max = 0;
+    gap_fixed = 0;
     exokay_percent = 0;
     lane_of_next = -1;
 
@@ -957,6 +1011,143 @@ module mar_ni_rob_tb;
       report_error($sformatf("%0d slots still in use after isolation", slots_used()));
     tile_isolated = 1'b0;
     end_test("isolation_discard");
+
+    // One-, two- and eight-flit reads and error responses on both lanes, flit by flit
+    start_test("headless_back_to_back");
+    lane_mode = 1;
+    exokay_percent = 15;
+    for (int t = 0; t < 200; t++) mixed_read(8);
+    drain(40000);
+    lane_mode = 0;
+    end_test("headless_back_to_back");
+
+    // The same with the second flit of a packet held back, lanes picked at random
+    start_test("headless_gaps");
+    gap_max = 8;
+    hold_max = 10;
+    for (int t = 0; t < 200; t++) mixed_read(8);
+    drain(40000);
+    gap_max = 0;
+    hold_max = 0;
+    end_test("headless_gaps");
+
+    // Whole packets alternate between the lanes, with R backpressure
+    start_test("headless_packet_alternate");
+    lane_mode = 2;
+    gap_max = 2;
+    rready_percent = 50;
+    for (int t = 0; t < 200; t++) mixed_read(8);
+    drain(40000);
+    lane_mode = 0;
+    gap_max = 0;
+    rready_percent = 100;
+    exokay_percent = 0;
+    end_test("headless_packet_alternate");
+
+    // Split bursts whose last packets land first, with two- and eight-flit pieces
+    start_test("split_last_first_headless");
+    reverse_delivery = 1;
+    in_order_delivery = 1;
+    network_paused = 1;
+    lane_mode = 1;
+    issue_read(3, 64'hC0_0000_00C0, 4, 23, 1, -1);
+    issue_read(5, 64'hC0_0000_03E0, 4, 5, 1, -1);
+    issue_read(7, 64'hC0_0000_05C0, 4, 11, 1, 1);
+    issue_read(3, 64'hC0_0000_0840, 3, 47, 1, -1);
+    network_paused = 0;
+    drain(20000);
+    reverse_delivery = 0;
+    in_order_delivery = 0;
+    lane_mode = 0;
+    end_test("split_last_first_headless");
+
+    // Every remapped ID holds packets at once, landing youngest first
+    start_test("thirty_two_groups");
+    network_paused = 1;
+    reverse_delivery = 1;
+    in_order_delivery = 1;
+    lane_mode = 1;
+    gap_max = 3;
+    for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
+      issue_read(id, 64'hD0_0000_0000 + 256 * id, 4, 3, 1, -1);
+    for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
+      issue_read(id, 64'hD0_0000_0040 + 256 * id, 4, 1, 1, 0);
+    for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
+      issue_read(id, 64'hD0_0000_0080 + 256 * id, 4, 1, 1, -1);
+    begin
+      int open_groups = 0;
+      for (int g = 0; g < `MAR_REMAP_ENTRIES; g++) if (dut.u_order.count_reg[g] == 3) open_groups++;
+      $display("  %0d groups hold three packets each, %0d slots in use", open_groups, slots_used());
+      if (open_groups != `MAR_REMAP_ENTRIES)
+        report_error($sformatf("%0d groups open, expected %0d", open_groups, `MAR_REMAP_ENTRIES));
+    end
+    network_paused = 0;
+    drain(20000);
+    reverse_delivery = 0;
+    in_order_delivery = 0;
+    lane_mode = 0;
+    gap_max = 0;
+    end_test("thirty_two_groups");
+
+    // Back-to-back headless packets on alternating lanes are taken at one flit per cycle
+    start_test("headless_rate");
+    headless_stream(8, 3, 1);
+    headless_stream(4, 15, 1);
+    headless_stream(8, 3, 2);
+    headless_stream(4, 15, 2);
+    end_test("headless_rate");
+
+    // Isolation while a headless packet waits for its second flit
+    start_test("isolation_half_ejected");
+    gap_fixed = 80;
+    lane_of_next = 0;
+    issue_read(6, 64'hE0_0000_0000, 4, 15, 1, -1);
+    gap_fixed = 0;
+    lane_of_next = 1;
+    issue_read(8, 64'hE0_0000_0100, 4, 3, 1, -1);
+    lane_of_next = -1;
+    while (pop_cycles.size() < 3) @(negedge clk);
+    tile_isolated = 1'b1;
+    for (int i = 0; i < 256; i++) expected[i].delete();
+    for (int i = 0; i < 32; i++) releases_expected[i] = -1;
+    begin
+      int waited;
+      waited = 0;
+      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || !rob_empty()) && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (20) @(negedge clk);
+    if (!rob_empty())
+      report_error($sformatf("%0d slots still in use after isolation", slots_used()));
+    tile_isolated = 1'b0;
+    for (int i = 0; i < 32; i++) begin
+      releases_expected[i] = 0;
+      releases_seen[i] = 0;
+    end
+    open_id = -1;
+    for (int t = 0; t < 40; t++) mixed_read(4);
+    drain(20000);
+    end_test("isolation_half_ejected");
+
+    // Mesh reset while both lanes hold a headless first flit, then traffic on both lanes
+    start_test("reset_half_ejected");
+    gap_fixed = 200;
+    lane_of_next = 0;
+    issue_read(6, 64'hF0_0000_0000, 4, 15, 1, -1);
+    lane_of_next = 1;
+    issue_read(9, 64'hF0_0000_0100, 4, 15, 1, -1);
+    gap_fixed = 0;
+    lane_of_next = -1;
+    while (pop_cycles.size() < 2) @(negedge clk);
+    repeat (2) @(negedge clk);
+    reset_dut();
+    lane_mode = 1;
+    for (int t = 0; t < 60; t++) mixed_read(4);
+    drain(20000);
+    lane_mode = 0;
+    end_test("reset_half_ejected");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
