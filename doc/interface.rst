@@ -344,8 +344,11 @@ so all routers hold the same time. The interface sends TIME as zero, and the
 router of the source node writes its own time into TIME when the head enters
 from the injection link. A packet's age in a router is that router's time
 minus TIME, modulo 4,096. An age is therefore exact only while the packet
-has been in the network for fewer than 4,096 cycles, and the testbench
-checks at every ejection that no packet has been in the network that long.
+has been in the network for fewer than 4,096 cycles. A packet held longer,
+for example behind a memory that holds AWREADY low for thousands of cycles,
+is still delivered, but it ranks as a young packet (see `Switch
+arbitration`_). The testbench checks at every ejection that no packet of its
+tests has been in the network that long.
 TIME on the ejection link is the injection time, and a checker that compares
 heads across hops must ignore TIME on the injection link.
 
@@ -706,12 +709,14 @@ Age                Age key
 =================  ==============================================
 
 For example, ages 64 to 95 have age key 12, ages 96 to 127 age key 13 and
-ages 128 to 191 age key 14. The largest age key, 31, holds ages 49,152 to
-65,535. An age wraps to 0 after 65,535, so a packet that waits that long
-ranks as a young packet once more.
+ages 128 to 191 age key 14. The largest age key, 23, holds ages 3,072 to
+4,095. An age wraps to 0 after 4,095, so a packet that has been in the
+network that long ranks as a young packet once more, and the order among
+such packets is free. Its key rises again as it waits, and equal keys fall
+to round robin, so it still never waits forever.
 
 The key of a packet with PRIO = 0 is its age key. A packet with PRIO = 1
-adds 2 to its age key, and a sum above 31 counts as 31. A high-priority
+adds 2 to its age key, so the largest key is 25. A high-priority
 packet therefore ranks like a low-priority packet about one octave older, at
 any age. A high-priority head of age 1,000 (age key 19, key 21), for
 example, wins against a low-priority head of age 1,500 (key 20), ties one of
@@ -855,8 +860,7 @@ than the tables allow.
 =============================================  =====  ======
 Injected and unanswered, READY held low        Reads  Writes
 =============================================  =====  ======
-Single-beat transactions on up to 32 AXI IDs   41     41
-Single-beat transactions, one per AXI ID       25     25
+Single-beat transactions on any number of IDs  41     41
 =============================================  =====  ======
 
 Each R beat takes one place in the crossing, so only the RLAST beats among
@@ -931,8 +935,9 @@ The requester chooses PATH and LANE when a group starts, and it keeps them
 for all packets of the group while the group is in flight.
 
 * In dual-path mode PATH is bit 0 of the requester's count of groups
-  started toward the destination, which advances by one at each group
-  start. Reads and writes share one count per destination, so two groups
+  started toward the destination in the group's direction, which advances
+  by one at each group start. Reads and writes keep counts of their own,
+  because a group never holds both, so two read groups or two write groups
   started back to back toward one destination take different PATHs.
 * In odd-even and XY mode PATH is 0.
 * In every mode the group takes the request lane with the shorter queue.
@@ -1260,7 +1265,7 @@ STATUS            2        ISOLATED         \-           The tile is isolated (s
                                                          alone`_). A mesh reset loads the tile's own
                                                          state, so the field reads 0 after a mesh
                                                          reset alone.
-THRESH            4:0      THRESH           12           Congestion threshold. A write above 16 stores 16.
+THRESH            4:0      THRESH           12           Congestion threshold. Bits 31:5 of a write are ignored, and a field value above 16 stores 16.
 TILE_BASE_LO      31:0     BASE             0            Tile window base, address bits 31:0
 TILE_BASE_HI      7:0      BASE             0            Tile window base, address bits 39:32
 TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. Any other
@@ -1298,10 +1303,10 @@ INJ_FLITS_REQ     31:0     COUNT            0            Flits of class 0 on the
 INJ_FLITS_RSP     31:0     COUNT            0            Flits of class 1 on the injection link
 EJ_FLITS_REQ      31:0     COUNT            0            Flits of class 0 on the ejection link
 EJ_FLITS_RSP      31:0     COUNT            0            Flits of class 1 on the ejection link
-INJ_PKTS_REQ      31:0     COUNT            0            Heads of class 0 on the injection link
-INJ_PKTS_RSP      31:0     COUNT            0            Heads of class 1 on the injection link
-EJ_PKTS_REQ       31:0     COUNT            0            Heads of class 0 on the ejection link
-EJ_PKTS_RSP       31:0     COUNT            0            Heads of class 1 on the ejection link
+INJ_PKTS_REQ      31:0     COUNT            0            Packets of class 0 on the injection link (flits with ``flit_head`` set)
+INJ_PKTS_RSP      31:0     COUNT            0            Packets of class 1 on the injection link (flits with ``flit_head`` set)
+EJ_PKTS_REQ       31:0     COUNT            0            Packets of class 0 on the ejection link (flits with ``flit_head`` set)
+EJ_PKTS_RSP       31:0     COUNT            0            Packets of class 1 on the ejection link (flits with ``flit_head`` set)
 ================  =======  ===============  ===========  =================================================
 
 The flit counters count head and data flits, and the eight counters wrap at
