@@ -938,7 +938,9 @@ for all packets of the group while the group is in flight.
   started toward the destination in the group's direction, which advances
   by one at each group start. Reads and writes keep counts of their own,
   because a group never holds both, so two read groups or two write groups
-  started back to back toward one destination take different PATHs.
+  started back to back toward one destination take different PATHs. The
+  counts are cleared by the mesh reset and advance in every mode. A
+  decode-error group counts toward the requester's own node.
 * In odd-even and XY mode PATH is 0.
 * In every mode the group takes the request lane with the shorter queue.
   The queue of a lane counts the write data flits buffered for it and the
