@@ -61,7 +61,11 @@ Cells per unit
 
 The cells of each unit below come from ``make synth`` on commit 48e3ffa (slow
 ASAP7 corner, before placement). A unit's cells include its submodules. The
-router's RTL is unchanged since commit b932389.
+router rows were measured with VCs of six flits and have not been measured
+since the VCs grew to eight. The eight slots of a VC still fit the 32 rows
+of a port's macros, so the macro count is unchanged. The head fields kept
+in flops for the front copies now take 24 bits in each of 160 slots, where
+they took 28 bits in each of 120.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for

@@ -28,7 +28,7 @@ module mar_router_formal (
 
   localparam VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam DEPTH = `MAR_VC_DEPTH;
-  localparam SEQ_W = 4;
+  localparam SEQ_W = `MAR_CREDIT_W + 1;
   localparam COUNT_W = `MAR_CREDIT_W + 1;
   localparam [`MAR_SET_W-1:0] Y_MASK = `MAR_SET_NORTH | `MAR_SET_SOUTH;
   localparam [`MAR_SET_W-1:0] X_MASK = `MAR_SET_EAST | `MAR_SET_WEST;
@@ -436,6 +436,7 @@ module mar_router_formal (
 
   // Watched flits leave once each, in order, two cycles after their grant
   reg [SEQ_W-1:0] out_seq;
+  wire [SEQ_W-1:0] seq_outstanding = sent_seq_reg - seen_seq_reg;
   integer o;
 
   always @(*) begin
@@ -453,7 +454,7 @@ module mar_router_formal (
       assert (at_most_one(watched_out));
       assert ((|watched_out) == granted_reg[1]);
       assert (!(|watched_out) || (out_seq == seen_seq_reg));
-      assert (sent_seq_reg - seen_seq_reg == {1'b0, watch_count} + granted_reg[0] + granted_reg[1]);
+      assert (seq_outstanding == {1'b0, watch_count} + granted_reg[0] + granted_reg[1]);
 `endif
     end
   end
