@@ -316,7 +316,7 @@ module mar_ni_reqrob_tb;
   longint aw_cycles[$];
   longint w_cycles[$];
   longint head_cycles[2][256][$];
-  int groups_started[64];
+  int groups_started[2][64];
   bit head_paths[2][256][$];
   longint done_cycles[2][256][$];
   int watch_id;
@@ -1078,36 +1078,50 @@ module mar_ni_reqrob_tb;
     end
   endtask
 
-  // Start a group of one single-beat request and check its PATH against the count of groups
-  // started toward its tile
+  // PATH that the next group of a direction toward a node must take
+  function automatic bit expected_path(bit write_side, int node);
+    return (cfg_mode == `MAR_MODE_DP) && groups_started[write_side][node][0];
+  endfunction
+
+  // Start a group of one single-beat request and check its PATH against the count of its
+  // direction's groups started toward its node. A decode error counts toward the own node.
   task automatic start_group(bit write_side, int id, int tile);
     bit path;
+    bit expected;
     longint start = (longint'(tile) << 28) + 64'h800 + 16 * (id % 64);
+    int node = destination(start) < 0 ? OWN_NODE : tile;
     int n = head_paths[write_side][id].size();
+    expected = expected_path(write_side, node);
     if (write_side) write(id, start, 4, 0, 1);
     else read(id, start, 4, 0, 1);
     head_path(write_side, id, n, path);
-    if (path != ((cfg_mode == `MAR_MODE_DP) && groups_started[tile][0]))
-      report_error($sformatf("%s ID %0d, group %0d toward tile %0d, took PATH %0d",
-                             write_side ? "write" : "read", id, groups_started[tile], tile, path));
-    groups_started[tile]++;
+    if (path != expected)
+      report_error($sformatf("%s ID %0d, group %0d toward node %0d, took PATH %0d", write_side ? "write" : "read",
+                             id, groups_started[write_side][node], node, path));
+    groups_started[write_side][node]++;
   endtask
 
-  // Groups toward one tile take PATH from the parity of the groups started toward it
+  // Groups toward one node take PATH from the parity of their own direction's groups started
+  // toward it
   task automatic group_paths();
     int tile = 33;
     int other = 20;
-    int ones;
+    int no_tile = 40;
+    int ones[2];
     bit read_path;
     bit write_path;
-    foreach (groups_started[t]) groups_started[t] = 0;
+    bit read_expected;
+    bit write_expected;
+    foreach (groups_started[d, t]) groups_started[d][t] = 0;
     request_hold   = 1;
     rready_percent = 0;
     bready_percent = 0;
 
-    // One group at a time, reads and writes sharing the count
-    for (int k = 0; k < 3; k++) start_group(k % 2, 140 + k, tile);
-    start_group(1, 143, other);
+    // Alternate reads and writes as a copy loop does
+    for (int k = 0; k < 4; k++) start_group(k % 2, 140 + k, tile);
+    $display("  copy loop toward node %0d took read PATHs %0d %0d and write PATHs %0d %0d", tile,
+             head_paths[0][140][0], head_paths[0][142][0], head_paths[1][141][0], head_paths[1][143][0]);
+    start_group(1, 144, other);
 
     // A request of a group in flight keeps its PATH and starts nothing
     begin
@@ -1116,39 +1130,71 @@ module mar_ni_reqrob_tb;
       head_path(0, 140, 1, path);
       if (path != head_paths[0][140][0]) report_error("second read of a group in flight changed PATH");
     end
-    for (int k = 4; k < 6; k++) start_group(k % 2, 140 + k, tile);
 
-    // A read and a write group started in one cycle take the two parities, the read first
-    fork
-      read(150, (longint'(tile) << 28) + 64'hA00, 4, 0, 1);
-      write(151, (longint'(tile) << 28) + 64'hA40, 4, 0, 1);
-    join
-    head_path(0, 150, 0, read_path);
-    head_path(1, 151, 0, write_path);
-    if (ar_cycles[$] != aw_cycles[$])
-      report_error($sformatf("AR and AW accepted %0d cycles apart", ar_cycles[$] - aw_cycles[$]));
-    else if (read_path != groups_started[tile][0] || write_path == read_path)
-      report_error($sformatf("read and write groups of one cycle took PATH %0d and %0d, group %0d",
-                             read_path, write_path, groups_started[tile]));
-    groups_started[tile] += 2;
+    // Run back-to-back read groups, back-to-back write groups, then a read between two writes
+    start_group(0, 145, tile);
+    start_group(0, 146, tile);
+    start_group(1, 147, tile);
+    start_group(1, 148, tile);
+    start_group(1, 149, tile);
+    start_group(0, 150, tile);
+    start_group(1, 151, tile);
 
-    // Twelve groups back to back on both channels split evenly, whatever order they start in
-    fork
-      for (int k = 0; k < 6; k++) read(160 + k, (longint'(tile) << 28) + 64'hB00 + 16 * k, 4, 0, 1);
-      for (int k = 0; k < 6; k++) write(170 + k, (longint'(tile) << 28) + 64'hC00 + 16 * k, 4, 0, 1);
-    join
-    ones = 0;
-    for (int k = 0; k < 6; k++) begin
-      bit path;
-      head_path(0, 160 + k, 0, path);
-      ones += path;
-      head_path(1, 170 + k, 0, path);
-      ones += path;
+    // Start a read and a write group toward one node in one cycle, each on its own count
+    for (int round = 0; round < 2; round++) begin
+      int read_id = 152 + 2 * round;
+      int write_id = 153 + 2 * round;
+      read_expected  = expected_path(0, tile);
+      write_expected = expected_path(1, tile);
+      fork
+        read(read_id, (longint'(tile) << 28) + 64'hA00 + 64'h40 * round, 4, 0, 1);
+        write(write_id, (longint'(tile) << 28) + 64'hA20 + 64'h40 * round, 4, 0, 1);
+      join
+      head_path(0, read_id, 0, read_path);
+      head_path(1, write_id, 0, write_path);
+      if (ar_cycles[$] != aw_cycles[$])
+        report_error($sformatf("AR and AW accepted %0d cycles apart", ar_cycles[$] - aw_cycles[$]));
+      else if (read_path != read_expected || write_path != write_expected)
+        report_error($sformatf("read and write groups of one cycle took PATH %0d and %0d, expected %0d and %0d",
+                               read_path, write_path, read_expected, write_expected));
+      groups_started[0][tile]++;
+      groups_started[1][tile]++;
+
+      // Give the next round unequal parities
+      if (round == 0) start_group(1, 156, tile);
     end
-    $display("  12 groups started back to back, %0d of them on PATH 1", ones);
-    if (ones != 6) report_error($sformatf("%0d of 12 back-to-back groups on PATH 1", ones));
-    groups_started[tile] += 12;
+
+    // Start six groups back to back on each channel
+    begin
+      int read_base = groups_started[0][tile];
+      int write_base = groups_started[1][tile];
+      fork
+        for (int k = 0; k < 6; k++) read(160 + k, (longint'(tile) << 28) + 64'hB00 + 16 * k, 4, 0, 1);
+        for (int k = 0; k < 6; k++) write(170 + k, (longint'(tile) << 28) + 64'hC00 + 16 * k, 4, 0, 1);
+      join
+      ones = '{0, 0};
+      for (int k = 0; k < 6; k++) begin
+        for (int d = 0; d < 2; d++) begin
+          bit path;
+          int count = (d ? write_base : read_base) + k;
+          head_path(d, (d ? 170 : 160) + k, 0, path);
+          ones[d] += path;
+          if (path != count[0])
+            report_error($sformatf("%s group %0d of a back-to-back run took PATH %0d", d ? "write" : "read",
+                                   count, path));
+        end
+      end
+      $display("  6 read and 6 write groups back to back, %0d and %0d on PATH 1", ones[0], ones[1]);
+      groups_started[0][tile] += 6;
+      groups_started[1][tile] += 6;
+    end
     start_group(0, 180, tile);
+
+    // Count a decode-error group toward the own node
+    start_group(0, 184, OWN_NODE);
+    start_group(0, 185, no_tile);
+    start_group(0, 186, OWN_NODE);
+    start_group(1, 187, no_tile);
 
     // Groups that ended start anew on the next count
     request_hold   = 0;
@@ -1159,13 +1205,15 @@ module mar_ni_reqrob_tb;
     start_group(1, 141, tile);
     wait_idle(20000);
 
-    // The count also advances outside dual-path mode, where PATH stays 0
+    // The counts also advance outside dual-path mode, where PATH stays 0
     cfg_mode = `MAR_MODE_OE;
     start_group(0, 181, tile);
+    start_group(1, 182, tile);
     wait_idle(20000);
     cfg_mode = `MAR_MODE_DP;
     start_group(1, 182, tile);
-    start_group(0, 183, other);
+    start_group(0, 183, tile);
+    start_group(0, 188, other);
     wait_idle(20000);
   endtask
 

@@ -202,36 +202,37 @@ module mar_ni_req_checker (
   assert property ((wr_send || wr_drop) && (&wr_choice) && contested_seen |-> wr_lane != contested_lane)
   else $error("write heads went to lane %0d twice in a row while both lanes offered one", wr_lane);
 
-  // Alternate the paths of groups started toward one destination in dual-path mode.
-  // A read and a write group started in one cycle count as read first.
-  logic [(1 << `MAR_NODE_W)-1:0] started_known;
-  logic [(1 << `MAR_NODE_W)-1:0] started_path;
+  // Count group starts per direction and destination
+  // The counts advance in every mode, so a dual-path group after a mode change still takes
+  // the parity of every start since reset.
+  logic [(1 << `MAR_NODE_W)-1:0] rd_started_parity;
+  logic [(1 << `MAR_NODE_W)-1:0] wr_started_parity;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg_mode != `MAR_MODE_DP) begin
-      started_known <= '0;
+    if (!rst_n) begin
+      rd_started_parity <= '0;
+      wr_started_parity <= '0;
     end else begin
       if (rd_group_start) begin
-        started_known[rd_group_node] <= 1'b1;
-        started_path[rd_group_node]  <= rd_group_path;
+        rd_started_parity[rd_group_node] <= !rd_started_parity[rd_group_node];
       end
       if (wr_group_start) begin
-        started_known[wr_group_node] <= 1'b1;
-        started_path[wr_group_node]  <= wr_group_path;
+        wr_started_parity[wr_group_node] <= !wr_started_parity[wr_group_node];
       end
     end
   end
 
-  a_rd_group_path_alternates :
-  assert property (rd_group_start && cfg_mode == `MAR_MODE_DP && started_known[rd_group_node] |->
-      rd_group_path != started_path[rd_group_node])
-  else $error("read group toward node %0d took the path of the group started before it", rd_group_node);
+  a_rd_group_path_parity :
+  assert property (rd_group_start |->
+      rd_group_path == (cfg_mode == `MAR_MODE_DP && rd_started_parity[rd_group_node]))
+  else $error("read group toward node %0d took PATH %0d against its direction's count", rd_group_node,
+              rd_group_path);
 
-  a_wr_group_path_alternates :
-  assert property (wr_group_start && cfg_mode == `MAR_MODE_DP |->
-      (rd_group_start && rd_group_node == wr_group_node) ? (wr_group_path != rd_group_path) :
-      (!started_known[wr_group_node] || wr_group_path != started_path[wr_group_node]))
-  else $error("write group toward node %0d took the path of the group started before it", wr_group_node);
+  a_wr_group_path_parity :
+  assert property (wr_group_start |->
+      wr_group_path == (cfg_mode == `MAR_MODE_DP && wr_started_parity[wr_group_node]))
+  else $error("write group toward node %0d took PATH %0d against its direction's count", wr_group_node,
+              wr_group_path);
 
   // B holds until taken
   a_b_hold :

@@ -558,7 +558,7 @@ class mar_tests;
     int entry_latency;
     int last_lane = -1;
     int next_path = -1;
-    bit [16:0] other_group = {1'b0, 8'd0, 8'h6};
+    bit [16:0] other_group = {write, 8'd0, 8'h6};
     mar_group_event_t others[$];
     mar_group_event_t other_landings[$];
     int delay;
@@ -603,21 +603,22 @@ class mar_tests;
       delay = landing_latency - inject_latency + offset;
       if (delay < 0) delay = 0;
 
-      // Start one group of another ID toward the target on odd steps, so groups of this ID start on both paths
+      // Start one group of another ID in the same direction toward the target on odd steps, so groups of
+      // this ID start on both paths
       if (offset % 2 != 0) begin
         mar_probe::group_events[other_group].delete();
-        transfer(0, make(0, 8'h6, base + 40'hF800, 0, 4));
+        transfer(0, make(write, 8'h6, base + 40'hF800, 0, 4));
         env.mesh_cycles(40);
         last_lane = -1;
         split_group_log(other_group, others, other_landings);
         if (others.size() != 1) begin
-          mar_log::error($sformatf("%s step %0d: %0d request heads logged for the read of the other ID", kind, offset,
-                                   others.size()));
+          mar_log::error($sformatf("%s step %0d: %0d request heads logged for the %s of the other ID", kind, offset,
+                                   others.size(), kind));
           next_path = -1;
         end else begin
           if (next_path >= 0 && others[0].path != 1'(next_path))
-            mar_log::error($sformatf("%s step %0d: group of the other ID started on PATH %0d, the previous group start toward the target took %0d",
-                                     kind, offset, others[0].path, !next_path));
+            mar_log::error($sformatf("%s step %0d: group of the other ID started on PATH %0d, the previous %s group start toward the target took %0d",
+                                     kind, offset, others[0].path, kind, !next_path));
           next_path = !others[0].path;
         end
       end
@@ -640,10 +641,10 @@ class mar_tests;
         continue;
       end
 
-      // Check that the first burst starts a group on the other PATH than the group started before it
+      // Check that the first burst starts a group on the other PATH than the group of its direction started before it
       if (next_path >= 0 && requests[0].path != 1'(next_path))
-        mar_log::error($sformatf("%s step %0d: new group on PATH %0d, the previous group start toward the target took %0d",
-                                 kind, offset, requests[0].path, !next_path));
+        mar_log::error($sformatf("%s step %0d: new group on PATH %0d, the previous %s group start toward the target took %0d",
+                                 kind, offset, requests[0].path, kind, !next_path));
       next_path = !requests[0].path;
       if (requests[0].lane == last_lane)
         mar_log::error($sformatf("%s step %0d: new group kept LANE %0d of the group before", kind, offset,
@@ -4007,14 +4008,17 @@ class mar_tests;
         mar_log::error("the second read of ID 0 completed before the first");
   endtask
 
-  // Start groups toward one destination back to back, reads and writes, and check that each pair
-  // takes both PATHs, while groups toward another destination in between count apart
+  // Start groups toward one destination back to back, reads and writes, and check that each group
+  // takes the other PATH from the group of its direction before it, while groups toward another
+  // destination in between count apart
   task path_split();
     int requester = 0;
     int target = nodes - 1;
     int other = env.node(env.mesh_x - 1, 0);
     int pairs = 0;
     int split = 0;
+    int checked = 0;
+    int last_path[2] = '{-1, -1};
     mar_axi_txn first;
     mar_axi_txn second;
     mar_packet_t toward[$];
@@ -4044,12 +4048,21 @@ class mar_tests;
         continue;
       end
       pairs++;
-      if (toward[0].path != toward[1].path) split++;
-      else
-        mar_log::error($sformatf("round %0d: groups of IDs 0x%0h and 0x%0h started back to back both took PATH %0d", round,
-                                 toward[0].axi_id, toward[1].axi_id, toward[0].path));
+      foreach (toward[index]) begin
+        int write = toward[index].kind == `MAR_PKT_WR_REQ;
+        if (last_path[write] >= 0) begin
+          checked++;
+          if (toward[index].path != last_path[write]) split++;
+          else
+            mar_log::error($sformatf("round %0d: %s group of ID 0x%0h took PATH %0d, as the %s group before it",
+                                     round, write ? "write" : "read", toward[index].axi_id, toward[index].path,
+                                     write ? "write" : "read"));
+        end
+        last_path[write] = toward[index].path;
+      end
     end
-    env.progress($sformatf("%0d of %0d pairs of groups started back to back took different PATHs", split, pairs));
+    env.progress($sformatf("%0d of %0d groups took the other PATH from the group of their direction before them",
+                           split, checked));
     if (pairs == 0) mar_log::error("no pair of groups was seen, so the case was not reached");
   endtask
 

@@ -117,7 +117,8 @@ module mar_ni_req #(
   reg write_turn_reg;
   reg [`MAR_LANES-1:0] lane_heavy_reg;
   reg [`MAR_PKT_NUM_W-1:0] pkt_num_reg[0:NODES-1];
-  reg [NODES-1:0] group_parity_reg;
+  reg [NODES-1:0] rd_group_parity_reg;
+  reg [NODES-1:0] wr_group_parity_reg;
 
   // Isolation a cycle late, for admission and retirement
   reg isolated_reg;
@@ -128,7 +129,6 @@ module mar_ni_req #(
   wire wr_group_path;
   wire [`MAR_NODE_W-1:0] wr_group_node;
   wire wr_group_start;
-  wire group_pair;
   wire rd_ready;
   wire [`MAR_FLIT_W-1:0] rd_head;
   wire rd_head_lane;
@@ -502,21 +502,22 @@ module mar_ni_req #(
     end
   end
 
-  // Give a new group the parity of the groups started toward its destination.
-  // A read group and a write group that start toward one destination in the same cycle take
-  // the two parities, the read first, and the count advances by two.
-  assign group_pair = rd_group_start && (rd_group_node == wr_group_node);
-  assign rd_group_path = (cfg_mode == `MAR_MODE_DP) && group_parity_reg[rd_group_node];
-  assign wr_group_path = (cfg_mode == `MAR_MODE_DP) && (group_parity_reg[wr_group_node] ^ group_pair);
+  // Give a new group the parity of its direction's groups toward its destination
+  assign rd_group_path = (cfg_mode == `MAR_MODE_DP) && rd_group_parity_reg[rd_group_node];
+  assign wr_group_path = (cfg_mode == `MAR_MODE_DP) && wr_group_parity_reg[wr_group_node];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      group_parity_reg <= {NODES{1'b0}};
+      rd_group_parity_reg <= {NODES{1'b0}};
+      wr_group_parity_reg <= {NODES{1'b0}};
     end else begin
       for (parity_node = 0; parity_node < NODES; parity_node = parity_node + 1) begin
-        group_parity_reg[parity_node] <= group_parity_reg[parity_node] ^
-            (rd_group_start && (rd_group_node == parity_node[`MAR_NODE_W-1:0])) ^
-            (wr_group_start && (wr_group_node == parity_node[`MAR_NODE_W-1:0]));
+        if (rd_group_start && (rd_group_node == parity_node[`MAR_NODE_W-1:0])) begin
+          rd_group_parity_reg[parity_node] <= !rd_group_parity_reg[parity_node];
+        end
+        if (wr_group_start && (wr_group_node == parity_node[`MAR_NODE_W-1:0])) begin
+          wr_group_parity_reg[parity_node] <= !wr_group_parity_reg[parity_node];
+        end
       end
     end
   end
