@@ -2,16 +2,25 @@
 
 `include "mar_defs.vh"
 
-module mar_ni_tgt_checker (
+module mar_ni_tgt_checker #(
+    parameter int READ_PACKETS = 4,
+    localparam int READ_SLOT_W = (READ_PACKETS > 1) ? $clog2(READ_PACKETS) : 1
+) (
     input logic clk,
     input logic rst_n,
+    input logic [`MAR_COORD_W-1:0] node_x,
+    input logic [`MAR_COORD_W-1:0] node_y,
     input logic tile_isolated,
     input logic memory_clear,
-    input logic [3:0] rtab_memory,
-    input logic [3:0] rtab_hit,
+    input logic request_accept,
+    input logic request_write,
+    input logic request_generated,
+    input logic [`MAR_FLIT_W-1:0] request_head,
+    input logic [READ_PACKETS-1:0] rtab_memory,
+    input logic [READ_PACKETS-1:0] rtab_hit,
     input logic [`MAR_RESP_W-1:0] rtab_r_resp,
     input logic rtab_r_last,
-    input logic [4*`MAR_RESP_W-1:0] rtab_resp,
+    input logic [`MAR_RESP_W-1:0] rtab_resp[READ_PACKETS],
     input logic [15:0] wtab_memory,
     input logic store_queued,
     input logic ar_queued,
@@ -55,7 +64,7 @@ module mar_ni_tgt_checker (
     input logic aw_ready,
     input logic rtab_hit_any,
     input logic rtab_r_valid,
-    input logic [3:0] rtab_valid,
+    input logic [READ_PACKETS-1:0] rtab_valid,
     input logic wtab_hit_any,
     input logic wtab_b_valid,
     input logic [15:0] wtab_valid,
@@ -83,8 +92,8 @@ module mar_ni_tgt_checker (
     input logic [1:0] eject_front_ready,
     input logic [1:0] eject_front_level0,
     input logic [1:0] eject_front_level1,
-    input logic [3:0] eject_stored0,
-    input logic [3:0] eject_stored1,
+    input logic [`MAR_CREDIT_W-1:0] eject_stored0,
+    input logic [`MAR_CREDIT_W-1:0] eject_stored1,
     input logic [1:0] eject_fetching,
     input logic eject_write,
     input logic [4:0] eject_write_row,
@@ -98,9 +107,9 @@ module mar_ni_tgt_checker (
     input logic [1:0] wtab_fetching,
     input logic [1:0] wtab_out_ready,
     input logic rtab_alloc,
-    input logic [1:0] rtab_alloc_slot,
+    input logic [READ_SLOT_W-1:0] rtab_alloc_slot,
     input logic rtab_release,
-    input logic [1:0] rtab_release_slot
+    input logic [READ_SLOT_W-1:0] rtab_release_slot
 );
 
   // Start checking after the first reset, because the reset synchronizer
@@ -121,13 +130,6 @@ module mar_ni_tgt_checker (
   // Count flits held per ejection lane
   int held[2];
   int lane_flits[2];
-  logic [1:0] in_packet;
-  int data_left[2];
-  logic [`MAR_RESP_W-1:0] head_resp;
-  logic [`MAR_FLITS_W-1:0] head_flits;
-
-  assign head_resp  = m_flit_data[`MAR_H_RESP];
-  assign head_flits = m_flit_data[`MAR_H_FLITS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,23 +137,11 @@ module mar_ni_tgt_checker (
       held[1] <= 0;
       lane_flits[0] <= 0;
       lane_flits[1] <= 0;
-      in_packet <= 2'b00;
-      data_left[0] <= 0;
-      data_left[1] <= 0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         lane_flits[lane] <= lane_flits[lane] + int'(lane_push[lane]) - int'(lane_pop[lane]);
         held[lane] <= held[lane] + int'(s_flit_valid && s_flit_lane == lane[0]) -
             int'(s_credit_valid && s_credit_lane == lane[0]);
-      end
-      if (m_flit_valid && m_flit_ready) begin
-        in_packet[m_flit_lane] <= !m_flit_tail;
-        if (m_flit_head) begin
-          data_left[m_flit_lane] <= (m_flit_data[`MAR_H_TYPE] == `MAR_PKT_RD_RSP && head_resp != `MAR_RESP_SLVERR && head_resp != `MAR_RESP_DECERR) ?
-              int'(head_flits) : 0;
-        end else begin
-          data_left[m_flit_lane] <= data_left[m_flit_lane] - 1;
-        end
       end
     end
   end
@@ -305,16 +295,232 @@ module mar_ni_tgt_checker (
   assert property (@(posedge clk) disable iff (!checking) (rtab_out_push & ~rtab_out_ready) == 2'b00)
   else $error("read response lane queue overflow");
 
-  // Response packets, contiguous within each lane
+  // Follow the response packets per lane
+  logic [1:0] in_packet;
+  logic [1:0] order_next;
+  int data_left[2];
+  logic sent;
+  logic [`MAR_STRB_W-1:0] sent_strobe;
+  logic sent_header;
+  logic [`MAR_TYPE_W-1:0] sent_type;
+  logic [`MAR_RESP_W-1:0] sent_resp;
+  logic [`MAR_FLITS_W-1:0] sent_flits;
+  logic sent_error;
+  logic [`MAR_TYPE_W-1:0] order_type;
+  logic [`MAR_RESP_W-1:0] order_resp;
+  logic [`MAR_FLITS_W-1:0] order_flits;
+
+  assign sent = m_flit_valid && m_flit_ready;
+  assign sent_strobe = m_flit_data[`MAR_F_STRB];
+  assign sent_header = m_flit_data[`MAR_RT_HEADER];
+  assign sent_type = m_flit_data[`MAR_H_TYPE];
+  assign sent_resp = m_flit_data[`MAR_H_RESP];
+  assign sent_flits = m_flit_data[`MAR_H_FLITS];
+  assign sent_error = sent_resp == `MAR_RESP_SLVERR || sent_resp == `MAR_RESP_DECERR;
+  assign order_type = sent_strobe[`MAR_H_TYPE];
+  assign order_resp = sent_strobe[`MAR_H_RESP];
+  assign order_flits = sent_strobe[`MAR_H_FLITS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= 2'b00;
+      order_next <= 2'b00;
+      data_left[0] <= 0;
+      data_left[1] <= 0;
+    end else if (sent) begin
+      in_packet[m_flit_lane] <= !m_flit_tail;
+      order_next[m_flit_lane] <= m_flit_head && !sent_header;
+      if (m_flit_head) begin
+        data_left[m_flit_lane] <= !sent_header ? 1 :
+            (sent_type == `MAR_PKT_RD_RSP && !sent_error) ? int'(sent_flits) : 0;
+      end else if (order_next[m_flit_lane]) begin
+        data_left[m_flit_lane] <= int'(order_flits) - 2;
+      end else begin
+        data_left[m_flit_lane] <= data_left[m_flit_lane] - 1;
+      end
+    end
+  end
+
   a_packet_contiguous :
   assert property (@(posedge clk) disable iff (!checking) m_flit_valid |-> m_flit_head == !in_packet[m_flit_lane])
   else $error("response flit out of packet order");
 
+  a_response_head :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_flit_valid && m_flit_head && sent_header |->
+      (sent_type == `MAR_PKT_WR_RSP && m_flit_tail && sent_flits == '0) ||
+      (sent_type == `MAR_PKT_RD_RSP && sent_error && m_flit_tail) ||
+      (sent_type == `MAR_PKT_RD_RSP && !sent_error && sent_flits == `MAR_FLITS_W'(1) && !m_flit_tail))
+  else $error("response head flit of type %0d, RESP %0d, FLITS %0d and tail %0b", sent_type, sent_resp,
+              sent_flits, m_flit_tail);
+
+  a_headless_first :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_flit_valid && m_flit_head && !sent_header |-> !m_flit_tail)
+  else $error("read response without a head flit ends at its first flit");
+
+  a_headless_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_flit_valid && order_next[m_flit_lane] |->
+      !m_flit_head && order_type == `MAR_PKT_RD_RSP && order_flits >= `MAR_FLITS_W'(2) &&
+      order_flits <= `MAR_FLITS_W'(`MAR_PKT_FLITS) && (order_resp == `MAR_RESP_OKAY ||
+      order_resp == `MAR_RESP_EXOKAY) && m_flit_tail == (order_flits == `MAR_FLITS_W'(2)))
+  else $error("second flit of a read response without a head flit carries %08x", sent_strobe);
+
   a_read_flit_count :
   assert property (@(posedge clk) disable iff (!checking)
-      m_flit_valid && !m_flit_head |-> data_left[m_flit_lane] > 0 &&
-      (m_flit_tail == (data_left[m_flit_lane] == 1)))
-  else $error("read response data flits disagree with FLITS");
+      m_flit_valid && !m_flit_head && !order_next[m_flit_lane] |-> data_left[m_flit_lane] > 0 &&
+      (m_flit_tail == (data_left[m_flit_lane] == 1)) && sent_strobe == '0)
+  else $error("read response data flit disagrees with FLITS or carries a strobe field");
+
+  // Compute the admissible set of the target's router for a response
+  function automatic logic [`MAR_SET_W-1:0] response_set(logic [`MAR_MODE_W-1:0] mode, int dst_x, int dst_y);
+    int dx = dst_x - int'(node_x);
+    int dy = dst_y - int'(node_y);
+    logic [`MAR_SET_W-1:0] y_output = dy > 0 ? `MAR_SET_NORTH : (dy < 0 ? `MAR_SET_SOUTH : '0);
+    logic current_odd = node_x[0];
+
+    if (dx == 0 && dy == 0) return `MAR_SET_LOCAL;
+    if (mode == `MAR_MODE_XY) return dx > 0 ? `MAR_SET_EAST : (dx < 0 ? `MAR_SET_WEST : y_output);
+    if (dx == 0) return y_output;
+    if (dx < 0) return `MAR_SET_WEST | (current_odd ? '0 : y_output);
+    if (dy == 0) return `MAR_SET_EAST;
+
+    // The source of a response is the target itself
+    return y_output | ((dst_x % 2 == 1 || dx != 1) ? `MAR_SET_EAST : '0);
+  endfunction
+
+  // Record each accepted request, keyed as its response will be seen
+  typedef struct {
+    logic [`MAR_STRB_W-1:0] route;
+    logic [`MAR_H_ORDER_W-1:0] order;
+    logic generated;
+    logic lane;
+    logic [`MAR_AXI_ID_W-1:0] axi_id;
+  } expected_t;
+
+  expected_t expected[logic [31:0]][$];
+  expected_t request_record;
+  logic [31:0] request_key;
+
+  function automatic logic [31:0] response_key(logic [`MAR_COORD_W-1:0] dst_x, logic [`MAR_COORD_W-1:0] dst_y,
+                                               logic [`MAR_H_ORDER_W-1:0] order);
+    return {dst_y, dst_x, order[`MAR_H_TYPE], order[`MAR_H_RID], order[`MAR_H_TAG], order[`MAR_H_PKT_NUM]};
+  endfunction
+
+  // Build the response that a request must get
+  always_comb begin
+    logic [`MAR_FLIT_W-1:0] build;
+    logic [`MAR_PKT_NUM_W-1:0] packet_number;
+
+    packet_number = request_head[`MAR_H_PKT_NUM];
+    build = '0;
+    build[`MAR_RT_SET] = response_set(request_head[`MAR_RT_MODE], int'(request_head[`MAR_RT_SRC_X]),
+                                      int'(request_head[`MAR_H_SRC_Y]));
+    build[`MAR_RT_DST_X] = request_head[`MAR_RT_SRC_X];
+    build[`MAR_RT_DST_Y] = request_head[`MAR_H_SRC_Y];
+    build[`MAR_RT_SRC_X] = node_x;
+    build[`MAR_RT_MODE] = request_head[`MAR_RT_MODE];
+    build[`MAR_RT_STRICT] = request_write;
+    build[`MAR_RT_PATH] = request_write ? request_head[`MAR_RT_PATH] : packet_number[0];
+    build[`MAR_RT_PRIO] = request_head[`MAR_RT_PRIO];
+    build[`MAR_H_FLITS] = request_write ? '0 : request_head[`MAR_H_FLITS];
+    build[`MAR_H_TAG] = request_head[`MAR_H_TAG];
+    build[`MAR_H_RID] = request_head[`MAR_H_RID];
+    build[`MAR_H_TYPE] = request_write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
+    build[`MAR_H_PKT_NUM] = packet_number;
+    build[`MAR_H_RESP] = request_head[`MAR_H_RESP] == `MAR_RESP_DECERR ? `MAR_RESP_DECERR : `MAR_RESP_SLVERR;
+    request_record.route = build[`MAR_F_STRB];
+    request_record.order = build[`MAR_H_ORDER_W-1:0];
+    request_record.generated = request_generated;
+    request_record.lane = request_head[`MAR_H_LANE];
+    request_record.axi_id = request_head[`MAR_H_AXI_ID];
+    request_key = response_key(request_head[`MAR_RT_SRC_X], request_head[`MAR_H_SRC_Y], request_record.order);
+  end
+
+  // Compare each response head with its request, one cycle later
+  logic [`MAR_STRB_W-1:0] route_seen[2];
+  logic [`MAR_STRB_W-1:0] route_now;
+  logic [`MAR_H_ORDER_W-1:0] order_now;
+  logic [`MAR_FLIT_W-1:0] route_flit;
+  logic check_now;
+  logic [31:0] key_now;
+  expected_t match;
+  logic found_now;
+  logic compared_reg;
+  logic found_reg;
+  logic route_ok_reg;
+  logic order_ok_reg;
+  logic header_ok_reg;
+  logic lane_ok_reg;
+  logic [`MAR_STRB_W-1:0] route_reg;
+  logic [`MAR_STRB_W-1:0] route_expected_reg;
+  logic [`MAR_H_ORDER_W-1:0] order_reg;
+  logic [`MAR_H_ORDER_W-1:0] order_expected_reg;
+
+  assign route_now = m_flit_head ? sent_strobe : route_seen[m_flit_lane];
+  assign order_now = m_flit_head ? m_flit_data[`MAR_H_ORDER_W-1:0] : sent_strobe[`MAR_H_ORDER_W-1:0];
+  assign check_now = sent && ((m_flit_head && sent_header) || order_next[m_flit_lane]);
+
+  always_comb begin
+    route_flit = '0;
+    route_flit[`MAR_F_STRB] = route_now;
+    key_now = response_key(route_flit[`MAR_RT_DST_X], route_flit[`MAR_RT_DST_Y], order_now);
+    found_now = expected.exists(key_now) && expected[key_now].size() != 0;
+    match = found_now ? expected[key_now][0] : '{default: '0};
+  end
+
+  // Push at acceptance and pop at the response in one process, as both change the table
+  always_ff @(posedge clk) begin
+    if (sent && m_flit_head) route_seen[m_flit_lane] <= sent_strobe;
+    compared_reg <= 1'b0;
+    if (!rst_n) begin
+      found_reg <= 1'b0;
+      expected.delete();
+    end else if (check_now) begin
+      compared_reg <= 1'b1;
+      found_reg <= found_now;
+      route_reg <= route_now;
+      order_reg <= order_now;
+      if (found_now) begin
+        void'(expected[key_now].pop_front());
+        if (expected[key_now].size() == 0) expected.delete(key_now);
+        route_expected_reg <= match.route;
+        order_expected_reg <= match.order;
+        route_ok_reg <= (route_now & ~(`MAR_STRB_W'(1) << (`MAR_RT_HEADER - `MAR_DATA_W))) == match.route &&
+            route_flit[`MAR_RT_HEADER] == !order_next[m_flit_lane];
+        order_ok_reg <= order_now[`MAR_H_FLITS] == match.order[`MAR_H_FLITS] &&
+            order_now[`MAR_H_TYPE] == match.order[`MAR_H_TYPE] &&
+            (!match.generated || order_now[`MAR_H_RESP] == match.order[`MAR_H_RESP]);
+        header_ok_reg <= !m_flit_head || (m_flit_data[`MAR_H_SRC_Y] == node_y &&
+            m_flit_data[`MAR_H_LANE] == match.lane && m_flit_data[`MAR_H_AXI_ID] == match.axi_id &&
+            m_flit_data[`MAR_DATA_W-1:`MAR_H_USED_W] == '0);
+        lane_ok_reg <= order_now[`MAR_H_TYPE] != `MAR_PKT_WR_RSP || m_flit_lane == match.lane;
+      end
+    end
+    if (rst_n && request_accept) expected[request_key].push_back(request_record);
+  end
+
+  a_response_has_request :
+  assert property (@(posedge clk) disable iff (!checking) compared_reg |-> found_reg)
+  else $error("response with router fields %08x and order fields %08x matches no request taken", route_reg,
+              order_reg);
+
+  a_response_route_echo :
+  assert property (@(posedge clk) disable iff (!checking) compared_reg && found_reg |-> route_ok_reg)
+  else $error("response router fields %08x, expected %08x from the request", route_reg, route_expected_reg);
+
+  a_response_order_echo :
+  assert property (@(posedge clk) disable iff (!checking) compared_reg && found_reg |-> order_ok_reg)
+  else $error("response order fields %08x, expected %08x from the request", order_reg, order_expected_reg);
+
+  a_response_header_echo :
+  assert property (@(posedge clk) disable iff (!checking) compared_reg && found_reg |-> header_ok_reg)
+  else $error("response header with order fields %08x disagrees with its request", order_reg);
+
+  a_write_response_lane :
+  assert property (@(posedge clk) disable iff (!checking) compared_reg && found_reg |-> lane_ok_reg)
+  else $error("write response with order fields %08x left on a lane other than its request's", order_reg);
 
   a_lane_independent :
   assert property (@(posedge clk) disable iff (!checking) (lane_out_valid & m_flit_credit) != 2'b00 |-> m_flit_valid)
@@ -349,38 +555,38 @@ module mar_ni_tgt_checker (
   else $error("response flit offered on a lane without a credit");
 
   // Give a read cut off by isolation SLVERR or a worse beat response
-  logic [3:0] rtab_cut;
-  logic [3:0][`MAR_RESP_W-1:0] rtab_worst;
-  logic [3:0] rtab_cut_reg;
-  logic [3:0][`MAR_RESP_W-1:0] rtab_worst_reg;
+  logic [READ_PACKETS-1:0] rtab_cut;
+  logic [READ_PACKETS-1:0][`MAR_RESP_W-1:0] rtab_worst;
+  logic [READ_PACKETS-1:0] rtab_cut_reg;
+  logic [READ_PACKETS-1:0][`MAR_RESP_W-1:0] rtab_worst_reg;
 
   always_comb begin
-    for (int entry = 0; entry < 4; entry++) begin
+    for (int entry = 0; entry < READ_PACKETS; entry++) begin
       rtab_cut[entry] = tile_isolated && rtab_valid[entry] && rtab_memory[entry] &&
           !(rtab_hit[entry] && rtab_r_last);
-      rtab_worst[entry] = rtab_resp[entry*`MAR_RESP_W+:`MAR_RESP_W];
+      rtab_worst[entry] = rtab_resp[entry];
       if (rtab_hit[entry] && rtab_r_resp > rtab_worst[entry]) rtab_worst[entry] = rtab_r_resp;
       if (rtab_worst[entry] < `MAR_RESP_SLVERR) rtab_worst[entry] = `MAR_RESP_SLVERR;
     end
   end
 
   always_ff @(posedge clk) begin
-    rtab_cut_reg   <= rst_n ? rtab_cut : 4'b0000;
+    rtab_cut_reg   <= rst_n ? rtab_cut : '0;
     rtab_worst_reg <= rtab_worst;
   end
 
-  for (genvar entry = 0; entry < 4; entry++) begin : g_rtab_cut
+  for (genvar entry = 0; entry < READ_PACKETS; entry++) begin : g_rtab_cut
     a_read_cut_slverr :
     assert property (@(posedge clk) disable iff (!checking)
-        rtab_cut_reg[entry] |-> rtab_resp[entry*`MAR_RESP_W+:`MAR_RESP_W] == rtab_worst_reg[entry])
+        rtab_cut_reg[entry] |-> rtab_resp[entry] == rtab_worst_reg[entry])
     else $error("read entry %0d cut off by isolation left with RESP %0d, expected %0d", entry,
-                rtab_resp[entry*`MAR_RESP_W+:`MAR_RESP_W], rtab_worst_reg[entry]);
+                rtab_resp[entry], rtab_worst_reg[entry]);
   end
 
   // Match memory_clear to the tables' own state
   logic no_memory_work;
 
-  assign no_memory_work = rtab_memory == 4'd0 && wtab_memory == 16'd0 && !store_queued && !ar_queued &&
+  assign no_memory_work = rtab_memory == '0 && wtab_memory == 16'd0 && !store_queued && !ar_queued &&
       !aw_queued;
 
   a_memory_clear_holds :
@@ -394,16 +600,24 @@ module mar_ni_tgt_checker (
 
 endmodule
 
-bind mar_ni_tgt mar_ni_tgt_checker u_checker (
+bind mar_ni_tgt mar_ni_tgt_checker #(
+    .READ_PACKETS(READ_PACKETS)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .node_x(node_x),
+    .node_y(node_y),
     .tile_isolated(tile_isolated),
     .memory_clear(memory_clear),
+    .request_accept(accept),
+    .request_write(is_write),
+    .request_generated(generated),
+    .request_head(head),
     .rtab_memory(u_rtab.memory_reg),
     .rtab_hit(u_rtab.hit),
     .rtab_r_resp(u_rtab.r_resp_reg),
     .rtab_r_last(u_rtab.r_last_reg),
-    .rtab_resp({u_rtab.resp_reg[3], u_rtab.resp_reg[2], u_rtab.resp_reg[1], u_rtab.resp_reg[0]}),
+    .rtab_resp(u_rtab.resp_reg),
     .wtab_memory(u_wtab.memory_reg),
     .store_queued(u_wstore.queue_valid),
     .ar_queued(ar_valid),
