@@ -61,7 +61,11 @@ Cells per unit
 
 The cells of each unit below come from ``make synth`` on commit 48e3ffa (slow
 ASAP7 corner, before placement). A unit's cells include its submodules. The
-router's RTL is unchanged since commit b932389.
+router rows were measured with VCs of six flits and have not been measured
+since the VCs grew to eight. The eight slots of a VC still fit the 32 rows
+of a port's macros, so the macro count is unchanged. The head fields kept
+in flops for the front copies now take 24 bits in each of 160 slots, where
+they took 28 bits in each of 120.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
@@ -107,6 +111,15 @@ Its slack at 2.353 ns stayed at +143 ps worst (from a flop to
 target 42,695 and the reorder buffer 41,949. The
 router is within its plan, since its flit buffers moved onto register-file
 macros.
+
+The remap table has since grown from 16 to 32 groups per direction. The
+request side synthesized alone with the command above (commit eff1d60) then
+has 49,218 cells, 8,356 flop bits and six macros, of which the two group
+tables take 8,938 cells. Its worst slack at 2.353 ns is +162 ps, from
+``s_axi_arlen`` into the staged first piece, and +330 ps flop to flop, into
+the read side's group table. The unit is now larger than the 46,641 cells
+of its last layout attempt (see `Layout runs`_), so its layout will need
+at least the memory that attempt used.
 
 Layout
 ======

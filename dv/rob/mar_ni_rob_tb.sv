@@ -26,12 +26,18 @@ module mar_ni_rob_tb;
     int slot;
     int flits;
     int beats;
+    int pkt_num;
     bit write;
     logic [1:0] resp;
     logic [255:0] word[8];
     int sent;
     int hold;
+    int gap;
+    int lane;
     bit parked;
+    bit head_bit[$];
+    bit tail_bit[$];
+    logic [`MAR_FLIT_W-1:0] flit[$];
   endclass
 
   logic clk = 1'b0;
@@ -155,6 +161,12 @@ module mar_ni_rob_tb;
   longint offer_cycle;
   longint issue_cycle;
   bit one_lane;
+  int lane_mode;
+  int last_lane;
+  int gap_max;
+  int exokay_percent;
+  int lane_of_next;
+  int gap_fixed;
   longint land_cycles[$];
   logic [1:0] land_codes[$];
   longint beat_cycles[$];
@@ -252,16 +264,20 @@ module mar_ni_rob_tb;
       end
 
       packet.id = id;
-      packet.rid = id % 16;
+      packet.rid = id % `MAR_REMAP_ENTRIES;
       packet.entry = entry;
       packet.flits = word_address.size();
       packet.beats = stop - first;
       packet.write = 0;
       packet.resp = (p == error_piece) ? ((($urandom % 2) == 0) ? 2'b10 : 2'b11) : 2'b00;
+      if (packet.resp == 2'b00 && int'($urandom % 100) < exokay_percent) packet.resp = 2'b01;
       if (decode_error_reads) packet.resp = 2'b11;
+      packet.pkt_num = int'($urandom % 64);
       packet.parked = id == park_id;
       packet.sent   = 0;
       packet.hold   = (hold_max > 0) ? int'($urandom % hold_max) : 0;
+      packet.gap    = (gap_max > 0) ? int'($urandom % (gap_max + 1)) : gap_fixed;
+      packet.lane   = lane_of_next;
       for (int f = 0; f < 8; f++) begin
         packet.word[f] = {
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
@@ -307,10 +323,69 @@ module mar_ni_rob_tb;
       releases_expected[entry]++;
       landings_expected[$sformatf("r%0d_%0d", entry, packet.resp)]++;
 
+      build_flits(packet);
       if (reverse_delivery) pool.push_front(packet);
       else pool.push_back(packet);
     end
   endtask
+
+  // Router fields with random routing content and the given header bit
+  function automatic logic [`MAR_STRB_W-1:0] router_fields(bit header);
+    logic [`MAR_FLIT_W-1:0] flit = '0;
+    flit[`MAR_F_STRB] = $urandom;
+    flit[`MAR_RT_HEADER] = header;
+    return flit[`MAR_F_STRB];
+  endfunction
+
+  // Reorder fields, as at the bottom of a header
+  function automatic logic [`MAR_H_ORDER_W-1:0] reorder_fields(Packet packet);
+    logic [`MAR_DATA_W-1:0] header = '0;
+    header[`MAR_H_FLITS] = packet.flits[`MAR_FLITS_W-1:0];
+    header[`MAR_H_RESP] = packet.resp;
+    header[`MAR_H_TAG] = {packet.slot[`MAR_ROB_SLOT_W-1:0], packet.entry[`MAR_OST_W-1:0]};
+    header[`MAR_H_RID] = packet.rid[`MAR_RID_W-1:0];
+    header[`MAR_H_TYPE] = packet.write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
+    header[`MAR_H_PKT_NUM] = packet.pkt_num[`MAR_PKT_NUM_W-1:0];
+    return header[`MAR_H_ORDER_W-1:0];
+  endfunction
+
+  // Form the flits of a response in the packet format
+  // A read of two or more data flits has no head flit and its reorder fields ride in the
+  // strobe field of its second flit. Other responses keep a head flit with a header.
+  function automatic void build_flits(Packet packet);
+    logic [`MAR_FLIT_W-1:0] flit;
+    packet.flit.delete();
+    packet.head_bit.delete();
+    packet.tail_bit.delete();
+    if (packet.write || packet.resp[1] || packet.flits < 2) begin
+      flit = '0;
+      flit[`MAR_H_ORDER_W-1:0] = reorder_fields(packet);
+      flit[`MAR_H_SRC_Y] = $urandom;
+      flit[`MAR_H_LANE] = $urandom;
+      flit[`MAR_H_AXI_ID] = packet.id[`MAR_AXI_ID_W-1:0];
+      flit[`MAR_F_STRB] = router_fields(1'b1);
+      packet.flit.push_back(flit);
+      packet.head_bit.push_back(1'b1);
+      packet.tail_bit.push_back(packet.write || packet.resp[1] || packet.flits == 0);
+      if (!(packet.write || packet.resp[1]) && packet.flits == 1) begin
+        flit = '0;
+        flit[`MAR_F_DATA] = packet.word[0];
+        packet.flit.push_back(flit);
+        packet.head_bit.push_back(1'b0);
+        packet.tail_bit.push_back(1'b1);
+      end
+    end else begin
+      for (int f = 0; f < packet.flits; f++) begin
+        flit = '0;
+        flit[`MAR_F_DATA] = packet.word[f];
+        if (f == 0) flit[`MAR_F_STRB] = router_fields(1'b0);
+        if (f == 1) flit[`MAR_F_STRB] = reorder_fields(packet);
+        packet.flit.push_back(flit);
+        packet.head_bit.push_back(f == 0);
+        packet.tail_bit.push_back(f == packet.flits - 1);
+      end
+    end
+  endfunction
 
   // Return a write response for an entry
   task automatic issue_write_response(int entry, logic [1:0] resp);
@@ -319,25 +394,32 @@ module mar_ni_rob_tb;
     packet.entry = entry;
     packet.resp  = resp;
     packet.flits = 0;
+    packet.id    = int'($urandom % 256);
+    packet.rid   = int'($urandom % `MAR_REMAP_ENTRIES);
+    packet.slot  = int'($urandom % SLOTS);
     packet.sent  = 0;
     packet.hold  = 0;
+    packet.gap   = 0;
+    packet.lane  = lane_of_next;
+    build_flits(packet);
     landings_expected[$sformatf("w%0d_%0d", entry, resp)]++;
     pool.push_back(packet);
   endtask
 
   // Network: deliver pooled packets in random order, flits of the two lanes interleaved
+  // Lane mode 0 picks a lane at random each cycle, 1 alternates lanes flit by flit and 2
+  // finishes each packet before it turns to the other lane.
   always @(negedge clk) begin
     int candidates[$];
     int lane;
     Packet packet;
-    logic [`MAR_FLIT_W-1:0] flit;
     s_flit_valid = 1'b0;
     candidates.delete();
     if (rst_n && !network_paused) begin
       for (int l = 0; l < (one_lane ? 1 : 2); l++) begin
         int unparked[$];
         unparked.delete();
-        foreach (pool[i]) if (!pool[i].parked) unparked.push_back(i);
+        foreach (pool[i]) if (!pool[i].parked && (pool[i].lane < 0 || pool[i].lane == l)) unparked.push_back(i);
         if (lane_packet[l] == null && unparked.size() > 0) begin
           int pick;
           pick = in_order_delivery ? unparked[0] : unparked[$urandom%unparked.size()];
@@ -348,31 +430,28 @@ module mar_ni_rob_tb;
             pool.delete(pick);
           end
         end
-        if (lane_packet[l] != null && credits[l] > 0) candidates.push_back(l);
+
+        // Hold back the second flit for the packet's gap
+        if (lane_packet[l] != null && lane_packet[l].sent == 1 && lane_packet[l].gap > 0) begin
+          lane_packet[l].gap--;
+        end else if (lane_packet[l] != null && credits[l] > 0) begin
+          candidates.push_back(l);
+        end
       end
       if (candidates.size() > 0) begin
-        lane   = candidates[$urandom%candidates.size()];
+        if (candidates.size() == 1) lane = candidates[0];
+        else if (lane_mode == 1) lane = 1 - last_lane;
+        else if (lane_mode == 2) lane = (lane_packet[last_lane].sent > 0) ? last_lane : 1 - last_lane;
+        else lane = candidates[$urandom%candidates.size()];
         packet = lane_packet[lane];
-        flit   = '0;
-        if (packet.sent == 0) begin
-          flit[`MAR_H_TYPE] = packet.write ? `MAR_PKT_WR_RSP : `MAR_PKT_RD_RSP;
-          flit[`MAR_H_TAG] = {packet.slot[6:0], packet.entry[4:0]};
-          flit[`MAR_H_RESP] = packet.resp;
-          flit[`MAR_H_AXI_ID] = packet.id[7:0];
-          flit[`MAR_H_RID] = packet.rid[3:0];
-          flit[`MAR_H_FLITS] = packet.flits[3:0];
-          flit[`MAR_H_STRICT] = packet.write;
-        end else begin
-          flit[`MAR_F_DATA] = packet.word[packet.sent-1];
-          flit[`MAR_F_STRB] = '1;
-        end
         s_flit_valid = 1'b1;
         s_flit_lane  = lane[0];
-        s_flit_head  = packet.sent == 0;
-        s_flit_tail  = (packet.write || packet.resp[1]) ? 1'b1 : (packet.sent == packet.flits);
-        s_flit_data  = flit;
+        s_flit_head  = packet.head_bit[packet.sent];
+        s_flit_tail  = packet.tail_bit[packet.sent];
+        s_flit_data  = packet.flit[packet.sent];
         credits[lane]--;
         packet.sent++;
+        last_lane = lane;
         if (s_flit_tail) lane_packet[lane] = null;
       end
     end
@@ -494,6 +573,7 @@ module mar_ni_rob_tb;
     credits[1] = `MAR_VC_DEPTH;
     lane_packet[0] = null;
     lane_packet[1] = null;
+    last_lane = 0;
     pool.delete();
     for (int i = 0; i < 256; i++) expected[i].delete();
     landings_expected.delete();
@@ -621,6 +701,58 @@ module mar_ni_rob_tb;
     issue_read(id, 64'h10_0000_0000 + start, size, len, burst, error_piece);
   endtask
 
+  // Read of one, two or eight data flits, or an error response, with write responses mixed in
+  task automatic mixed_read(int id_count);
+    int id = int'($urandom % id_count) * 5 % 256;
+    longint base = 64'hA0_0000_0000 + (longint'($urandom % 64) << 8);
+    case ($urandom % 5)
+      0: issue_read(id, base + 32 * ($urandom % 8), 4, 1, 1, -1);
+      1: issue_read(id, base + 64 * ($urandom % 4), 4, 3, 1, -1);
+      2: issue_read(id, base, 4, 15, 1, -1);
+      3: issue_read(id, base + 64 * ($urandom % 4), 3, 7, 1, -1);
+      default: issue_read(id, base + 32 * ($urandom % 4), 4, 1 + 2 * ($urandom % 3), 1, 0);
+    endcase
+    if ($urandom % 6 == 0) issue_write_response(int'($urandom % 32), ($urandom % 4 == 0) ? 2'b10 : 2'b00);
+  endtask
+
+  // Deliver a stream of headless reads on alternating lanes and check one pop per cycle
+  // An older read of each ID is held back until the stream has been taken, so nothing is
+  // released and no read-out competes for the banks meanwhile.
+  task automatic headless_stream(int count, int len, int mode);
+    int flits = count * (len + 1);
+    int waited = 0;
+    longint stream[$];
+    network_paused = 1;
+    in_order_delivery = 1;
+    lane_mode = mode;
+    lane_of_next = 0;
+    issue_read(1, 64'hB2_0000_0000, 4, 1, 1, -1);
+    lane_of_next = 1;
+    issue_read(2, 64'hB2_0000_0100, 4, 1, 1, -1);
+    foreach (pool[i]) pool[i].parked = 1;
+    for (int t = 0; t < count; t++) begin
+      lane_of_next = 0;
+      issue_read(1, 64'hB0_0000_0000 + 256 * t, 4, len, 1, -1);
+      lane_of_next = 1;
+      issue_read(2, 64'hB1_0000_0000 + 256 * t, 4, len, 1, -1);
+    end
+    lane_of_next = -1;
+    pop_cycles.delete();
+    network_paused = 0;
+    while (pop_cycles.size() < flits && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    stream = pop_cycles;
+    if (stream.size() > 0)
+      $display("  %0d flits taken in %0d cycles", stream.size(), stream[$] - stream[0] + 1);
+    check_consecutive("flit pop", stream, flits);
+    foreach (pool[i]) pool[i].parked = 0;
+    drain(4000);
+    in_order_delivery = 0;
+    lane_mode = 0;
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -631,6 +763,11 @@ module mar_ni_rob_tb;
     in_order_delivery = 0;
     reverse_delivery = 0;
     one_lane = 0;
+    lane_mode = 0;
+    gap_max = 0;
+    gap_fixed = 0;
+    exokay_percent = 0;
+    lane_of_next = -1;
 
     // Random sizes, random arrival order, several IDs
     start_test("random_order");
@@ -843,7 +980,7 @@ module mar_ni_rob_tb;
     issue_read(4, 64'h90_0000_0000, 4, 31, 1, -1);
     network_paused = 0;
     drain(4000);
-    check_consecutive("flit pop", pop_cycles, 18);
+    check_consecutive("flit pop", pop_cycles, 16);
     check_consecutive("R beat", beat_cycles, 32);
     one_lane = 0;
     reverse_delivery = 0;
@@ -874,6 +1011,143 @@ module mar_ni_rob_tb;
       report_error($sformatf("%0d slots still in use after isolation", slots_used()));
     tile_isolated = 1'b0;
     end_test("isolation_discard");
+
+    // One-, two- and eight-flit reads and error responses on both lanes, flit by flit
+    start_test("headless_back_to_back");
+    lane_mode = 1;
+    exokay_percent = 15;
+    for (int t = 0; t < 200; t++) mixed_read(8);
+    drain(40000);
+    lane_mode = 0;
+    end_test("headless_back_to_back");
+
+    // The same with the second flit of a packet held back, lanes picked at random
+    start_test("headless_gaps");
+    gap_max = 8;
+    hold_max = 10;
+    for (int t = 0; t < 200; t++) mixed_read(8);
+    drain(40000);
+    gap_max = 0;
+    hold_max = 0;
+    end_test("headless_gaps");
+
+    // Whole packets alternate between the lanes, with R backpressure
+    start_test("headless_packet_alternate");
+    lane_mode = 2;
+    gap_max = 2;
+    rready_percent = 50;
+    for (int t = 0; t < 200; t++) mixed_read(8);
+    drain(40000);
+    lane_mode = 0;
+    gap_max = 0;
+    rready_percent = 100;
+    exokay_percent = 0;
+    end_test("headless_packet_alternate");
+
+    // Split bursts whose last packets land first, with two- and eight-flit pieces
+    start_test("split_last_first_headless");
+    reverse_delivery = 1;
+    in_order_delivery = 1;
+    network_paused = 1;
+    lane_mode = 1;
+    issue_read(3, 64'hC0_0000_00C0, 4, 23, 1, -1);
+    issue_read(5, 64'hC0_0000_03E0, 4, 5, 1, -1);
+    issue_read(7, 64'hC0_0000_05C0, 4, 11, 1, 1);
+    issue_read(3, 64'hC0_0000_0840, 3, 47, 1, -1);
+    network_paused = 0;
+    drain(20000);
+    reverse_delivery = 0;
+    in_order_delivery = 0;
+    lane_mode = 0;
+    end_test("split_last_first_headless");
+
+    // Every remapped ID holds packets at once, landing youngest first
+    start_test("thirty_two_groups");
+    network_paused = 1;
+    reverse_delivery = 1;
+    in_order_delivery = 1;
+    lane_mode = 1;
+    gap_max = 3;
+    for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
+      issue_read(id, 64'hD0_0000_0000 + 256 * id, 4, 3, 1, -1);
+    for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
+      issue_read(id, 64'hD0_0000_0040 + 256 * id, 4, 1, 1, 0);
+    for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
+      issue_read(id, 64'hD0_0000_0080 + 256 * id, 4, 1, 1, -1);
+    begin
+      int open_groups = 0;
+      for (int g = 0; g < `MAR_REMAP_ENTRIES; g++) if (dut.u_order.count_reg[g] == 3) open_groups++;
+      $display("  %0d groups hold three packets each, %0d slots in use", open_groups, slots_used());
+      if (open_groups != `MAR_REMAP_ENTRIES)
+        report_error($sformatf("%0d groups open, expected %0d", open_groups, `MAR_REMAP_ENTRIES));
+    end
+    network_paused = 0;
+    drain(20000);
+    reverse_delivery = 0;
+    in_order_delivery = 0;
+    lane_mode = 0;
+    gap_max = 0;
+    end_test("thirty_two_groups");
+
+    // Back-to-back headless packets on alternating lanes are taken at one flit per cycle
+    start_test("headless_rate");
+    headless_stream(8, 3, 1);
+    headless_stream(4, 15, 1);
+    headless_stream(8, 3, 2);
+    headless_stream(4, 15, 2);
+    end_test("headless_rate");
+
+    // Isolation while a headless packet waits for its second flit
+    start_test("isolation_half_ejected");
+    gap_fixed = 80;
+    lane_of_next = 0;
+    issue_read(6, 64'hE0_0000_0000, 4, 15, 1, -1);
+    gap_fixed = 0;
+    lane_of_next = 1;
+    issue_read(8, 64'hE0_0000_0100, 4, 3, 1, -1);
+    lane_of_next = -1;
+    while (pop_cycles.size() < 3) @(negedge clk);
+    tile_isolated = 1'b1;
+    for (int i = 0; i < 256; i++) expected[i].delete();
+    for (int i = 0; i < 32; i++) releases_expected[i] = -1;
+    begin
+      int waited;
+      waited = 0;
+      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || !rob_empty()) && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (20) @(negedge clk);
+    if (!rob_empty())
+      report_error($sformatf("%0d slots still in use after isolation", slots_used()));
+    tile_isolated = 1'b0;
+    for (int i = 0; i < 32; i++) begin
+      releases_expected[i] = 0;
+      releases_seen[i] = 0;
+    end
+    open_id = -1;
+    for (int t = 0; t < 40; t++) mixed_read(4);
+    drain(20000);
+    end_test("isolation_half_ejected");
+
+    // Mesh reset while both lanes hold a headless first flit, then traffic on both lanes
+    start_test("reset_half_ejected");
+    gap_fixed = 200;
+    lane_of_next = 0;
+    issue_read(6, 64'hF0_0000_0000, 4, 15, 1, -1);
+    lane_of_next = 1;
+    issue_read(9, 64'hF0_0000_0100, 4, 15, 1, -1);
+    gap_fixed = 0;
+    lane_of_next = -1;
+    while (pop_cycles.size() < 2) @(negedge clk);
+    repeat (2) @(negedge clk);
+    reset_dut();
+    lane_mode = 1;
+    for (int t = 0; t < 60; t++) mixed_read(4);
+    drain(20000);
+    lane_mode = 0;
+    end_test("reset_half_ejected");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -12,10 +12,7 @@ module mar_ni_rob #(
     input wire s_flit_lane,
     input wire s_flit_head,
     input wire s_flit_tail,
-    // Response flits carry strobes that are not stored
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MAR_FLIT_W-1:0] s_flit_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire s_credit_valid,
     output wire s_credit_lane,
     output wire [`MAR_AXI_ID_W-1:0] s_axi_bid,
@@ -54,14 +51,20 @@ module mar_ni_rob #(
     output wire s_b_ready
 );
 
-  localparam EJECT_W = `MAR_DATA_W + 2;
   localparam SLOT_W = `MAR_ROB_SLOT_W;
   localparam TAG_SLOT_LSB = `MAR_OST_W;
   localparam TAG_W = `MAR_TAG_W;
+  localparam META_W = 1 + TAG_W + `MAR_RESP_W;
+  localparam EJECT_W = 2 + META_W + `MAR_DATA_W;
   localparam LIST_W = `MAR_PKT_FLITS * SLOT_W;
   localparam DESC_W = LIST_W + `MAR_FLITS_W + WINDOW_W + `MAR_LEN_W + `MAR_SIZE_W + 2 + `MAR_AXI_ID_W + `MAR_OST_W;
 
   // Ejection buffers
+  // Only the header bit, tag and response of the strobe field are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_STRB_W-1:0] s_strobe;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EJECT_W-1:0] eject_push_data;
   wire [1:0] eject_valid;
   wire [1:0] eject_pop;
   wire [EJECT_W-1:0] eject_data0;
@@ -77,9 +80,25 @@ module mar_ni_rob #(
   reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
   reg [LIST_W-1:0] lane_list_reg[0:1];
   reg [1:0] lane_fresh_reg;
+  reg [1:0] lane_fresh_pair_reg;
   reg [`MAR_OST_W-1:0] lane_entry_reg[0:1];
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
+  reg [1:0] lane_second_reg;
+  reg [`MAR_DATA_W-1:0] hold_word_reg[0:1];
   reg last_lane_reg;
+
+  // Data flit popped in the cycle before, waiting for its bank
+  reg stage_valid_reg;
+  reg stage_lane_reg;
+  reg stage_pair_reg;
+  reg stage_fresh_reg;
+  reg stage_tail_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] stage_slot0_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] stage_slot1_reg;
+  reg [`MAR_ROB_SLOT_W-1:0] stage_handle_reg;
+  reg [`MAR_OST_W-1:0] stage_entry_reg;
+  reg [`MAR_RESP_W-1:0] stage_resp_reg;
+  reg [`MAR_DATA_W-1:0] stage_word_reg;
 
   // Landed packets, by handle
   reg [`MAR_ROB_SLOTS-1:0] done_reg;
@@ -93,33 +112,51 @@ module mar_ni_rob #(
   reg [`MAR_OST_W-1:0] land_entry_reg;
   reg [`MAR_RESP_W-1:0] land_resp_reg;
 
+  wire [1:0] lane_head;
+  wire [1:0] lane_tail;
+  wire [1:0] lane_first;
+  wire [1:0] eligible;
   wire [EJECT_W-1:0] pop_data;
   wire pop_lane;
   wire pop_valid;
   wire pop_head;
   wire pop_tail;
-  // Only the head's type, tag and response are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MAR_DATA_W-1:0] pop_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire pop_header;
+  wire [TAG_W-1:0] pop_strobe_tag;
+  wire [`MAR_RESP_W-1:0] pop_strobe_resp;
+  wire [`MAR_DATA_W-1:0] pop_word;
+  wire pop_first;
+  wire pop_second;
+  wire pop_tagged;
   wire pop_write;
   wire [TAG_W-1:0] pop_tag;
-  wire [`MAR_OST_W-1:0] pop_entry;
-  wire [`MAR_ROB_SLOT_W-1:0] head_handle;
-  wire [`MAR_ROB_SLOT_W-1:0] data_slot0;
-  wire [`MAR_ROB_SLOT_W-1:0] data_slot1;
-  wire [`MAR_ROB_SLOT_W-1:0] data_slot;
-  wire [1:0] blocked;
-  wire [1:0] eligible;
-  wire ram_write;
+  wire [`MAR_RESP_W-1:0] pop_resp;
+  wire [`MAR_ROB_SLOT_W-1:0] pop_handle;
+  wire [LIST_W-1:0] pop_list;
+  wire [LIST_W-1:0] list_pair_rest;
+  wire stage_stall;
+  wire stage_ready;
+  wire stage_go;
+  wire [`MAR_ROB_SLOT_W-1:0] stage_slot0;
+  // The bank bit of the second slot is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_ROB_SLOT_W-1:0] stage_slot1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] bank_write;
+  wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_write_row0;
+  wire [`MAR_ROB_BANK_ADDR_W-1:0] bank_write_row1;
+  wire [`MAR_DATA_W-1:0] bank_wdata0;
+  wire [`MAR_DATA_W-1:0] bank_wdata1;
+  wire land_pop;
+  wire land_stage;
   wire land_now;
+  wire land_write;
   wire [`MAR_ROB_SLOT_W-1:0] land_handle;
+  wire [`MAR_OST_W-1:0] land_entry;
   wire [`MAR_RESP_W-1:0] land_resp;
   wire [LIST_W-1:0] alloc_list;
   wire list_read_valid;
   wire [LIST_W-1:0] list_read;
-  wire [LIST_W-1:0] lane_list0;
-  wire [LIST_W-1:0] lane_list1;
   wire [DESC_W-1:0] desc_write;
   wire [DESC_W-1:0] desc_read;
   wire [LIST_W-1:0] desc_list;
@@ -149,6 +186,18 @@ module mar_ni_rob #(
   wire unpack_done_valid;
   wire [`MAR_ROB_SLOT_W-1:0] unpack_done_handle;
 
+  // Keep the header bit of a head and the reorder tag and response of a second flit
+  // Both are taken from every flit and read only where they apply.
+  assign s_strobe = s_flit_data[`MAR_F_STRB];
+  assign eject_push_data = {
+    s_flit_head,
+    s_flit_tail,
+    s_flit_data[`MAR_RT_HEADER],
+    s_strobe[`MAR_H_TAG],
+    s_strobe[`MAR_H_RESP],
+    s_flit_data[`MAR_F_DATA]
+  };
+
   // Buffer each lane
   mar_fifo #(
       .WIDTH  (EJECT_W),
@@ -159,7 +208,7 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .s_valid(s_flit_valid && !s_flit_lane),
       .s_ready(eject_ready[0]),
-      .s_data({s_flit_head, s_flit_tail, s_flit_data[`MAR_F_DATA]}),
+      .s_data(eject_push_data),
       .m_valid(eject_valid[0]),
       .m_ready(eject_pop[0]),
       .m_data(eject_data0),
@@ -175,47 +224,37 @@ module mar_ni_rob #(
       .rst_n(rst_n),
       .s_valid(s_flit_valid && s_flit_lane),
       .s_ready(eject_ready[1]),
-      .s_data({s_flit_head, s_flit_tail, s_flit_data[`MAR_F_DATA]}),
+      .s_data(eject_push_data),
       .m_valid(eject_valid[1]),
       .m_ready(eject_pop[1]),
       .m_data(eject_data1),
       .level(eject_level1)
   );
 
-  // Take the slot of each lane's next data flit, from the RAM in the cycle after the head
-  assign lane_list0 = lane_fresh_reg[0] ? list_read : lane_list_reg[0];
-  assign lane_list1 = lane_fresh_reg[1] ? list_read : lane_list_reg[1];
-  assign data_slot0 = lane_list0[SLOT_W-1:0];
-  assign data_slot1 = lane_list1[SLOT_W-1:0];
+  // Take heads while a data flit waits for its bank
+  // A head writes no bank, so it passes a stalled data flit, except a headless first
+  // flit whose hold register the stalled flit still reads, and a head-only packet in
+  // the cycle the data flit lands.
+  assign lane_head  = {eject_data1[EJECT_W-1], eject_data0[EJECT_W-1]};
+  assign lane_tail  = {eject_data1[EJECT_W-2], eject_data0[EJECT_W-2]};
+  assign lane_first = lane_head & ~{eject_data1[EJECT_W-3], eject_data0[EJECT_W-3]};
 
-  // Keep data flits off the bank being read this cycle
-  assign blocked[0] = !eject_data0[EJECT_W-1] && ram_read_valid && (data_slot0[0] == ram_read_slot[0]);
-  assign blocked[1] = !eject_data1[EJECT_W-1] && ram_read_valid && (data_slot1[0] == ram_read_slot[0]);
-  assign eligible = eject_valid & ~blocked;
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_eligible
+      assign eligible[lane] = eject_valid[lane] && (lane_head[lane] ?
+          !(lane_first[lane] && !stage_ready && stage_pair_reg && (stage_lane_reg == lane)) &&
+          !(lane_tail[lane] && stage_go && stage_tail_reg) : stage_ready);
+    end
+  endgenerate
 
   // Pop one flit per cycle, alternating lanes when both are ready
-  assign pop_valid = |eligible;
+  assign pop_valid = eligible != 2'b00;
   assign pop_lane = (eligible == 2'b11) ? !last_lane_reg : eligible[1];
   assign eject_pop[0] = pop_valid && !pop_lane;
   assign eject_pop[1] = pop_valid && pop_lane;
   assign s_credit_valid = pop_valid;
   assign s_credit_lane = pop_lane;
-
-  assign pop_data = pop_lane ? eject_data1 : eject_data0;
-  assign pop_head = pop_data[EJECT_W-1];
-  assign pop_tail = pop_data[EJECT_W-2];
-  assign pop_flit = pop_data[`MAR_DATA_W-1:0];
-  assign pop_write = pop_flit[`MAR_H_TYPE] == `MAR_PKT_WR_RSP;
-  assign pop_tag = pop_flit[`MAR_H_TAG];
-  assign head_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
-  assign pop_entry = pop_tag[`MAR_OST_W-1:0];
-  assign data_slot = pop_lane ? data_slot1 : data_slot0;
-  assign ram_write = pop_valid && !pop_head;
-
-  // Mark a read packet complete on its tail
-  assign land_now = pop_valid && pop_tail;
-  assign land_handle = pop_head ? head_handle : lane_handle_reg[pop_lane];
-  assign land_resp = pop_head ? pop_flit[`MAR_H_RESP] : lane_resp_reg[pop_lane];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,10 +264,46 @@ module mar_ni_rob #(
     end
   end
 
-  // Look up the packet's slot list when its head pops
-  // A read of the handle written in the same cycle would return the old row, but a head
-  // never lands in the cycle its read is issued.
-  assign list_read_valid = pop_valid && pop_head && !pop_write;
+  // Tell the flit kinds apart
+  // A head without a header is the first data flit of a read response, and the next
+  // flit on its lane carries the packet's reorder fields.
+  assign pop_data = pop_lane ? eject_data1 : eject_data0;
+  assign {pop_head, pop_tail, pop_header, pop_strobe_tag, pop_strobe_resp, pop_word} = pop_data;
+  assign pop_first = pop_head && !pop_header;
+  assign pop_second = !pop_head && lane_second_reg[pop_lane];
+  assign pop_tagged = (pop_head && pop_header) || pop_second;
+  assign pop_write = pop_head && pop_header && (pop_word[`MAR_H_TYPE] == `MAR_PKT_WR_RSP);
+  assign pop_tag = pop_second ? pop_strobe_tag : pop_word[`MAR_H_TAG];
+  assign pop_resp = pop_second ? pop_strobe_resp : pop_word[`MAR_H_RESP];
+  assign pop_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
+
+  // Hold a headless first flit until its second arrives
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_second_reg <= 2'b00;
+    end else if (pop_valid) begin
+      lane_second_reg[pop_lane] <= pop_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid && pop_first) begin
+      hold_word_reg[pop_lane] <= pop_word;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid && pop_tagged) begin
+      lane_handle_reg[pop_lane] <= pop_handle;
+      lane_entry_reg[pop_lane]  <= pop_tag[`MAR_OST_W-1:0];
+      lane_resp_reg[pop_lane]   <= pop_resp;
+    end
+  end
+
+  // Look up the packet's slot list once its tag is known
+  // A read of the handle written in the same cycle would return the old row, but a
+  // response never arrives in the cycle its read is issued.
+  assign list_read_valid = pop_valid && ((pop_head && pop_header && !pop_tail) || pop_second);
 
   mar_ram_tp #(
       .DEPTH (`MAR_ROB_SLOTS),
@@ -240,40 +315,103 @@ module mar_ni_rob #(
       .write_addr(rob_next_handle),
       .write_data(alloc_list),
       .read(list_read_valid),
-      .read_addr(head_handle),
+      .read_addr(pop_handle),
       .read_data(list_read)
   );
 
+  // Mark whose list is on the read port, after a header or after a pair
   always @(posedge clk) begin
     if (!rst_n) begin
       lane_fresh_reg <= 2'b00;
+      lane_fresh_pair_reg <= 2'b00;
     end else begin
-      lane_fresh_reg[0] <= list_read_valid && !pop_lane;
-      lane_fresh_reg[1] <= list_read_valid && pop_lane;
+      lane_fresh_reg[0] <= list_read_valid && !pop_lane && pop_head;
+      lane_fresh_reg[1] <= list_read_valid && pop_lane && pop_head;
+      lane_fresh_pair_reg[0] <= list_read_valid && !pop_lane && pop_second;
+      lane_fresh_pair_reg[1] <= list_read_valid && pop_lane && pop_second;
     end
   end
 
-  // Shift the lane's list by one slot per data flit
-  always @(posedge clk) begin
-    if (ram_write && !pop_lane) begin
-      lane_list_reg[0] <= lane_list0 >> SLOT_W;
-    end else if (lane_fresh_reg[0]) begin
-      lane_list_reg[0] <= list_read;
+  // Take the slot of the lane's next data flit, from the read port in the cycle after a lookup
+  assign list_pair_rest = list_read >> (2 * SLOT_W);
+  assign pop_list = lane_fresh_reg[pop_lane] ? list_read :
+      (lane_fresh_pair_reg[pop_lane] ? list_pair_rest : lane_list_reg[pop_lane]);
+
+  // Step each lane's list by one slot per data flit and two after a pair
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_list
+      always @(posedge clk) begin
+        if (pop_valid && (pop_lane == lane) && !pop_head && !pop_second) begin
+          lane_list_reg[lane] <= pop_list >> SLOT_W;
+        end else if (lane_fresh_reg[lane]) begin
+          lane_list_reg[lane] <= list_read;
+        end else if (lane_fresh_pair_reg[lane]) begin
+          lane_list_reg[lane] <= list_pair_rest;
+        end
+      end
     end
-    if (ram_write && pop_lane) begin
-      lane_list_reg[1] <= lane_list1 >> SLOT_W;
-    end else if (lane_fresh_reg[1]) begin
-      lane_list_reg[1] <= list_read;
+  endgenerate
+
+  // Stage each data flit for one cycle, with its slot, or with the pair's slots to come
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+    end else if (stage_ready) begin
+      stage_valid_reg <= pop_valid && !pop_head;
     end
   end
 
   always @(posedge clk) begin
-    if (pop_valid && pop_head) begin
-      lane_handle_reg[pop_lane] <= head_handle;
-      lane_entry_reg[pop_lane]  <= pop_entry;
-      lane_resp_reg[pop_lane]   <= pop_flit[`MAR_H_RESP];
+    if (stage_ready && pop_valid && !pop_head) begin
+      stage_lane_reg   <= pop_lane;
+      stage_pair_reg   <= pop_second;
+      stage_tail_reg   <= pop_tail;
+      stage_slot0_reg  <= pop_list[SLOT_W-1:0];
+      stage_handle_reg <= pop_second ? pop_handle : lane_handle_reg[pop_lane];
+      stage_entry_reg  <= pop_second ? pop_tag[`MAR_OST_W-1:0] : lane_entry_reg[pop_lane];
+      stage_resp_reg   <= pop_second ? pop_resp : lane_resp_reg[pop_lane];
+      stage_word_reg   <= pop_word;
+    end else if (stage_fresh_reg) begin
+      stage_slot0_reg <= list_read[SLOT_W-1:0];
+      stage_slot1_reg <= list_read[2*SLOT_W-1:SLOT_W];
     end
   end
+
+  // A pair's slots are on the read port only in its first cycle in the stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_fresh_reg <= 1'b0;
+    end else if (stage_ready) begin
+      stage_fresh_reg <= pop_valid && pop_second;
+    end else begin
+      stage_fresh_reg <= 1'b0;
+    end
+  end
+
+  // Wait while the read-out uses a bank the stage must write
+  assign stage_stall = stage_valid_reg && ram_read_valid &&
+      (stage_pair_reg || (stage_slot0_reg[0] == ram_read_slot[0]));
+  assign stage_ready = !stage_valid_reg || !stage_stall;
+  assign stage_go = stage_valid_reg && !stage_stall;
+
+  // Write the word, or the held first word and the second word, which lie in opposite banks
+  assign stage_slot0 = stage_fresh_reg ? list_read[SLOT_W-1:0] : stage_slot0_reg;
+  assign stage_slot1 = stage_fresh_reg ? list_read[2*SLOT_W-1:SLOT_W] : stage_slot1_reg;
+  assign bank_write[0] = stage_go && (stage_pair_reg || !stage_slot0[0]);
+  assign bank_write[1] = stage_go && (stage_pair_reg || stage_slot0[0]);
+  assign bank_write_row0 = stage_slot0[0] ? stage_slot1[SLOT_W-1:1] : stage_slot0[SLOT_W-1:1];
+  assign bank_write_row1 = stage_slot0[0] ? stage_slot0[SLOT_W-1:1] : stage_slot1[SLOT_W-1:1];
+  assign bank_wdata0 = (stage_pair_reg && !stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+  assign bank_wdata1 = (stage_pair_reg && stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+
+  // Land a head-only packet as it pops and any other once its tail is written
+  assign land_pop = pop_valid && pop_head && pop_tail;
+  assign land_stage = stage_go && stage_tail_reg;
+  assign land_now = land_pop || land_stage;
+  assign land_write = land_pop && pop_write;
+  assign land_handle = land_stage ? stage_handle_reg : pop_handle;
+  assign land_entry = land_stage ? stage_entry_reg : pop_tag[`MAR_OST_W-1:0];
+  assign land_resp = land_stage ? stage_resp_reg : pop_resp;
 
   // Report every landed packet to the request side
   always @(posedge clk) begin
@@ -286,8 +424,8 @@ module mar_ni_rob #(
 
   always @(posedge clk) begin
     if (land_now) begin
-      land_write_reg <= pop_head && pop_write;
-      land_entry_reg <= pop_head ? pop_entry : lane_entry_reg[pop_lane];
+      land_write_reg <= land_write;
+      land_entry_reg <= land_entry;
       land_resp_reg  <= land_resp;
     end
   end
@@ -306,10 +444,10 @@ module mar_ni_rob #(
       .HOLD  (1)
   ) u_bank0 (
       .clk(clk),
-      .ce((ram_write && !data_slot[0]) || (ram_read_valid && !ram_read_slot[0])),
-      .we(ram_write && !data_slot[0]),
-      .addr ((ram_write && !data_slot[0]) ? data_slot[`MAR_ROB_SLOT_W-1:1] : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
-      .wdata(pop_flit[`MAR_F_DATA]),
+      .ce(bank_write[0] || (ram_read_valid && !ram_read_slot[0])),
+      .we(bank_write[0]),
+      .addr(bank_write[0] ? bank_write_row0 : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
+      .wdata(bank_wdata0),
       .rdata(bank0_rdata)
   );
 
@@ -320,10 +458,10 @@ module mar_ni_rob #(
       .HOLD  (1)
   ) u_bank1 (
       .clk(clk),
-      .ce((ram_write && data_slot[0]) || (ram_read_valid && ram_read_slot[0])),
-      .we(ram_write && data_slot[0]),
-      .addr ((ram_write && data_slot[0]) ? data_slot[`MAR_ROB_SLOT_W-1:1] : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
-      .wdata(pop_flit[`MAR_F_DATA]),
+      .ce(bank_write[1] || (ram_read_valid && ram_read_slot[0])),
+      .we(bank_write[1]),
+      .addr(bank_write[1] ? bank_write_row1 : ram_read_slot[`MAR_ROB_SLOT_W-1:1]),
+      .wdata(bank_wdata1),
       .rdata(bank1_rdata)
   );
 
@@ -396,7 +534,7 @@ module mar_ni_rob #(
 
   // Keep the response code in flops, as it is written when the packet lands
   always @(posedge clk) begin
-    if (land_now && !(pop_head && pop_write)) begin
+    if (land_now && !land_write) begin
       desc_resp_reg[land_handle] <= land_resp;
     end
   end
@@ -409,7 +547,7 @@ module mar_ni_rob #(
       if (rd_issue_valid) begin
         done_reg[rob_next_handle] <= 1'b0;
       end
-      if (land_now && !(pop_head && pop_write)) begin
+      if (land_now && !land_write) begin
         done_reg[land_handle] <= 1'b1;
       end
     end
