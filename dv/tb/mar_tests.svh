@@ -3938,7 +3938,7 @@ class mar_tests;
   endtask
 
   // Open 32 groups in each direction at one tile, then offer a 33rd ID and a second request of one
-  // open ID, which must not inject while the 32 groups stay open
+  // open ID. Neither may inject before the first response of the 32 groups lands.
   task remap_full_table();
     int requester = 0;
     int read_target = env.node(env.mesh_x - 1, 0);
@@ -3946,65 +3946,68 @@ class mar_tests;
     int groups = `MAR_REMAP_ENTRIES;
     mar_axi_txn txns[$];
     mar_axi_txn extra[$];
-    int heads[2];
-    int early[2];
-    bit seen_ids[2][bit [7:0]];
 
+    // Slow both memories so the groups stay open, but not so far that requests queued at a
+    // target stay in the network for 4,096 cycles
     env.managers[requester].max_reads = 64;
     env.managers[requester].max_writes = 64;
-    env.memories[read_target].latency = 3000;
-    env.memories[write_target].latency = 3000;
-    mar_probe::clear_head_log();
-    mar_probe::head_log_on = 1;
+    env.memories[read_target].latency = 300;
+    env.memories[write_target].latency = 300;
+    mar_probe::group_events.delete();
+    mar_probe::group_events_on = 1;
 
-    env.progress($sformatf("tile %0d reads from tile %0d and writes to tile %0d on %0d IDs each", requester, read_target,
-                           write_target, groups));
+    env.progress($sformatf("tile %0d reads from tile %0d and writes to tile %0d on %0d IDs each, then offers ID %0d and ID 0 again",
+                           requester, read_target, write_target, groups, groups));
     for (int id = 0; id < groups; id++) begin
       txns.push_back(make(0, 8'(id), mar_ref_model::tile_address(read_target, 40'h10_0000 + 40'(id) * 40'h100), 0, 4));
       txns.push_back(make(1, 8'(id), mar_ref_model::tile_address(write_target, 40'h10_0000 + 40'(id) * 40'h100), 0, 4));
     end
-    foreach (txns[index]) env.managers[requester].submit(txns[index]);
-    env.mesh_cycles(600);
-
-    // Offer the 33rd ID and a second request of ID 0 in each direction
     for (int write = 0; write < 2; write++) begin
       int target = write ? write_target : read_target;
       extra.push_back(make(write, 8'(groups), mar_ref_model::tile_address(target, 40'h10_8000), 0, 4));
       extra.push_back(make(write, 8'h0, mar_ref_model::tile_address(target, 40'h10_0000), 0, 4));
     end
+    foreach (txns[index]) env.managers[requester].submit(txns[index]);
     foreach (extra[index]) env.managers[requester].submit(extra[index]);
-    env.mesh_cycles(1500);
-
-    // Count the request heads injected while all groups wait for the slow memories
-    heads = '{0, 0};
-    foreach (mar_probe::injected_heads[requester][index]) begin
-      mar_packet_t head = mar_probe::injected_heads[requester][index];
-      int write = head.kind == `MAR_PKT_WR_REQ;
-      heads[write]++;
-      seen_ids[write][8'(head.axi_id)] = 1;
-    end
-    early = '{heads[0] - groups, heads[1] - groups};
-    env.progress($sformatf("with %0d groups open: %0d read and %0d write request heads injected over %0d and %0d IDs",
-                           groups, heads[0], heads[1], seen_ids[0].size(), seen_ids[1].size()));
-    for (int write = 0; write < 2; write++) begin
-      string kind = write ? "write" : "read";
-      if (seen_ids[write].size() != groups)
-        mar_log::error($sformatf("%0d %s IDs injected while the memory held them all, expected %0d", seen_ids[write].size(),
-                                 kind, groups));
-      if (early[write] != 0)
-        mar_log::error($sformatf("%0d %s requests beyond the %0d open groups were injected before any group closed", early[write],
-                                 kind, groups));
-    end
-    mar_probe::head_log_on = 0;
-
-    // Let the memories answer, after which the held requests go and every ID returns in order
     foreach (txns[index]) wait_done(txns[index], 20000);
     foreach (extra[index]) wait_done(extra[index], 20000);
+    mar_probe::group_events_on = 0;
     env.memories[read_target].latency = 40;
     env.memories[write_target].latency = 40;
-    foreach (extra[index])
-      if (extra[index].done_time < txns[0].done_time && extra[index].id == 0 && !extra[index].write)
-        mar_log::error("the second read of ID 0 completed before the first");
+
+    // Compare the first landing of the 32 groups with the injection of the held requests
+    for (int write = 0; write < 2; write++) begin
+      string kind = write ? "write" : "read";
+      longint first_landing = -1;
+      longint held_injected[2] = '{-1, -1};
+      int opened = 0;
+      for (int id = 0; id < groups; id++) begin
+        bit [16:0] group = {1'(write), 8'(requester), 8'(id)};
+        int requests = 0;
+        foreach (mar_probe::group_events[group][index]) begin
+          mar_group_event_t entry = mar_probe::group_events[group][index];
+          if (!entry.response) begin
+            requests++;
+            if (requests == 1) opened++;
+            else if (id == 0) held_injected[1] = entry.cycle;
+          end else if (requests == 1 && (first_landing < 0 || entry.cycle < first_landing)) begin
+            first_landing = entry.cycle;
+          end
+        end
+      end
+      foreach (mar_probe::group_events[{1'(write), 8'(requester), 8'(groups)}][index])
+        if (!mar_probe::group_events[{1'(write), 8'(requester), 8'(groups)}][index].response && held_injected[0] < 0)
+          held_injected[0] = mar_probe::group_events[{1'(write), 8'(requester), 8'(groups)}][index].cycle;
+      env.progress($sformatf("%s: %0d groups opened, first response landed at cycle %0d, ID %0d injected at %0d, second request of ID 0 at %0d",
+                             kind, opened, first_landing, groups, held_injected[0], held_injected[1]));
+      if (opened != groups)
+        mar_log::error($sformatf("%0d %s groups opened, expected %0d", opened, kind, groups));
+      if (first_landing < 0 || held_injected[0] < 0 || held_injected[1] < 0)
+        mar_log::error($sformatf("%s: a landing or a held request was not seen", kind));
+      else if (held_injected[0] <= first_landing || held_injected[1] <= first_landing)
+        mar_log::error($sformatf("%s: a request beyond the %0d open groups injected at cycle %0d or %0d, before the first response landed at %0d",
+                                 kind, groups, held_injected[0], held_injected[1], first_landing));
+    end
   endtask
 
   // Start groups toward one destination back to back, reads and writes, and check that each pair

@@ -290,13 +290,20 @@ build_library() {
   echo "tbv: compiled the $module library ($(tail -1 "$dir.log"))"
 }
 
-# Build the libraries of one size side by side, each with the job count of the mesh build
+# Build the libraries of one size, side by side only when more than two jobs are allowed,
+# each with the job count of the mesh build
 build_libraries() {
   local size=$1
   local entry
   local status=0
   local -a pids=()
   use_libraries || return 0
+  if [ "$jobs" -le 2 ]; then
+    for entry in "${library_units[@]}"; do
+      build_library "$size" "$entry" || status=1
+    done
+    return $status
+  fi
   for entry in "${library_units[@]}"; do
     build_library "$size" "$entry" &
     pids+=($!)
