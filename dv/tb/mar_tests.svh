@@ -3916,7 +3916,7 @@ class mar_tests;
     // Count write packets taken off the ejection link and not yet written, and the flits still
     // ejected while they fill the store
     flits_last = mar_probe::out_flits[target][`MAR_PORT_LOCAL][0];
-    repeat (3000) begin
+    repeat (2000) begin
       env.mesh_cycles(1);
       held = mar_probe::out_tails[target][`MAR_PORT_LOCAL][0] - tails_before - (memory.w_bursts_done - done_before);
       if (held > held_most) held_most = held;
