@@ -121,6 +121,42 @@ the read side's group table. The unit is now larger than the 46,641 cells
 of its last layout attempt (see `Layout runs`_), so its layout will need
 at least the memory that attempt used.
 
+Target read slots
+-----------------
+
+The target serves each read request from one slot of its read table
+(``mar_ni_tgt_rtab``). The number of slots is a parameter of ``mar_ni_tgt``.
+
+================  =======  ====================================================
+Parameter         Default  Meaning
+================  =======  ====================================================
+``READ_PACKETS``  4        Read response packets served at once, 2 to 16
+================  =======  ====================================================
+
+A slot is taken when the target accepts the read request head and is given
+back once the last data flit of its response has been read out of the data
+banks, or when an error response without data has been released. A lane can
+hold at most ``READ_PACKETS`` - 1 slots, so a lane that waits for credits
+always leaves one slot to the other lane. That is 3 of 4 slots by default and
+7 of 8 at ``READ_PACKETS`` = 8.
+
+Every slot owns eight data flits, four rows in each of the two 64x256 data
+banks, and one row of the 32-row response head file (two 32x46 register
+files). The banks therefore hold up to 16 slots and the head file up to 32,
+and a larger value stops the build. Raising the parameter adds no macro. It
+adds flops for each slot's state and for the same-ID age matrix, which grows
+with the square of the slot count. Verilator lint (``-Wall``) and slang pass
+at 2, 4, 8 and 16 slots. The specification's limits give 4 packets, so you
+must change them with the default.
+
+A response of two or more data flits leaves without a head flit. Its head
+record is read from the head file when its slot is released, and the
+router fields and the reorder fields are kept in flops per lane until the
+first two data flits have been read from the banks. The next packet of a
+lane can be released in the cycle in which the last flit of the previous one
+lands in the lane queue, so each lane sends eight flits of a 256-byte read
+in every nine cycles while its credits last.
+
 Layout
 ======
 
