@@ -491,9 +491,9 @@ module mar_ni_tgt_rtab #(
       pending_second_reg <= 1'b0;
     end else begin
       if (read_issue) begin
-        pending_bank_reg <= read_index[0];
-        pending_tail_reg <= read_tail;
-        pending_first_reg <= (read_index == {INDEX_W{1'b0}}) && !read_tail;
+        pending_bank_reg   <= read_index[0];
+        pending_tail_reg   <= read_tail;
+        pending_first_reg  <= (read_index == {INDEX_W{1'b0}}) && !read_tail;
         pending_second_reg <= read_index == {{(INDEX_W - 1) {1'b0}}, 1'b1};
       end
       for (l = 0; l < 2; l = l + 1) begin
