@@ -274,7 +274,7 @@ module mar_ni_rob_order_formal (
 `ifdef ORDER
       `FACT (!release_now || (hit != {SLOTS{1'b0}}));
       `FACT (!dut.select_valid_reg || (selected != {SLOTS{1'b0}}));
-      `FACT (at_most_one(dut.u_arb.priority_reg) && (dut.u_arb.priority_reg != {GROUPS{1'b0}}));
+      `FACT (at_most_one(dut.priority_reg) && (dut.priority_reg != {GROUPS{1'b0}}));
 
       // Check that the look-ahead named this cycle's selection
       `FACT (!past_valid_reg || (m_valid == next_valid_reg));

@@ -21,16 +21,15 @@ cover: smtbmc yices
 bound: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -D ORDER -I . mar_rr_arb.v mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
-progress: read_slang -D FORMAL -D ORDER -D PROGRESS -I . mar_rr_arb.v mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
-cover: read_slang -D FORMAL -D COVER -I . mar_rr_arb.v mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
-bound: read_slang -D FORMAL -D ORDER -D COVER -D PROGRESS -I . mar_rr_arb.v mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
+order: read_slang -D FORMAL -D ORDER -I . mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
+progress: read_slang -D FORMAL -D ORDER -D PROGRESS -I . mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
+cover: read_slang -D FORMAL -D COVER -I . mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
+bound: read_slang -D FORMAL -D ORDER -D COVER -D PROGRESS -I . mar_ni_rob_order.v mar_ni_rob_order_formal.sv --top mar_ni_rob_order_formal
 prep -top mar_ni_rob_order_formal
 memory_map
 setundef -zero
 
 [files]
 ../../rtl/include/mar_defs.vh
-../../rtl/common/mar_rr_arb.v
 ../../rtl/ni/mar_ni_rob_order.v
 mar_ni_rob_order_formal.sv

@@ -29,15 +29,38 @@ module mar_ni_rob_order (
   reg select_valid_reg;
   reg [`MAR_ROB_SLOT_W-1:0] select_slot_reg;
 
+  // Round-robin pointer, one-hot on the group served first
+  reg [GROUPS-1:0] priority_reg;
+
   reg [GROUPS-1:0] ready;
-  wire [`MAR_RID_W-1:0] pick;
-  // Only the index of the winner is used
-  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`MAR_RID_W-1:0] pick;
+  reg [`MAR_ROB_SLOT_W-1:0] pick_head;
+  wire [GROUPS-1:0] from_pointer;
+  wire [GROUPS-1:0] ready_above;
   wire [GROUPS-1:0] grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire take;
   wire pop;
   wire [COUNT_W-1:0] push_count;
+
+  // Set every bit at or above the lowest set bit, in log depth
+  function [GROUPS-1:0] fill_up;
+    input [GROUPS-1:0] bits;
+    integer step;
+    begin
+      fill_up = bits;
+      for (step = 1; step < GROUPS; step = step * 2) begin
+        fill_up = fill_up | (fill_up << step);
+      end
+    end
+  endfunction
+
+  // Keep the lowest set bit
+  function [GROUPS-1:0] lowest;
+    input [GROUPS-1:0] bits;
+    begin
+      lowest = bits & ~fill_up(bits << 1);
+    end
+  endfunction
 
   // Offer each group whose oldest packet is complete
   always @(*) begin : ready_groups
@@ -49,19 +72,34 @@ module mar_ni_rob_order (
   end
 
   assign take = !select_valid_reg || m_ready;
-  assign pop  = take && (ready != {GROUPS{1'b0}});
+  assign pop = take && (ready != {GROUPS{1'b0}});
 
-  mar_rr_arb #(
-      .N(GROUPS),
-      .INDEX_W(`MAR_RID_W)
-  ) u_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(ready),
-      .advance(pop),
-      .grant(grant),
-      .grant_index(pick)
-  );
+  // Grant the first ready group at or after the pointer
+  // The search is written as prefix ORs, because a subtraction across 32 groups ripples
+  // through more carry stages than the cycle allows.
+  assign from_pointer = fill_up(priority_reg);
+  assign ready_above = ready & from_pointer;
+  assign grant = lowest((ready_above != {GROUPS{1'b0}}) ? ready_above : ready);
+
+  always @(*) begin : grant_encode
+    integer g;
+
+    pick = {`MAR_RID_W{1'b0}};
+    pick_head = {`MAR_ROB_SLOT_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      pick = pick | (grant[g] ? g[`MAR_RID_W-1:0] : {`MAR_RID_W{1'b0}});
+      pick_head = pick_head | (grant[g] ? head_reg[g] : {`MAR_ROB_SLOT_W{1'b0}});
+    end
+  end
+
+  // Rotate the pointer past the winner
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      priority_reg <= {{(GROUPS - 1) {1'b0}}, 1'b1};
+    end else if (pop) begin
+      priority_reg <= {grant[GROUPS-2:0], grant[GROUPS-1]};
+    end
+  end
 
   // Hold the selected packet until read-out takes it
   always @(posedge clk) begin
@@ -74,7 +112,7 @@ module mar_ni_rob_order (
 
   always @(posedge clk) begin
     if (pop) begin
-      select_slot_reg <= head_reg[pick];
+      select_slot_reg <= pick_head;
     end
   end
 
@@ -83,7 +121,7 @@ module mar_ni_rob_order (
 
   // Name the selection of the next cycle, for a descriptor read one cycle ahead
   assign next_valid = take ? pop : select_valid_reg;
-  assign next_slot = pop ? head_reg[pick] : select_slot_reg;
+  assign next_slot = pop ? pick_head : select_slot_reg;
 
   // Append at issue, remove at selection
   assign push_count = count_reg[push_rid] - {{(COUNT_W - 1) {1'b0}}, pop && (pick == push_rid)};
@@ -116,7 +154,7 @@ module mar_ni_rob_order (
       end
     end else begin
       if (pop) begin
-        head_reg[pick] <= next_reg[head_reg[pick]];
+        head_reg[pick] <= next_reg[pick_head];
       end
       if (push_valid) begin
         tail_reg[push_rid] <= push_slot;

@@ -73,9 +73,9 @@ module mar_ni_rob_order_miter (
       assert (gold_valid == gate_valid);
       assert (!gold_valid || (gold_slot == gate_slot));
       assert (gold.select_valid_reg == gate.select_valid_reg);
-      assert (gold.u_arb.priority_reg == gate.u_arb.priority_reg);
-      assert ((gold.u_arb.priority_reg != 0) &&
-              ((gold.u_arb.priority_reg & (gold.u_arb.priority_reg - 1'b1)) == 0));
+      assert (gold.priority_reg == gate.priority_reg);
+      assert ((gold.priority_reg != 0) &&
+              ((gold.priority_reg & (gold.priority_reg - 1'b1)) == 0));
       for (g = 0; g < GROUPS; g = g + 1) begin
         assert (gold.count_reg[g] == gate.count_reg[g]);
         assert (gold.tail_reg[g] == gate.tail_reg[g]);
