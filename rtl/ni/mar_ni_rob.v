@@ -54,27 +54,30 @@ module mar_ni_rob #(
   localparam SLOT_W = `MAR_ROB_SLOT_W;
   localparam TAG_SLOT_LSB = `MAR_OST_W;
   localparam TAG_W = `MAR_TAG_W;
-  localparam META_W = 1 + TAG_W + `MAR_RESP_W;
-  localparam EJECT_W = 2 + META_W + `MAR_DATA_W;
+  localparam META_W = 4 + TAG_W + `MAR_RESP_W;
+  localparam DEPTH = `MAR_VC_DEPTH;
+  localparam ROW_W = 5;
   localparam LIST_W = `MAR_PKT_FLITS * SLOT_W;
   localparam DESC_W = LIST_W + `MAR_FLITS_W + WINDOW_W + `MAR_LEN_W + `MAR_SIZE_W + 2 + `MAR_AXI_ID_W + `MAR_OST_W;
 
-  // Ejection buffers
-  // Only the header bit, tag and response of the strobe field are kept
+  // Ejection buffers, flags and reorder fields in flops and data words in a register file
+  reg [META_W-1:0] meta_reg[0:2*DEPTH-1];
+  reg [`MAR_SLOT_W-1:0] write_ptr_reg[0:1];
+  reg [`MAR_SLOT_W-1:0] read_ptr_reg[0:1];
+  reg [`MAR_CREDIT_W-1:0] level_reg[0:1];
+  // Only the reorder tag and response of the strobe field are kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`MAR_STRB_W-1:0] s_strobe;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [EJECT_W-1:0] eject_push_data;
+  wire s_header;
+  wire [META_W-1:0] push_meta;
+  wire [1:0] eject_push;
   wire [1:0] eject_valid;
-  wire [1:0] eject_pop;
-  wire [EJECT_W-1:0] eject_data0;
-  wire [EJECT_W-1:0] eject_data1;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] eject_ready;
-  wire [`MAR_CREDIT_W-1:0] eject_level0;
-  wire [`MAR_CREDIT_W-1:0] eject_level1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] eject_pop;
+  wire [META_W-1:0] eject_meta0;
+  wire [META_W-1:0] eject_meta1;
+  wire [`MAR_DATA_W-1:0] eject_word;
 
   // Lane context of the read packet being received
   reg [`MAR_ROB_SLOT_W-1:0] lane_handle_reg[0:1];
@@ -85,6 +88,8 @@ module mar_ni_rob #(
   reg [`MAR_RESP_W-1:0] lane_resp_reg[0:1];
   reg [1:0] lane_second_reg;
   reg [`MAR_DATA_W-1:0] hold_word_reg[0:1];
+  reg hold_load_reg;
+  reg hold_lane_reg;
   reg last_lane_reg;
 
   // Data flit popped in the cycle before, waiting for its bank
@@ -92,6 +97,7 @@ module mar_ni_rob #(
   reg stage_lane_reg;
   reg stage_pair_reg;
   reg stage_fresh_reg;
+  reg stage_new_reg;
   reg stage_tail_reg;
   reg [`MAR_ROB_SLOT_W-1:0] stage_slot0_reg;
   reg [`MAR_ROB_SLOT_W-1:0] stage_slot1_reg;
@@ -116,19 +122,16 @@ module mar_ni_rob #(
   wire [1:0] lane_tail;
   wire [1:0] lane_first;
   wire [1:0] eligible;
-  wire [EJECT_W-1:0] pop_data;
+  wire [META_W-1:0] pop_meta;
   wire pop_lane;
   wire pop_valid;
   wire pop_head;
   wire pop_tail;
   wire pop_header;
-  wire [TAG_W-1:0] pop_strobe_tag;
-  wire [`MAR_RESP_W-1:0] pop_strobe_resp;
-  wire [`MAR_DATA_W-1:0] pop_word;
+  wire pop_write;
   wire pop_first;
   wire pop_second;
   wire pop_tagged;
-  wire pop_write;
   wire [TAG_W-1:0] pop_tag;
   wire [`MAR_RESP_W-1:0] pop_resp;
   wire [`MAR_ROB_SLOT_W-1:0] pop_handle;
@@ -137,6 +140,7 @@ module mar_ni_rob #(
   wire stage_stall;
   wire stage_ready;
   wire stage_go;
+  wire [`MAR_DATA_W-1:0] stage_word;
   wire [`MAR_ROB_SLOT_W-1:0] stage_slot0;
   // The bank bit of the second slot is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -186,60 +190,100 @@ module mar_ni_rob #(
   wire unpack_done_valid;
   wire [`MAR_ROB_SLOT_W-1:0] unpack_done_handle;
 
-  // Keep the header bit of a head and the reorder tag and response of a second flit
-  // Both are taken from every flit and read only where they apply.
+  // Step a buffer slot, wrapping at the depth
+  function [`MAR_SLOT_W-1:0] next_slot;
+    input [`MAR_SLOT_W-1:0] slot;
+    begin
+      next_slot = (slot == DEPTH[`MAR_SLOT_W-1:0] - 1'b1) ? {`MAR_SLOT_W{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
+  // Name the register file row of a lane's slot
+  function [ROW_W-1:0] eject_row;
+    input row_lane;
+    input [`MAR_SLOT_W-1:0] slot;
+    begin
+      eject_row = {{(ROW_W - 1 - `MAR_SLOT_W) {1'b0}}, row_lane, slot};
+    end
+  endfunction
+
+  // Take the reorder tag and response from the header of a head, or from the strobe field
+  // of any other flit, where a second flit carries them
   assign s_strobe = s_flit_data[`MAR_F_STRB];
-  assign eject_push_data = {
+  assign s_header = s_flit_head && s_flit_data[`MAR_RT_HEADER];
+  assign push_meta = {
     s_flit_head,
     s_flit_tail,
     s_flit_data[`MAR_RT_HEADER],
-    s_strobe[`MAR_H_TAG],
-    s_strobe[`MAR_H_RESP],
-    s_flit_data[`MAR_F_DATA]
+    s_header && (s_flit_data[`MAR_H_TYPE] == `MAR_PKT_WR_RSP),
+    s_header ? s_flit_data[`MAR_H_TAG] : s_strobe[`MAR_H_TAG],
+    s_header ? s_flit_data[`MAR_H_RESP] : s_strobe[`MAR_H_RESP]
   };
 
   // Buffer each lane
-  mar_fifo #(
-      .WIDTH  (EJECT_W),
-      .DEPTH  (`MAR_VC_DEPTH),
-      .COUNT_W(`MAR_CREDIT_W)
-  ) u_eject0 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(s_flit_valid && !s_flit_lane),
-      .s_ready(eject_ready[0]),
-      .s_data(eject_push_data),
-      .m_valid(eject_valid[0]),
-      .m_ready(eject_pop[0]),
-      .m_data(eject_data0),
-      .level(eject_level0)
-  );
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_eject
+      assign eject_push[lane]  = s_flit_valid && (s_flit_lane == lane) && eject_ready[lane];
+      assign eject_valid[lane] = level_reg[lane] != {`MAR_CREDIT_W{1'b0}};
+      assign eject_ready[lane] = level_reg[lane] != DEPTH[`MAR_CREDIT_W-1:0];
 
-  mar_fifo #(
-      .WIDTH  (EJECT_W),
-      .DEPTH  (`MAR_VC_DEPTH),
-      .COUNT_W(`MAR_CREDIT_W)
-  ) u_eject1 (
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_ptr_reg[lane] <= {`MAR_SLOT_W{1'b0}};
+          read_ptr_reg[lane]  <= {`MAR_SLOT_W{1'b0}};
+          level_reg[lane]     <= {`MAR_CREDIT_W{1'b0}};
+        end else begin
+          if (eject_push[lane]) begin
+            write_ptr_reg[lane] <= next_slot(write_ptr_reg[lane]);
+          end
+          if (eject_pop[lane]) begin
+            read_ptr_reg[lane] <= next_slot(read_ptr_reg[lane]);
+          end
+          if (eject_push[lane] && !eject_pop[lane]) begin
+            level_reg[lane] <= level_reg[lane] + 1'b1;
+          end else if (eject_pop[lane] && !eject_push[lane]) begin
+            level_reg[lane] <= level_reg[lane] - 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (eject_push[lane]) begin
+          meta_reg[lane*DEPTH+write_ptr_reg[lane]] <= push_meta;
+        end
+      end
+    end
+  endgenerate
+
+  assign eject_meta0 = meta_reg[{1'b0, read_ptr_reg[0]}];
+  assign eject_meta1 = meta_reg[DEPTH+read_ptr_reg[1]];
+
+  // Keep the data words by {lane, slot}, read in the cycle after the pop
+  // A word is read at the earliest in the cycle after its write, so the register
+  // file's old data on a read of the row being written is never seen.
+  mar_ram_tp #(
+      .DEPTH (1 << ROW_W),
+      .WIDTH (`MAR_DATA_W),
+      .ADDR_W(ROW_W)
+  ) u_eject_data (
       .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(s_flit_valid && s_flit_lane),
-      .s_ready(eject_ready[1]),
-      .s_data(eject_push_data),
-      .m_valid(eject_valid[1]),
-      .m_ready(eject_pop[1]),
-      .m_data(eject_data1),
-      .level(eject_level1)
+      .write(eject_push != 2'b00),
+      .write_addr(eject_row(s_flit_lane, write_ptr_reg[s_flit_lane])),
+      .write_data(s_flit_data[`MAR_F_DATA]),
+      .read(pop_valid),
+      .read_addr(eject_row(pop_lane, read_ptr_reg[pop_lane])),
+      .read_data(eject_word)
   );
 
   // Take heads while a data flit waits for its bank
   // A head writes no bank, so it passes a stalled data flit, except a headless first
   // flit whose hold register the stalled flit still reads, and a head-only packet in
   // the cycle the data flit lands.
-  assign lane_head  = {eject_data1[EJECT_W-1], eject_data0[EJECT_W-1]};
-  assign lane_tail  = {eject_data1[EJECT_W-2], eject_data0[EJECT_W-2]};
-  assign lane_first = lane_head & ~{eject_data1[EJECT_W-3], eject_data0[EJECT_W-3]};
+  assign lane_head  = {eject_meta1[META_W-1], eject_meta0[META_W-1]};
+  assign lane_tail  = {eject_meta1[META_W-2], eject_meta0[META_W-2]};
+  assign lane_first = lane_head & ~{eject_meta1[META_W-3], eject_meta0[META_W-3]};
 
-  genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_eligible
       assign eligible[lane] = eject_valid[lane] && (lane_head[lane] ?
@@ -267,14 +311,11 @@ module mar_ni_rob #(
   // Tell the flit kinds apart
   // A head without a header is the first data flit of a read response, and the next
   // flit on its lane carries the packet's reorder fields.
-  assign pop_data = pop_lane ? eject_data1 : eject_data0;
-  assign {pop_head, pop_tail, pop_header, pop_strobe_tag, pop_strobe_resp, pop_word} = pop_data;
+  assign pop_meta = pop_lane ? eject_meta1 : eject_meta0;
+  assign {pop_head, pop_tail, pop_header, pop_write, pop_tag, pop_resp} = pop_meta;
   assign pop_first = pop_head && !pop_header;
   assign pop_second = !pop_head && lane_second_reg[pop_lane];
   assign pop_tagged = (pop_head && pop_header) || pop_second;
-  assign pop_write = pop_head && pop_header && (pop_word[`MAR_H_TYPE] == `MAR_PKT_WR_RSP);
-  assign pop_tag = pop_second ? pop_strobe_tag : pop_word[`MAR_H_TAG];
-  assign pop_resp = pop_second ? pop_strobe_resp : pop_word[`MAR_H_RESP];
   assign pop_handle = pop_tag[TAG_W-1:TAG_SLOT_LSB];
 
   // Hold a headless first flit until its second arrives
@@ -287,8 +328,22 @@ module mar_ni_rob #(
   end
 
   always @(posedge clk) begin
-    if (pop_valid && pop_first) begin
-      hold_word_reg[pop_lane] <= pop_word;
+    if (!rst_n) begin
+      hold_load_reg <= 1'b0;
+    end else begin
+      hold_load_reg <= pop_valid && pop_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid) begin
+      hold_lane_reg <= pop_lane;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_load_reg) begin
+      hold_word_reg[hold_lane_reg] <= eject_word;
     end
   end
 
@@ -370,12 +425,28 @@ module mar_ni_rob #(
       stage_handle_reg <= pop_second ? pop_handle : lane_handle_reg[pop_lane];
       stage_entry_reg  <= pop_second ? pop_tag[`MAR_OST_W-1:0] : lane_entry_reg[pop_lane];
       stage_resp_reg   <= pop_second ? pop_resp : lane_resp_reg[pop_lane];
-      stage_word_reg   <= pop_word;
     end else if (stage_fresh_reg) begin
       stage_slot0_reg <= list_read[SLOT_W-1:0];
       stage_slot1_reg <= list_read[2*SLOT_W-1:SLOT_W];
     end
   end
+
+  // The word is on the register file's port in the first cycle in the stage only
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_new_reg <= 1'b0;
+    end else begin
+      stage_new_reg <= stage_ready && pop_valid && !pop_head;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_new_reg) begin
+      stage_word_reg <= eject_word;
+    end
+  end
+
+  assign stage_word = stage_new_reg ? eject_word : stage_word_reg;
 
   // A pair's slots are on the read port only in its first cycle in the stage
   always @(posedge clk) begin
@@ -401,8 +472,8 @@ module mar_ni_rob #(
   assign bank_write[1] = stage_go && (stage_pair_reg || stage_slot0[0]);
   assign bank_write_row0 = stage_slot0[0] ? stage_slot1[SLOT_W-1:1] : stage_slot0[SLOT_W-1:1];
   assign bank_write_row1 = stage_slot0[0] ? stage_slot0[SLOT_W-1:1] : stage_slot1[SLOT_W-1:1];
-  assign bank_wdata0 = (stage_pair_reg && !stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
-  assign bank_wdata1 = (stage_pair_reg && stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word_reg;
+  assign bank_wdata0 = (stage_pair_reg && !stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word;
+  assign bank_wdata1 = (stage_pair_reg && stage_slot0[0]) ? hold_word_reg[stage_lane_reg] : stage_word;
 
   // Land a head-only packet as it pops and any other once its tail is written
   assign land_pop = pop_valid && pop_head && pop_tail;
