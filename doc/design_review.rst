@@ -7,7 +7,9 @@ its severity, the fix now in the design or the reason for none, and the test
 or run that covers it. Rows DR-1 to DR-15 come from the review of the plan
 before any design work, and rows R2-1 onward from the reviews of later
 changes, numbered by review. Rows R7-1 and R10-1 were found by top-level
-tests. A test name refers to the top-level testbench unless the router,
+tests. Rows R12-1 to R12-5 come from the review of the change to the packet
+format, the VC depth and the remap table, and rows R13-1 to R13-7 from the
+review of the specification and definitions built for it. A test name refers to the top-level testbench unless the router,
 reorder buffer, request-side loopback or clock-crossing testbench is named.
 
 .. list-table::
@@ -642,10 +644,10 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        with IDs 1 to 4 from (0,0) to tile 7 get PKT_NUM 0 to 3 and PATH 0,
        0, 1, 0.
      - Medium
-     - The specification now states the rule the RTL keeps. The split
-       between the two paths is then less even when groups are admitted
-       faster than their packets issue. Listed as a known issue.
-     - Documentation
+     - A new group now takes PATH from a count of groups started toward its
+       destination in its direction, which advances at each group start,
+       so groups started back to back split whatever their packets do.
+     - Request-side loopback ``group_path_split``, top-level ``path_split``
    * - R9-5
      - The Path and lane section still said that LANE alternates between
        group starts, while the RTL takes the lane with the shorter queue and
@@ -708,3 +710,102 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        the write head per lane, and an exact PKT_NUM reference are listed as
        later work.
      - Review only
+   * - R12-1
+     - Read A (one data flit, with its head flit) and read B (two data flits,
+       no head flit) both reach the reorder buffer as a head and then a
+       tail on class 1. Nothing in the router fields says whether the first
+       flit's data field is a header or data, so B's data is read as a tag
+       and written into another transaction's slots.
+     - High
+     - The router fields carry a HEADER bit, set when the data field of the
+       flit holds a header.
+     - Reorder buffer testbench (``headless_back_to_back``, ``headless_gaps``, ``headless_packet_alternate``, ``split_last_first_headless``, ``headless_rate``), top-level ``mixed_read_sizes``
+   * - R12-2
+     - A response from (1,0) to (4,2) without a head flit carries no source.
+       Router (1,0) must give (2,0) the set {E}. A router that assumes
+       c.x = s.x gives {N, E}, and north at (2,0) is an east-to-north turn
+       in an even column. The route checker cannot recompute the set either.
+     - High
+     - The source column is a router field.
+     - Router testbench ``headless_source_column``, route checker on every hop (top-level ``headless_route_every_hop``)
+   * - R12-3
+     - Credit counters count to 8 while the interface keeps six-flit
+       ejection buffers. A 9-flit write packet ejects into a full write
+       store, and flits 6 and 7 reach a full buffer and are lost.
+     - High
+     - Every output's counters reset to the depth of the buffer behind it,
+       and the interface's ejection buffers take the router's depth from
+       one shared definition.
+     - Link and local-port credit checkers at depth 8, top-level ``target_store_full_ejection``
+   * - R12-4
+     - At depth 8 a link that is busy every cycle keeps 11 of its 16 class
+       credits free, so a threshold of 8 never flags it, fallback stops,
+       and the depth-8 build would be judged with selection switched off.
+     - High
+     - The depth-8 copy was measured over a THRESH sweep to 16, and the
+       reset THRESH is set for the depth built.
+     - ``make perf`` THRESH sweep at both depths (verification guide, section VC depth)
+   * - R12-5
+     - The budget gave the flit buffers as 34,560 flop bits, so depth 8
+       would cost about 30,000 cells per router.
+     - Low
+     - The buffers are 32-row register files with eight rows per VC, so
+       depth 8 adds no macro. The depth comparison reports cell counts.
+     - ``make synth`` router cells at both depths (verification guide, section VC depth)
+   * - R13-1
+     - A memory holds AWREADY low for 5,000 mesh cycles while another tile
+       streams writes to it. The 17th packet waits in the network for more
+       than 4,096 cycles, and its 12-bit age wraps, so it ranks below
+       packets injected after it.
+     - Medium
+     - The specification states that an age above 4,095 wraps, that the
+       arbitration order among such packets is free, and that the key rises
+       again, so no packet waits forever. The testbench fails any of its
+       tests in which a packet stays in the network 4,096 cycles or more,
+       and reports the longest time.
+     - Age check at every ejection in every top-level test, longest time reported by ``make perf``
+   * - R13-2
+     - The arbitration section still gave the largest age key as 31, for
+       ages up to 65,535.
+     - Low
+     - With 12-bit ages the largest age key is 23, and 25 with PRIO. The
+       section is corrected.
+     - Documentation
+   * - R13-3
+     - With 32 remap entries, 50 single-beat reads on 50 ARIDs with RREADY
+       held low inject 41 transactions, but the Limits table still gave 25
+       for one transaction per ID.
+     - Medium
+     - The table gives 41 for any number of IDs.
+     - Top-level ``requester_limits``
+   * - R13-4
+     - The packet counters counted "heads", and a read response of two or
+       more data flits has no head flit in the old sense, so a model could
+       count four 256-byte reads as no packets.
+     - Low
+     - A packet counter counts flits with ``flit_head`` set, one per packet.
+     - Top-level ``counters``
+   * - R13-5
+     - THRESH said that a write above 16 stores 16, but a write of 0x20
+       stores 0, because only bits 4:0 are compared.
+     - Low
+     - The register table states that bits 31:5 are ignored and that a
+       field value above 16 stores 16.
+     - Documentation
+   * - R13-6
+     - With one group count per destination shared by reads and writes, a
+       copy loop within tile 7 that starts a read group and then a write
+       group each time gives every read PATH 0 and every write PATH 1, so
+       its writes never split. An AR and an AW that start groups in one
+       cycle also need a rule for the order.
+     - Low
+     - One count per destination and direction, because a group never holds
+       both reads and writes.
+     - Request-side loopback ``group_path_split``, top-level ``path_split``
+   * - R13-7
+     - Testbench checks still took a new group's PATH as bit 0 of its
+       PKT_NUM and compared PKT_NUM modulo 256.
+     - Medium
+     - The checks follow the per-direction group count and compare PKT_NUM
+       modulo 64.
+     - Top-level ``group_flip``, ``group_flip_landing`` and ``path_split``, loopback ``group_path_split``
