@@ -231,6 +231,73 @@ few cycles early or late passed.
      - Fails at read step 18, on a burst accepted at the handshake
      - Fails at write step 10, 12 errors
 
+Another check of ``group_flip_landing``, that a new group does not keep the
+LANE of the group before it, was run against two faults in a copy of the
+request side of commit c3e5706. In each, the register that alternates the lane of
+new groups kept its value, for write groups or for read groups, so every new
+group of that direction opened on one lane. At the fixed seed and at seed
+offsets 1 and 2 the test failed at step -4 of the sweep concerned, with the
+same errors at every seed.
+
+============================  ==============  ============================  ============================
+Fault                         First error     New group kept the LANE of    Burst issued after the group
+                                              the group before              left not on the other LANE
+============================  ==============  ============================  ============================
+Write groups on one lane      Write step -4   15                            15
+Read groups on one lane       Read step -4    16                            14
+============================  ==============  ============================  ============================
+
+Reach checks
+------------
+
+The eleven directed tests listed in the Mesh testbench guide, section
+Tests, check that their case was reached. Each check was shown to fail
+against a deliberate test bug, applied to a plain copy of the testbench and
+never to the product, that moves the case away. Each bug was run alone at
+the test's fixed seed, and the copy with no bug passed. The first-cycle
+checks after a reset were run against a bug that offers the access late.
+
+=========================  ===================================  ==============================================
+Test                       Deliberate test bug                  Result
+=========================  ===================================  ==============================================
+stalled_write_responses    BREADY high in every cycle           Fails after three attempts, tile 0 never held
+                                                                a B with Bs of its ID waiting behind it
+mode_change_mid_burst      CTRL written after both bursts end   Fails after three attempts, no W burst part-way
+                                                                with the read in flight
+tile_reset_mid_write       Reset after both bursts end          Fails after three attempts, no W burst part-way
+mesh_reset_mid_burst       Reset after the write burst ends     Fails after three attempts, no W burst
+                                                                part-way on ``s_axi``
+target_mode_change         Mode changes after the mesh drains   Fails after three attempts, no group between
+                                                                two responses
+mesh_reset_alone           Reset after the mesh drains          Fails after three attempts, no transaction in
+                                                                flight
+tile_reset_alone           Reset after the mesh drains          Fails after three attempts, nothing in flight at
+                                                                tile 1
+tile_reset_reads           Reset after the mesh drains          Fails after three attempts, no read outstanding
+                                                                toward tile 4
+same_id_b_order            BREADY raised after 20 cycles        Fails in all six rounds, no B in the crossing
+                                                                and BVALID low
+same_id_read_at_rlast      Next AR 60 cycles later at every     Fails after three sweeps, no AR in the cycle of
+                           offset                               RLAST
+split_read_rready_low      RREADY raised after 20 cycles        Fails in all four rounds, no piece answered by
+                                                                the memory
+tile_reset_alone           AR and AW submitted 10 cycles after  Fails, neither offered in the first tile cycle
+                           the reset input is released          after the tile's reset
+tile_reset_alone           APB read one mesh cycle late         Fails, no setup phase in the first mesh cycle
+                                                                after the tile's reset
+mesh_reset_alone           AR submitted one mesh cycle late     Fails on all nine tiles
+mesh_reset_alone           APB read and write one mesh cycle    Fails on both tiles
+                           late
+=========================  ===================================  ==============================================
+
+With their earlier fixed delays, two of these tests did not reach their case
+at the fixed seed. ``mesh_reset_mid_burst`` reset the mesh 120 cycles after
+the write started, before the target's memory had taken a W beat of it, and
+``target_mode_change`` wrote both mode changes before tile 0 had received any
+response. Both now wait for their case, as the guide describes. Every one of
+the eleven passes with its check at the fixed seed and at seed offsets 1 and
+2 (``SEED_OFFSET=n bash dv/tb/run.sh name``).
+
 Performance
 ===========
 

@@ -253,6 +253,7 @@ class mar_axi_manager;
       if (presenting && vif.wvalid && vif.wready) begin
         presenting = 0;
         write_beats++;
+        current.w_beats_taken++;
         beat++;
         if (beat == current.beats()) current = null;
         vif.wvalid <= 1'b0;

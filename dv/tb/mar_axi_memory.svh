@@ -73,9 +73,15 @@ class mar_axi_memory;
   mar_mem_request_t monitor[bit [13:0]];
   int read_bursts = 0;
   int write_bursts = 0;
+
+  // Count Bs and last R beats taken by the target, per m_axi ID
+  int b_taken[bit [13:0]];
+  int rlast_taken[bit [13:0]];
+
   int aw_accepted = 0;
   int w_bursts_started = 0;
   bit w_in_burst = 0;
+  int w_burst_beats = 0;
   int presented_read = -1;
   int presented_b = 0;
   bit b_presenting = 0;
@@ -104,6 +110,7 @@ class mar_axi_memory;
     aw_accepted = 0;
     w_bursts_started = 0;
     w_in_burst = 0;
+    w_burst_beats = 0;
     b_release = 0;
     reads_at_memory = 0;
     writes_at_memory = 0;
@@ -394,6 +401,7 @@ class mar_axi_memory;
           mar_log::error($sformatf("tile %0d m_axi: W burst presented before its AW", tile));
       end
       if (vif.wvalid && vif.wready && vif.wlast) w_in_burst = 0;
+      if (vif.wvalid && vif.wready) w_burst_beats = vif.wlast ? 0 : w_burst_beats + 1;
       if (vif.wvalid && vif.wready) begin
         beat_data.data = vif.wdata;
         beat_data.strobe = vif.wstrb;
@@ -425,6 +433,7 @@ class mar_axi_memory;
 
       // Retire the responses taken on this edge
       if (b_presenting && vif.bvalid && vif.bready) begin
+        b_taken[b_queue[presented_b].id]++;
         b_queue.delete(presented_b);
         writes_at_memory--;
         b_presenting = 0;
@@ -434,6 +443,7 @@ class mar_axi_memory;
         reads[presented_read].beat++;
         if (reads[presented_read].beat == int'(reads[presented_read].len) + 1) begin
           if (reads[presented_read].mixed) mixed_read_pieces++;
+          rlast_taken[reads[presented_read].id]++;
           reads.delete(presented_read);
           reads_at_memory--;
         end

@@ -30,6 +30,7 @@ class mar_axi_txn;
   bit [127:0] rdata[$];
   bit [1:0] rresp[$];
   bit [1:0] bresp;
+  int w_beats_taken;
 
   // Record the model's view
   int dest = -1;

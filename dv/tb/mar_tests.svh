@@ -719,18 +719,253 @@ class mar_tests;
     if (at_source[0] + at_source[1] == 0) mar_log::error("no loose head took its fallback output at its source router");
   endtask
 
+  // Bound the attempts of a test whose case depends on the seed
+  int reach_attempts = 3;
+
+  // Count first-cycle checks on s_axi
+  int first_cycle_checked = 0;
+
+  task drain();
+    bit idle;
+    env.wait_idle(idle_limit, idle);
+  endtask
+
+  // Count transactions that a tile has accepted on s_axi and not yet answered
+  function int open_at(int tile);
+    mar_axi_manager manager = env.managers[tile];
+    int count = 0;
+    foreach (manager.reads_by_id[id]) count += manager.reads_by_id[id].size();
+    foreach (manager.writes_by_id[id]) count += manager.writes_by_id[id].size();
+    return count;
+  endfunction
+
+  // Count transactions that other tiles have accepted toward a tile and not yet answered
+  function int open_toward(int tile);
+    mar_axi_manager manager;
+    int count = 0;
+    for (int other = 0; other < nodes; other++) begin
+      if (other == tile) continue;
+      manager = env.managers[other];
+      foreach (manager.reads_by_id[id])
+        foreach (manager.reads_by_id[id][index]) if (manager.reads_by_id[id][index].dest == tile) count++;
+      foreach (manager.writes_by_id[id])
+        foreach (manager.writes_by_id[id][index]) if (manager.writes_by_id[id][index].dest == tile) count++;
+    end
+    return count;
+  endfunction
+
+  // Read memory model counts
+  function int memory_bs(int tile, bit [13:0] wide_id);
+    return env.memories[tile].b_taken.exists(wide_id) ? env.memories[tile].b_taken[wide_id] : 0;
+  endfunction
+
+  function int memory_rlasts(int tile, bit [13:0] wide_id);
+    return env.memories[tile].rlast_taken.exists(wide_id) ? env.memories[tile].rlast_taken[wide_id] : 0;
+  endfunction
+
+  function bit presented(virtual mar_axi_if #(.ID_W(8)) port, mar_axi_txn txn);
+    if (txn.write) return port.awvalid === 1'b1 && port.awid == txn.id && port.awaddr == txn.addr;
+    return port.arvalid === 1'b1 && port.arid == txn.id && port.araddr == txn.addr;
+  endfunction
+
+  // Check that each request is offered in the first tile cycle after the tile's own reset
+  task check_offer_after_tile_reset(int tile, mar_axi_txn txns[$]);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    int edges = 0;
+    bit offered_before = 0;
+
+    // Wait out the synchronized reset
+    do begin
+      @(posedge port.clk);
+      edges++;
+    end while (port.domain_rst_n !== 1'b0 && edges < 400);
+    do begin
+      offered_before = port.awvalid === 1'b1 || port.arvalid === 1'b1;
+      @(posedge port.clk);
+      edges++;
+    end while (port.domain_rst_n !== 1'b1 && edges < 800);
+    if (port.domain_rst_n !== 1'b1) begin
+      mar_log::error($sformatf("tile %0d: its synchronized reset never ended", tile));
+      return;
+    end
+
+    // This edge samples the first cycle out of reset
+    if (offered_before) mar_log::error($sformatf("tile %0d offered a request while in reset", tile));
+    foreach (txns[index]) begin
+      first_cycle_checked++;
+      if (!presented(port, txns[index]))
+        mar_log::error($sformatf("%s: not offered in the first tile cycle after the tile's reset", txns[index].describe()));
+    end
+  endtask
+
+  // Offer a request in the first tile cycle that begins after the mesh domain leaves reset, three mesh
+  // cycles after the input. Call it in the cycle of the input's release, as the check below.
+  task offer_after_mesh_reset(int tile, mar_axi_txn txn);
+    env.mesh_cycles(3);
+    env.managers[tile].submit(txn);
+  endtask
+
+  // Check from the cycle of the input's release that the request is presented in the first tile cycle
+  // that begins after the mesh domain leaves reset, and not in the cycle before
+  task check_offer_after_mesh_reset(int tile, mar_axi_txn txn);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    bit held;
+    bit offered_before;
+    env.mesh_cycles(3);
+
+    // A request held at the port from before the reset goes first
+    held = txn.write ? port.awvalid === 1'b1 : port.arvalid === 1'b1;
+    @(posedge port.clk);
+    offered_before = txn.write ? port.awvalid === 1'b1 : port.arvalid === 1'b1;
+    @(posedge port.clk);
+    if (held) return;
+    first_cycle_checked++;
+    if (offered_before || !presented(port, txn))
+      mar_log::error($sformatf("%s: not offered in the first tile cycle after the mesh reset", txn.describe()));
+  endtask
+
+  // Check that a request offered after a reset completed with OKAY. The model compares its data.
+  function void check_completed(mar_axi_txn txn, string what);
+    bit okay = txn.done && !txn.abandoned;
+    if (txn.write) okay &= txn.bresp == `MAR_RESP_OKAY;
+    else okay &= txn.rresp.size() == txn.beats();
+    foreach (txn.rresp[beat]) okay &= txn.rresp[beat] == `MAR_RESP_OKAY;
+    if (!okay)
+      mar_log::error($sformatf("%s offered in the first cycle after %s: done %0d abandoned %0d, not answered with OKAY",
+                               txn.describe(), what, txn.done, txn.abandoned));
+  endfunction
+
+  // Make an APB access, whose setup phase starts at the next mesh edge
+  task apb_access(int tile, bit write, bit [11:0] offset, bit [31:0] data, string what);
+    bit [31:0] read_data;
+    string access;
+    if (write) begin
+      env.write_register(tile, offset, data);
+      access = "write";
+    end else begin
+      env.read_register(tile, offset, read_data);
+      access = $sformatf("read returning 0x%08h", read_data);
+    end
+    env.progress($sformatf("tile %0d APB %s of 0x%03h after %s", tile, access, offset, what));
+  endtask
+
+  // Check that an APB setup phase is presented in the mesh cycle that this edge begins, and not before
+  task check_apb_setup(int tile, string what);
+    virtual mar_apb_if port = env.apbs[tile].vif;
+    bit select_before = port.psel === 1'b1;
+    @(posedge env.resets.mesh_clk);
+    if (select_before || port.psel !== 1'b1 || port.penable !== 1'b0)
+      mar_log::error($sformatf("tile %0d: no APB setup phase in the first mesh cycle after %s", tile, what));
+  endtask
+
+  // Wait for the tile edge at which the last synchronizer stage takes the release of the tile's reset
+  task wait_tile_release(int tile);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    int edges = 0;
+    do begin
+      @(posedge port.clk);
+      edges++;
+    end while (port.domain_rst_n !== 1'b0 && edges < 400);
+    do begin
+      @(posedge port.clk);
+      edges++;
+    end while (!(port.domain_rst_early_n === 1'b1 && port.domain_rst_n === 1'b0) && edges < 800);
+  endtask
+
+  // Read a register in the first mesh cycle that begins after the tile's synchronized reset ends
+  task apb_after_tile_reset(int tile, bit [11:0] offset);
+    fork
+      begin
+        wait_tile_release(tile);
+        apb_access(tile, 0, offset, 0, "the tile's reset");
+      end
+      begin
+        wait_tile_release(tile);
+        @(posedge env.resets.mesh_clk);
+        check_apb_setup(tile, "the tile's reset");
+      end
+    join
+  endtask
+
+  // Count the groups of a set with a response before a time and an older transaction still open at it
+  function int groups_straddling(mar_axi_txn txns[$], time moment);
+    int count = 0;
+    for (int direction = 0; direction < 2; direction++) begin
+      bit found = 0;
+      foreach (txns[earlier]) begin
+        if (int'(txns[earlier].write) != direction || !txns[earlier].done || txns[earlier].done_time > moment) continue;
+        foreach (txns[later])
+          if (int'(txns[later].write) == direction && txns[later].issued &&
+              txns[later].issue_time < txns[earlier].done_time && (!txns[later].done || txns[later].done_time > moment))
+            found = 1;
+      end
+      if (found) count++;
+    end
+    return count;
+  endfunction
+
+  // Watch a tile's B channel held low while Bs of one ID that the memory has answered wait behind it
+  task watch_held_b(int tile, int target, bit [7:0] id, mar_axi_txn writes[$], output int held_cycles,
+                    output int most_waiting);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    bit [13:0] wide_id = {6'(tile), id};
+    int start = memory_bs(target, wide_id);
+    int answered;
+    int waiting;
+    int cycles = 0;
+    bit open_left = 1;
+    bit oldest_found;
+    held_cycles = 0;
+    most_waiting = 0;
+    while (open_left && cycles < 200000) begin
+      @(posedge port.clk);
+      cycles++;
+      if (port.bvalid === 1'b1 && port.bready !== 1'b1 && port.bid == id) begin
+        // Count pieces answered or held
+        answered = 0;
+        oldest_found = 0;
+        foreach (writes[index]) begin
+          if (writes[index].done) answered += writes[index].packets();
+          else if (!oldest_found) begin
+            answered += writes[index].packets();
+            oldest_found = 1;
+          end
+        end
+        waiting = memory_bs(target, wide_id) - start - answered;
+        if (waiting > 0) held_cycles++;
+        if (waiting > most_waiting) most_waiting = waiting;
+      end
+      open_left = 0;
+      foreach (writes[index]) if (!writes[index].done && !writes[index].abandoned) open_left = 1;
+    end
+  endtask
+
   // Reset a tile that others are reading from
   task tile_reset_reads();
     int target = nodes / 2;
-    for (int tile = 0; tile < nodes; tile++) begin
-      if (tile == target) continue;
-      for (int index = 0; index < 12; index++)
-        env.managers[tile].submit(make(0, 8'(index % 3), mar_ref_model::tile_address(target, 40'(tile * 4096 + index * 256)), 15, 4));
+    int reading = 0;
+    for (int attempt = 1; attempt <= reach_attempts && reading == 0; attempt++) begin
+      for (int tile = 0; tile < nodes; tile++) begin
+        if (tile == target) continue;
+        for (int index = 0; index < 12; index++)
+          env.managers[tile].submit(make(0, 8'(index % 3), mar_ref_model::tile_address(target, 40'(tile * 4096 + index * 256)), 15, 4));
+      end
+      env.mesh_cycles(150);
+
+      // Reset only with reads of other tiles outstanding toward the target
+      reading = env.reads_toward(target);
+      if (reading == 0) begin
+        env.progress($sformatf("attempt %0d: no read outstanding toward tile %0d, draining to try again", attempt, target));
+        drain();
+        continue;
+      end
+      env.progress($sformatf("reset tile %0d with %0d reads of other tiles outstanding toward it", target, reading));
+      env.reset_tile(target, 40);
+      env.wait_isolation_end(target);
     end
-    env.mesh_cycles(150);
-    env.progress($sformatf("reset tile %0d", target));
-    env.reset_tile(target, 40);
-    env.wait_isolation_end(target);
+    if (reading == 0)
+      mar_log::error($sformatf("tile reset while others read from it not reached: no read outstanding toward tile %0d in %0d attempts",
+                               target, reach_attempts));
     env.progress("tile open again, reading once more");
     for (int tile = 0; tile < nodes; tile++)
       env.managers[tile].submit(make(0, 8'h1, mar_ref_model::tile_address(target, 40'h9000), 7, 4));
@@ -761,78 +996,176 @@ class mar_tests;
   // Stall the target's responses under same-ID writes
   task stalled_write_responses();
     int target = nodes - 1;
-    foreach (env.managers[tile]) env.managers[tile].bready_percent = 30;
-    for (int tile = 1; tile < nodes - 1; tile++)
-      for (int index = 0; index < 10; index++)
-        env.managers[tile].submit(make(0, 8'h2, mar_ref_model::tile_address(target, 40'(index * 256)), 15, 4));
-    for (int index = 0; index < 24; index++)
-      env.managers[0].submit(make(1, 8'h6, mar_ref_model::tile_address(target, 40'hA_0000 + 40'(index * 64)), 3 + index % 5, 4));
-    for (int index = 0; index < 24; index++)
-      env.managers[0].submit(make(0, 8'h6, mar_ref_model::tile_address(target, 40'hA_0000 + 40'(index * 64)), 3, 4));
+    mar_axi_txn writes[$];
+    mar_axi_txn txn;
+    int held_cycles = 0;
+    int most_waiting = 0;
+    for (int attempt = 1; attempt <= reach_attempts && held_cycles == 0; attempt++) begin
+      writes.delete();
+      foreach (env.managers[tile]) env.managers[tile].bready_percent = 30;
+      for (int tile = 1; tile < nodes - 1; tile++)
+        for (int index = 0; index < 10; index++)
+          env.managers[tile].submit(make(0, 8'h2, mar_ref_model::tile_address(target, 40'(index * 256)), 15, 4));
+      for (int index = 0; index < 24; index++) begin
+        txn = make(1, 8'h6, mar_ref_model::tile_address(target, 40'hA_0000 + 40'(index * 64)), 3 + index % 5, 4);
+        writes.push_back(txn);
+        env.managers[0].submit(txn);
+      end
+      for (int index = 0; index < 24; index++)
+        env.managers[0].submit(make(0, 8'h6, mar_ref_model::tile_address(target, 40'hA_0000 + 40'(index * 64)), 3, 4));
+
+      // Watch the held B channel
+      watch_held_b(0, target, 8'h6, writes, held_cycles, most_waiting);
+      env.progress($sformatf("attempt %0d: B held with Bs of ID 6 waiting behind it in %0d tile cycles, at most %0d waiting",
+                             attempt, held_cycles, most_waiting));
+      if (held_cycles == 0) drain();
+    end
+    if (held_cycles == 0)
+      mar_log::error($sformatf("stalled write responses not reached: tile 0 never held a B with Bs of its ID waiting behind it, in %0d attempts",
+                               reach_attempts));
   endtask
 
   // Write a mode and map change in mid burst
   task mode_change_mid_burst();
     int far = nodes - 1;
     mar_axi_txn txn;
+    mar_axi_txn write_txn;
     bit [31:0] data;
-    txn = make(0, 8'h1, mar_ref_model::tile_address(far, 40'hB_0000), 255, 4);
-    env.managers[0].submit(txn);
-    env.managers[0].submit(make(1, 8'h2, mar_ref_model::tile_address(far, 40'hB_1000), 255, 4));
-    env.mesh_cycles(60);
-    env.progress("write mode and tile base while the bursts run");
-    env.write_register(0, `MAR_REG_CTRL, 32'h31);
-    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h01);
-    env.read_register(0, `MAR_REG_CTRL, data);
-    env.wait_change_applied(0);
-    wait_done(txn);
-    env.progress("new map in force: the old apertures decode to DECERR, the new ones work");
-    transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'hB_0000), 3, 4));
-    transfer(0, make(1, 8'h1, 40'h01_0000_0000 | mar_ref_model::tile_address(far, 40'hB_2000), 3, 4));
-    transfer(0, make(0, 8'h1, 40'h01_0000_0000 | mar_ref_model::tile_address(far, 40'hB_2000), 3, 4));
-    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h0);
-    env.write_register(0, `MAR_REG_CTRL, 32'h32);
-    env.wait_change_applied(0);
+    bit reached = 0;
+    for (int attempt = 1; attempt <= reach_attempts && !reached; attempt++) begin
+      txn = make(0, 8'h1, mar_ref_model::tile_address(far, 40'hB_0000), 255, 4);
+      write_txn = make(1, 8'h2, mar_ref_model::tile_address(far, 40'hB_1000), 255, 4);
+      env.managers[0].submit(txn);
+      env.managers[0].submit(write_txn);
+      env.mesh_cycles(60);
+      env.progress("write mode and tile base while the bursts run");
+      env.write_register(0, `MAR_REG_CTRL, 32'h31);
+
+      // Check the bursts under way
+      reached = write_txn.issued && write_txn.w_beats_taken > 0 && write_txn.w_beats_taken < write_txn.beats() &&
+          txn.issued && !txn.done;
+      env.progress($sformatf("attempt %0d: CTRL written after %0d of %0d W beats, with %0d of %0d R beats returned",
+                             attempt, write_txn.w_beats_taken, write_txn.beats(), txn.rdata.size(), txn.beats()));
+      env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h01);
+      env.read_register(0, `MAR_REG_CTRL, data);
+      env.wait_change_applied(0);
+      wait_done(txn);
+      env.progress("new map in force: the old apertures decode to DECERR, the new ones work");
+      transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'hB_0000), 3, 4));
+      transfer(0, make(1, 8'h1, 40'h01_0000_0000 | mar_ref_model::tile_address(far, 40'hB_2000), 3, 4));
+      transfer(0, make(0, 8'h1, 40'h01_0000_0000 | mar_ref_model::tile_address(far, 40'hB_2000), 3, 4));
+      env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h0);
+      env.write_register(0, `MAR_REG_CTRL, 32'h32);
+      env.wait_change_applied(0);
+      if (!reached) drain();
+    end
+    if (!reached)
+      mar_log::error($sformatf("mode change in mid burst not reached: no W burst part-way with the read in flight when CTRL was written, in %0d attempts",
+                               reach_attempts));
   endtask
 
   // Reset the requester in mid write burst, then write at once
   task tile_reset_mid_write();
     int far = nodes - 1;
+    mar_axi_txn bursts[2];
+    mar_axi_txn open_burst;
     mar_axi_txn txn;
-    env.managers[0].valid_gap_percent = 60;
-    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_0000), 63, 4));
-    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_1000), 63, 4));
-    env.mesh_cycles(70);
-    env.progress("reset tile 0 in mid write burst");
-    env.reset_tile(0, 40);
-    env.managers[0].valid_gap_percent = 0;
-    txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_2000), 7, 4);
-    env.managers[0].submit(txn);
-    wait_done(txn);
-    env.wait_isolation_end(0);
-    transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'hC_2000), 7, 4));
+    mar_axi_txn first[$];
+    for (int attempt = 1; attempt <= reach_attempts && open_burst == null; attempt++) begin
+      env.managers[0].valid_gap_percent = 60;
+      bursts[0] = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_0000), 63, 4);
+      bursts[1] = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_1000), 63, 4);
+      env.managers[0].submit(bursts[0]);
+      env.managers[0].submit(bursts[1]);
+      env.mesh_cycles(70);
+
+      // Reset only while an accepted burst has taken some of its W beats and not all
+      foreach (bursts[index])
+        if (bursts[index].issued && bursts[index].w_beats_taken > 0 && bursts[index].w_beats_taken < bursts[index].beats())
+          open_burst = bursts[index];
+      if (open_burst == null) begin
+        env.progress($sformatf("attempt %0d: no W burst part-way (%0d and %0d of 64 beats taken), draining to try again",
+                               attempt, bursts[0].w_beats_taken, bursts[1].w_beats_taken));
+        env.managers[0].valid_gap_percent = 0;
+        drain();
+        continue;
+      end
+      env.progress($sformatf("reset tile 0 after %0d of the 64 W beats of its burst to 0x%010h", open_burst.w_beats_taken,
+                             open_burst.addr));
+      env.reset_tile(0, 40);
+      env.managers[0].valid_gap_percent = 0;
+      txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hC_2000), 7, 4);
+      env.managers[0].submit(txn);
+      first.push_back(txn);
+      check_offer_after_tile_reset(0, first);
+      wait_done(txn);
+      check_completed(txn, "the tile's reset");
+      env.wait_isolation_end(0);
+      transfer(0, make(0, 8'h1, mar_ref_model::tile_address(far, 40'hC_2000), 7, 4));
+    end
+    if (open_burst == null)
+      mar_log::error($sformatf("tile reset in mid write burst not reached: no W burst part-way at tile 0 in %0d attempts",
+                               reach_attempts));
   endtask
 
   // Reset the mesh in mid write bursts on both ports, then access at once
   task mesh_reset_mid_burst();
     int far = nodes - 1;
+    mar_axi_txn write_burst;
     mar_axi_txn txn;
-    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
-    env.memories[far].wready_percent = 20;
-    env.managers[0].valid_gap_percent = 50;
-    env.managers[0].submit(make(1, 8'h1, mar_ref_model::tile_address(far, 40'hD_0000), 255, 4));
-    env.managers[1].submit(make(0, 8'h1, mar_ref_model::tile_address(far, 40'hD_4000), 255, 4));
-    env.managers[1].submit(make(0, 8'h2, mar_ref_model::tile_address(0, 40'hD_4000), 255, 4));
-    env.mesh_cycles(120);
-    env.progress("mesh reset with bursts open on both ports");
-    env.reset_mesh(40);
-    env.memories[far].wready_percent = 100;
-    env.managers[0].valid_gap_percent = 0;
-    txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hD_8000), 3, 4);
-    env.managers[1].submit(txn);
-    env.managers[0].submit(make(0, 8'h1, mar_ref_model::tile_address(far, 40'hD_9000), 3, 4));
-    wait_done(txn);
-    transfer(1, make(0, 8'h3, mar_ref_model::tile_address(far, 40'hD_8000), 3, 4));
+    mar_axi_txn read_txn;
+    string missing = "not tried";
+    for (int attempt = 1; attempt <= reach_attempts && missing != ""; attempt++) begin
+      foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
+      env.memories[far].wready_percent = 20;
+      env.managers[0].valid_gap_percent = 50;
+      write_burst = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hD_0000), 255, 4);
+      env.managers[0].submit(write_burst);
+      env.managers[1].submit(make(0, 8'h1, mar_ref_model::tile_address(far, 40'hD_4000), 255, 4));
+      env.managers[1].submit(make(0, 8'h2, mar_ref_model::tile_address(0, 40'hD_4000), 255, 4));
+
+      // Wait for W part-way on both ports with reads pending. The first piece reaches m_axi after
+      // about 120 cycles and then takes a beat in five cycles on average.
+      for (int cycle = 0; cycle < 2000; cycle++) begin
+        missing = "";
+        if (!write_burst.issued || write_burst.w_beats_taken == 0 || write_burst.w_beats_taken >= write_burst.beats())
+          missing = "no W burst part-way on s_axi of tile 0";
+        else if (env.memories[far].w_burst_beats == 0)
+          missing = $sformatf("no W burst part-way on m_axi of tile %0d", far);
+        else if (open_at(1) == 0)
+          missing = "no read of tile 1 pending";
+        if (missing == "") break;
+        env.mesh_cycles(1);
+      end
+      if (missing != "") begin
+        env.progress($sformatf("attempt %0d: %s, draining to try again", attempt, missing));
+        env.memories[far].wready_percent = 100;
+        env.managers[0].valid_gap_percent = 0;
+        drain();
+        continue;
+      end
+      env.progress($sformatf("mesh reset after %0d of 256 W beats on s_axi, %0d beats into a W burst on m_axi of tile %0d, %0d reads of tile 1 pending",
+                             write_burst.w_beats_taken, env.memories[far].w_burst_beats, far, open_at(1)));
+      env.reset_mesh(40);
+      env.memories[far].wready_percent = 100;
+      env.managers[0].valid_gap_percent = 0;
+      txn = make(1, 8'h1, mar_ref_model::tile_address(far, 40'hD_8000), 3, 4);
+      read_txn = make(0, 8'h1, mar_ref_model::tile_address(far, 40'hD_9000), 3, 4);
+      fork
+        offer_after_mesh_reset(1, txn);
+        offer_after_mesh_reset(0, read_txn);
+        check_offer_after_mesh_reset(1, txn);
+        check_offer_after_mesh_reset(0, read_txn);
+      join
+      if (first_cycle_checked < 2) mar_log::error("an older request was still held at the port in the first cycle after the mesh reset");
+      wait_done(txn);
+      wait_done(read_txn);
+      check_completed(txn, "the mesh reset");
+      check_completed(read_txn, "the mesh reset");
+      transfer(1, make(0, 8'h3, mar_ref_model::tile_address(far, 40'hD_8000), 3, 4));
+    end
+    if (missing != "")
+      mar_log::error($sformatf("mesh reset in mid burst not reached in %0d attempts: %s", reach_attempts, missing));
   endtask
 
   // Write the own aperture, then an unmapped address, with one ID
@@ -854,40 +1187,147 @@ class mar_tests;
   // Change the target's mode between responses of one group
   task target_mode_change();
     int target = nodes - 1;
-    for (int index = 0; index < 16; index++)
-      env.managers[0].submit(make(index % 2, 8'h5, mar_ref_model::tile_address(target, 40'hF_0000 + 40'((index / 2) * 512)), 15, 4));
-    for (int tile = 1; tile < nodes - 1; tile++)
-      for (int index = 0; index < 4; index++)
-        env.managers[tile].submit(make(0, 8'h1, mar_ref_model::tile_address(target, 40'(index * 256)), 15, 4));
-    env.mesh_cycles(100);
-    env.progress("target switches to odd-even and back while responses flow");
-    env.set_mode(target, `MAR_MODE_OE);
-    env.mesh_cycles(50);
-    env.set_mode(target, `MAR_MODE_DP);
+    mar_axi_txn group[$];
+    mar_axi_txn txn;
+    bit [31:0] control;
+    int modes[2] = '{`MAR_MODE_OE, `MAR_MODE_DP};
+    int straddled[2] = '{0, 0};
+    for (int attempt = 1; attempt <= reach_attempts && (straddled[0] == 0 || straddled[1] == 0); attempt++) begin
+      group.delete();
+      for (int index = 0; index < 16; index++) begin
+        txn = make(index % 2, 8'h5, mar_ref_model::tile_address(target, 40'hF_0000 + 40'((index / 2) * 512)), 15, 4);
+        group.push_back(txn);
+        env.managers[0].submit(txn);
+      end
+      for (int tile = 1; tile < nodes - 1; tile++)
+        for (int index = 0; index < 4; index++)
+          env.managers[tile].submit(make(0, 8'h1, mar_ref_model::tile_address(target, 40'(index * 256)), 15, 4));
+      env.progress("target switches to odd-even and back while responses flow");
+
+      // Write each change once a group of tile 0 has had a response and still waits for an older transaction
+      foreach (modes[change]) begin
+        if (change > 0) env.mesh_cycles(50);
+        for (int cycle = 0; cycle < 5000 && groups_straddling(group, $time) == 0; cycle++) env.mesh_cycles(1);
+        control = env.model.pending[target][`MAR_REG_CTRL];
+        control[1:0] = modes[change][1:0];
+        env.write_register(target, `MAR_REG_CTRL, control);
+        straddled[change] = groups_straddling(group, $time);
+        env.wait_change_applied(target);
+      end
+      env.progress($sformatf("attempt %0d: groups of tile 0 between two responses at the mode writes: %0d and %0d",
+                             attempt, straddled[0], straddled[1]));
+      if (straddled[0] == 0 || straddled[1] == 0) drain();
+    end
+    if (straddled[0] == 0 || straddled[1] == 0)
+      mar_log::error($sformatf("target mode change between two responses of one group not reached in %0d attempts",
+                               reach_attempts));
   endtask
 
-  // Reset the mesh alone in mid traffic, then access at once
+  // Reset the mesh alone in mid traffic, then access s_axi and APB in the first cycle after
   task mesh_reset_alone();
+    int open = 0;
+    mar_axi_txn reads[];
     foreach (env.managers[tile]) env.managers[tile].early_w_percent = 0;
-    random_traffic(`MAR_MODE_DP, 10, 20);
-    env.mesh_cycles(300);
-    env.progress("mesh reset in mid traffic");
-    env.reset_mesh(40);
-    foreach (env.managers[tile]) env.managers[tile].cancel_unissued();
-    foreach (env.managers[tile])
-      env.managers[tile].submit(make(0, 8'h7, mar_ref_model::tile_address((tile + 1) % nodes, 40'h1_0000), 1, 4));
+    env.write_register(0, `MAR_REG_THRESH, 32'd9);
+    for (int attempt = 1; attempt <= reach_attempts && open == 0; attempt++) begin
+      random_traffic(`MAR_MODE_DP, 10, 20);
+      env.mesh_cycles(300);
+
+      // Reset only with transactions in flight
+      foreach (env.managers[tile]) open += open_at(tile);
+      if (open == 0) begin
+        env.progress($sformatf("attempt %0d: no transaction in flight, draining to try again", attempt));
+        drain();
+        continue;
+      end
+      env.progress($sformatf("mesh reset in mid traffic, with %0d transactions accepted and not answered", open));
+      env.reset_mesh(40);
+      foreach (env.managers[tile]) begin
+        env.managers[tile].cancel_unissued();
+        env.managers[tile].valid_gap_percent = 0;
+      end
+
+      // Access APB and s_axi in the first cycle
+      reads = new[nodes];
+      fork
+        begin
+          env.mesh_cycles(2);
+          apb_access(0, 0, `MAR_REG_THRESH, 0, "a mesh reset");
+        end
+        begin
+          env.mesh_cycles(2);
+          apb_access(1 % nodes, 1, `MAR_REG_THRESH, 32'd11, "a mesh reset");
+        end
+        begin
+          env.mesh_cycles(3);
+          fork
+            check_apb_setup(0, "a mesh reset");
+            check_apb_setup(1 % nodes, "a mesh reset");
+          join
+        end
+        begin
+          for (int tile = 0; tile < nodes; tile++) begin
+            automatic int index = tile;
+            reads[index] = make(0, 8'h7, mar_ref_model::tile_address((index + 1) % nodes, 40'h1_0000), 1, 4);
+            fork
+              offer_after_mesh_reset(index, reads[index]);
+              check_offer_after_mesh_reset(index, reads[index]);
+            join_none
+          end
+          wait fork;
+        end
+      join
+      env.progress($sformatf("%0d requests offered in the first cycle after the mesh reset", first_cycle_checked));
+      if (first_cycle_checked == 0) mar_log::error("no tile offered a request in the first cycle after the mesh reset");
+      foreach (reads[tile]) begin
+        wait_done(reads[tile]);
+        check_completed(reads[tile], "the mesh reset");
+      end
+      read_all_registers(1 % nodes);
+    end
+    if (open == 0)
+      mar_log::error($sformatf("mesh reset in mid traffic not reached: no transaction in flight in %0d attempts", reach_attempts));
   endtask
 
-  // Reset one tile alone in mid traffic, then access at once
+  // Reset one tile alone in mid traffic, then access s_axi and APB in the first cycle after
   task tile_reset_alone();
     int target = 1 % nodes;
-    random_traffic(`MAR_MODE_DP, 10, 20);
-    env.mesh_cycles(300);
-    env.progress($sformatf("tile %0d reset in mid traffic", target));
-    env.reset_tile(target, 40);
-    env.managers[target].submit(make(0, 8'h7, mar_ref_model::tile_address(0, 40'h1_0000), 1, 4));
-    env.managers[target].submit(make(1, 8'h7, mar_ref_model::tile_address(0, 40'h1_1000), 1, 4));
-    env.wait_isolation_end(target);
+    int own = 0;
+    int toward = 0;
+    mar_axi_txn first[$];
+    env.write_register(target, `MAR_REG_THRESH, 32'd9);
+    for (int attempt = 1; attempt <= reach_attempts && own + toward == 0; attempt++) begin
+      random_traffic(`MAR_MODE_DP, 10, 20);
+      env.mesh_cycles(300);
+
+      // Reset only with transactions in flight at the tile or toward it
+      own = open_at(target);
+      toward = open_toward(target);
+      if (own + toward == 0) begin
+        env.progress($sformatf("attempt %0d: nothing in flight at tile %0d, draining to try again", attempt, target));
+        drain();
+        continue;
+      end
+      env.progress($sformatf("tile %0d reset in mid traffic, with %0d of its own and %0d of other tiles' transactions toward it in flight",
+                             target, own, toward));
+      env.reset_tile(target, 40);
+      env.managers[target].valid_gap_percent = 0;
+      first.push_back(make(0, 8'h7, mar_ref_model::tile_address(0, 40'h1_0000), 1, 4));
+      first.push_back(make(1, 8'h7, mar_ref_model::tile_address(0, 40'h1_1000), 1, 4));
+      foreach (first[index]) env.managers[target].submit(first[index]);
+      fork
+        check_offer_after_tile_reset(target, first);
+        apb_after_tile_reset(target, `MAR_REG_THRESH);
+      join
+      env.wait_isolation_end(target);
+      foreach (first[index]) begin
+        wait_done(first[index]);
+        check_completed(first[index], "the tile's reset");
+      end
+    end
+    if (own + toward == 0)
+      mar_log::error($sformatf("tile reset in mid traffic not reached: nothing in flight at tile %0d in %0d attempts", target,
+                               reach_attempts));
   endtask
 
   // Hold the mesh reset 1,000 cycles while the tiles run
@@ -1655,23 +2095,33 @@ class mar_tests;
   // Hold BREADY low until two same-ID Bs have landed, then take them in AW order
   task same_id_b_order();
     int target = nodes - 1;
+    bit [16:0] group = {1'b1, 8'd0, 8'h1};
     mar_axi_txn first;
     mar_axi_txn second;
     mar_range_t range;
     range.lowest = mar_ref_model::tile_address(target, 40'h3_0000);
     range.highest = range.lowest + 40'hFF;
     env.model.error_ranges[target].push_back(range);
+    mar_probe::group_events_on = 1;
     for (int round = 0; round < 6; round++) begin
       env.managers[0].bready_percent = 0;
+      mar_probe::crossing_entries[group].delete();
       first = make(1, 8'h1, round % 2 ? range.lowest : mar_ref_model::tile_address(target, 40'h3_1000), 0, 4);
       second = make(1, 8'h1, mar_ref_model::tile_address(target, 40'h3_1000), 0, 4);
       env.managers[0].submit(first);
       env.managers[0].submit(second);
       env.mesh_cycles(400);
+
+      // Check both Bs landed
+      if (mar_probe::crossing_entries[group].size() != 2 || env.managers[0].vif.bvalid !== 1'b1 ||
+          env.managers[0].vif.bid != 8'h1)
+        mar_log::error($sformatf("same-ID Bs landed before BREADY not reached in round %0d: %0d of 2 Bs in the crossing, BVALID %0d",
+                                 round, mar_probe::crossing_entries[group].size(), env.managers[0].vif.bvalid));
       env.managers[0].bready_percent = 100;
       wait_done(second);
       transfer(0, make(0, 8'h2, mar_ref_model::tile_address(target, 40'h3_1000), 0, 4));
     end
+    mar_probe::group_events_on = 0;
   endtask
 
   // Issue a same-ID read around the cycle the previous RLAST is taken, over a range of offsets
@@ -1681,38 +2131,70 @@ class mar_tests;
     mar_axi_txn first;
     mar_axi_txn second;
     mar_axi_txn third;
-    for (int offset = 0; offset < 30; offset++) begin
-      env.managers[0].rready_percent = 0;
-      first = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_2000 + 40'(offset * 64)), 3, 4);
-      env.managers[0].submit(first);
-      env.mesh_cycles(300);
-      env.managers[0].rready_percent = 100;
-      env.mesh_cycles(offset / 3);
-      second = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_3000 + 40'(offset * 64)), 3, 4);
-      third = make(0, 8'h2, mar_ref_model::tile_address(other, 40'h3_4000 + 40'(offset * 64)), 3, 4);
-      env.managers[0].submit(second);
-      env.managers[0].submit(third);
-      wait_done(second);
-      wait_done(third);
+    longint gap;
+    int same_cycle = 0;
+    int cycle_before;
+    int cycle_after;
+    for (int sweep = 1; sweep <= reach_attempts && same_cycle == 0; sweep++) begin
+      cycle_before = 0;
+      cycle_after = 0;
+      for (int offset = 0; offset < 30; offset++) begin
+        env.managers[0].rready_percent = 0;
+        first = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_2000 + 40'(offset * 64)), 3, 4);
+        env.managers[0].submit(first);
+        env.mesh_cycles(300);
+        env.managers[0].rready_percent = 100;
+        env.mesh_cycles(offset / 3);
+        second = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_3000 + 40'(offset * 64)), 3, 4);
+        third = make(0, 8'h2, mar_ref_model::tile_address(other, 40'h3_4000 + 40'(offset * 64)), 3, 4);
+        env.managers[0].submit(second);
+        env.managers[0].submit(third);
+        wait_done(second);
+        wait_done(third);
+
+        // Count AR handshakes near RLAST
+        gap = second.issue_tile_cycle - first.done_tile_cycle;
+        if (gap == 0) same_cycle++;
+        if (gap == -1) cycle_before++;
+        if (gap == 1) cycle_after++;
+      end
+      env.progress($sformatf("sweep %0d: next AR of ID 1 taken in the cycle of the RLAST %0d times, one cycle before %0d, one after %0d",
+                             sweep, same_cycle, cycle_before, cycle_after));
     end
+    if (same_cycle == 0)
+      mar_log::error($sformatf("same-ID AR in the cycle of RLAST not reached in %0d sweeps", reach_attempts));
   endtask
 
   // Land both packets of a 512-byte read before RREADY, then read the same ID elsewhere
   task split_read_rready_low();
     int target = nodes - 1;
     int other = 1;
+    bit [13:0] wide_id = {6'd0, 8'h1};
     mar_axi_txn first;
     mar_axi_txn second;
+    int answered;
     for (int round = 0; round < 4; round++) begin
       env.managers[0].rready_percent = 0;
       first = make(0, 8'h1, mar_ref_model::tile_address(target, 40'h3_5000 + 40'(round * 1024)), 31, 4);
+      answered = memory_rlasts(target, wide_id);
       env.managers[0].submit(first);
       env.mesh_cycles(400);
+
+      // Check both pieces sent
+      answered = memory_rlasts(target, wide_id) - answered;
+      if (answered != first.packets() || env.managers[0].vif.rvalid !== 1'b1 || env.managers[0].vif.rid != 8'h1 ||
+          env.managers[0].vif.rready !== 1'b0)
+        mar_log::error($sformatf("split read landed under RREADY low not reached in round %0d: %0d of %0d packets answered by the memory, RVALID %0d RREADY %0d",
+                                 round, answered, first.packets(), env.managers[0].vif.rvalid,
+                                 env.managers[0].vif.rready));
       env.managers[0].rready_percent = 100;
       second = make(0, 8'h1, mar_ref_model::tile_address(other, 40'h3_6000 + 40'(round * 1024)), 7, 4);
       env.managers[0].submit(second);
       wait_done(first);
       wait_done(second);
+      if (!second.issued || second.issue_time >= first.done_time)
+        mar_log::error($sformatf("round %0d: the read of ID 1 to tile %0d was not accepted before the split read's RLAST",
+                                 round, other));
     end
   endtask
 

@@ -111,7 +111,6 @@ Every unit is laid out alone by `make pnr PNR_UNITS=<unit>`, to every net routed
 | The layout of `mar_ni_req` is not finished | Its second layout reached +148 ps after clock tree synthesis and +75 ps after global routing with no overflow, but its detailed routing needs about 20 GB for about 100 minutes and was stopped before it ended (implementation guide, section Layout runs). |
 | A new group's PATH can repeat the previous group's | PATH is taken from the destination's packet count when a group is admitted, so groups admitted before the previous packet issues share a PATH (design review R9-4). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles. A loose head, or one that older packets keep outranking, has no proved bound (Formal proofs, section Wait bounds). |
-| Some directed tests do not check that their case was reached | Eleven directed tests, among them those that cover design review rows DR-4, DR-10, DR-11, DR-12 and DR-15, rely on their timing alone (Mesh testbench, section Tests). |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but the write head's record and the spare slot's enables still follow it (design review R11-2). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
