@@ -132,6 +132,47 @@ runs from random state at eight seeds and one power-on from X in Icarus.
 They apply backpressure on every output, one- and two-cycle resets and
 sweeps of the reset window.
 
+Read responses without a head flit
+----------------------------------
+
+The route checker, the link checker, the cover monitor and the probes read
+the router fields in the strobe field of every head flit, and take the
+reorder fields of a read response without a head flit from its second flit
+(see the Mesh testbench guide, section Routes and links). Each packet is
+timed from its head on the injection link to its tail on the ejection link,
+and a test fails when one spends 4,096 cycles or more in the network.
+
+On commit 2d89947, where the four unit branches were first merged, the 3x3
+set (``JOBS=2 bash dv/tb/run.sh quick``, 73 tests) passed. The table gives
+what the new tests saw.
+
+=============================  ================================================
+Test                           Result
+=============================  ================================================
+mixed_read_sizes               Every shape on both response VCs. The second flit
+                               of a headless packet followed its first in the
+                               next cycle 33 times and after a gap 25 times
+headless_route_every_hop       225 router hops of headless heads judged, as
+                               predicted
+split_last_first               13 headless last packets landed first
+reset_headless_half_ejected    Each reset met a half-ejected packet at its first
+                               attempt
+target_store_full_ejection     16 write packets held, 9 request flits ejected
+                               while they were
+remap_full_table               The 33rd ID and the second request of ID 0
+                               injected 6 to 12 cycles after the first landing
+path_split                     22 of 22 groups took the other PATH from the
+                               group of their direction before them
+zero_load_latency_3x3          3h + 4 cycles for 0 to 4 hops
+=============================  ================================================
+
+The longest time in the network was 3,971 cycles, in
+``tile_reset_lengths_slow``, where requests wait at a target while its tile is
+isolated. That is close to the 4,096 at which the age wraps. The 6x6
+measurements of this format (``make perf`` and the 6x6 targets, the
+``THRESH`` sweep from 0 to 16, uniform writes over 32 and over 16 IDs) have
+not been run.
+
 Coverage
 --------
 
@@ -353,6 +394,9 @@ No threshold reaches the target. Without fallback (0) the mean is highest and
 the lowest tile is lowest. From 4 to 12 the lowest tile stays within 0.008,
 near the 0.005 by which the 5,000- and 12,000-cycle windows differ at the
 reset value, so the sweep gives no reason to change the reset value of 6.
+With eight-flit buffers a class holds 16 credits, and the sweep now runs at
+0, 4, 8, 10, 12 (the new reset value), 14 and 16. Those points have not been
+run.
 
 Uniform random writes
 ---------------------
