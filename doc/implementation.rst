@@ -149,6 +149,24 @@ with the square of the slot count. Verilator lint (``-Wall``) and slang pass
 at 2, 4, 8 and 16 slots. The specification's limits give 4 packets, so you
 must change them with the default.
 
+The target synthesized alone with the command under `Synthesis`_ (commit
+6a4e33b, slow corner, before placement) gives these results. The eight-slot
+run took a copy of ``mar_ni_tgt.v`` with the default changed. Both have one
+macro fewer than in `Cells per unit`_, because the read head file now keeps
+76 bits per row instead of 113.
+
+================  ======  =========  ======  ===========  ============
+``READ_PACKETS``  Cells   Flop bits  Macros  Worst slack  Read table
+================  ======  =========  ======  ===========  ============
+4                 42,932  7,471      17      +560 ps      17,862 cells
+8                 49,645  8,721      17      +419 ps      24,569 cells
+================  ======  =========  ======  ===========  ============
+
+At 8 slots the worst path is inside the read table, flop to flop. The
+layout of the four-slot target already peaked at 23.2 GB (see `Layout
+runs`_), so an eight-slot target may need more memory than a 24 GB machine
+has.
+
 A response of two or more data flits leaves without a head flit. Its head
 record is read from the head file when its slot is released, and the
 router fields and the reorder fields are kept in flops per lane until the
