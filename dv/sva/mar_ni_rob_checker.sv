@@ -32,7 +32,12 @@ module mar_ni_rob_checker (
     input logic pop_head,
     input logic pop_awaits_second,
     input logic stage_go,
-    input logic stage_two,
+    input logic stage_pair,
+    input logic stage_ready,
+    input logic stage_lane,
+    input logic pop_lane,
+    input logic land_pop,
+    input logic land_stage,
     input logic [`MAR_ROB_SLOT_W-1:0] stage_slot0,
     input logic [`MAR_ROB_SLOT_W-1:0] stage_slot1,
     input logic [1:0] bank_write,
@@ -161,8 +166,16 @@ module mar_ni_rob_checker (
   else $error("head flit on a lane that waits for a second flit");
 
   a_pair_banks :
-  assert property (stage_go && stage_two |-> stage_slot0[0] != stage_slot1[0])
+  assert property (stage_go && stage_pair |-> stage_slot0[0] != stage_slot1[0])
   else $error("first two words of a packet placed in one bank");
+
+  a_hold_kept :
+  assert property (pop_valid && pop_first && stage_pair && !stage_ready |-> pop_lane != stage_lane)
+  else $error("first flit held over the word a waiting pair still needs");
+
+  a_one_landing :
+  assert property (!(land_pop && land_stage))
+  else $error("two packets landed in one cycle");
 
   // One access per bank per cycle
   a_bank_conflict :
@@ -201,7 +214,12 @@ bind mar_ni_rob mar_ni_rob_checker u_rob_checker (
     .pop_head(pop_head),
     .pop_awaits_second(lane_second_reg[pop_lane]),
     .stage_go(stage_go),
-    .stage_two(stage_pair_reg),
+    .stage_pair(stage_pair_reg),
+    .stage_ready(stage_ready),
+    .stage_lane(stage_lane_reg),
+    .pop_lane(pop_lane),
+    .land_pop(land_pop),
+    .land_stage(land_stage),
     .stage_slot0(stage_slot0),
     .stage_slot1(stage_slot1),
     .bank_write(bank_write),

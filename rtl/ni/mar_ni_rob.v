@@ -96,7 +96,6 @@ module mar_ni_rob #(
   reg stage_valid_reg;
   reg stage_lane_reg;
   reg stage_pair_reg;
-  reg stage_fresh_reg;
   reg stage_new_reg;
   reg stage_tail_reg;
   reg [`MAR_ROB_SLOT_W-1:0] stage_slot0_reg;
@@ -137,6 +136,7 @@ module mar_ni_rob #(
   wire [`MAR_ROB_SLOT_W-1:0] pop_handle;
   wire [LIST_W-1:0] pop_list;
   wire [LIST_W-1:0] list_pair_rest;
+  wire stage_fresh;
   wire stage_stall;
   wire stage_ready;
   wire stage_go;
@@ -425,13 +425,13 @@ module mar_ni_rob #(
       stage_handle_reg <= pop_second ? pop_handle : lane_handle_reg[pop_lane];
       stage_entry_reg  <= pop_second ? pop_tag[`MAR_OST_W-1:0] : lane_entry_reg[pop_lane];
       stage_resp_reg   <= pop_second ? pop_resp : lane_resp_reg[pop_lane];
-    end else if (stage_fresh_reg) begin
+    end else if (stage_fresh) begin
       stage_slot0_reg <= list_read[SLOT_W-1:0];
       stage_slot1_reg <= list_read[2*SLOT_W-1:SLOT_W];
     end
   end
 
-  // The word is on the register file's port in the first cycle in the stage only
+  // The word is on the data read port in the first cycle in the stage only
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_new_reg <= 1'b0;
@@ -448,16 +448,8 @@ module mar_ni_rob #(
 
   assign stage_word = stage_new_reg ? eject_word : stage_word_reg;
 
-  // A pair's slots are on the read port only in its first cycle in the stage
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_fresh_reg <= 1'b0;
-    end else if (stage_ready) begin
-      stage_fresh_reg <= pop_valid && pop_second;
-    end else begin
-      stage_fresh_reg <= 1'b0;
-    end
-  end
+  // A pair's slots are on the list's read port only in its first cycle in the stage
+  assign stage_fresh = stage_new_reg && stage_pair_reg;
 
   // Wait while the read-out uses a bank the stage must write
   assign stage_stall = stage_valid_reg && ram_read_valid &&
@@ -466,8 +458,8 @@ module mar_ni_rob #(
   assign stage_go = stage_valid_reg && !stage_stall;
 
   // Write the word, or the held first word and the second word, which lie in opposite banks
-  assign stage_slot0 = stage_fresh_reg ? list_read[SLOT_W-1:0] : stage_slot0_reg;
-  assign stage_slot1 = stage_fresh_reg ? list_read[2*SLOT_W-1:SLOT_W] : stage_slot1_reg;
+  assign stage_slot0 = stage_fresh ? list_read[SLOT_W-1:0] : stage_slot0_reg;
+  assign stage_slot1 = stage_fresh ? list_read[2*SLOT_W-1:SLOT_W] : stage_slot1_reg;
   assign bank_write[0] = stage_go && (stage_pair_reg || !stage_slot0[0]);
   assign bank_write[1] = stage_go && (stage_pair_reg || stage_slot0[0]);
   assign bank_write_row0 = stage_slot0[0] ? stage_slot1[SLOT_W-1:1] : stage_slot0[SLOT_W-1:1];
