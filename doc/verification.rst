@@ -462,8 +462,53 @@ the lowest tile is lowest. From 4 to 12 the lowest tile stays within 0.008,
 near the 0.005 by which the 5,000- and 12,000-cycle windows differ at the
 reset value, so the sweep gives no reason to change the reset value of 6.
 With eight-flit buffers a class holds 16 credits, and the sweep now runs at
-0, 4, 8, 10, 12 (the new reset value), 14 and 16. Those points have not been
-run.
+0, 4, 8, 10, 12 (the new reset value), 14 and 16 (section VC depth).
+
+VC depth
+--------
+
+The VC buffers were first deepened from six to eight flits alone, on a
+measurement copy of commit c3e5706 that kept the old packet format, and
+measured with the same seeds and windows as ``make perf``. The copy
+reproduced the depth-6 figures of ``perf_transpose``, ``perf_uniform`` and
+``perf_thresh_6`` exactly when built at depth 6, so the differences below
+come from the depth alone. Depth 8 raised the uniform mean and, by a little,
+the lowest transpose tile, so it was adopted.
+
+======================  ============================  ============================
+Run (``make perf``)     Depth 6                       Depth 8
+======================  ============================  ============================
+``perf_transpose``      0.125 lowest (14), 0.202      0.127 lowest (14), 0.210
+``perf_transpose_xy``   0.155 lowest, 0.224           0.152 lowest (14), 0.237
+``perf_uniform``        0.319 mean, 0.222 lowest      0.343 mean, 0.249 lowest
+``perf_uniform_xy``     0.390 mean                    0.399 mean, 0.371 lowest
+THRESH 0                0.117 (13), 0.212             0.125 (15), 0.218
+THRESH 4                0.123 (20), 0.199             0.119 (14), 0.206
+THRESH 6                0.130 (14), 0.207             0.123 (20), 0.206
+THRESH 8                0.129 (20), 0.205             0.123 (20), 0.208
+THRESH 10                                             0.124 (14), 0.211
+THRESH 12               0.122 (20), 0.201             0.128 (14), 0.216
+THRESH 14                                             0.128 (14), 0.215
+THRESH 16                                             0.133 (20), 0.216
+======================  ============================  ============================
+
+The sweep rows give the lowest tile (with its index) and the mean over
+5,000 cycles after 2,000 of warm-up. At depth 8 a busy link keeps about 11
+of its 16 class credits free, so thresholds of 8 and below rarely trigger,
+and 12 to 16 give the best lowest tile. The differences among 12, 14 and 16
+are within the 0.005 to 0.008 by which the measurement windows differ, so
+the reset value was set to 12, the lowest threshold that catches a busy
+link.
+
+The router step of ``make synth`` gave 45,718 cells at depth 6 and 50,133
+at depth 8 (7,663 flop bits against 6,459), with the same 35 register-file
+macros and the same worst slack of +147 ps (+219 ps flop to flop against
++174 ps). The input buffer keeps eight rows per VC of its 32-row register
+file at both depths, so depth 8 adds no macro.
+
+At depth 8 the round trip of tile 14 moved its wait from release ordering
+(155 to 67 cycles) to entering the router (9 to 109 cycles), while the wait
+for a target read slot fell only from 472 to 438 cycles.
 
 Uniform random writes
 ---------------------
