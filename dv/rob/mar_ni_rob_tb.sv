@@ -419,7 +419,8 @@ module mar_ni_rob_tb;
       for (int l = 0; l < (one_lane ? 1 : 2); l++) begin
         int unparked[$];
         unparked.delete();
-        foreach (pool[i]) if (!pool[i].parked && (pool[i].lane < 0 || pool[i].lane == l)) unparked.push_back(i);
+        foreach (pool[i])
+        if (!pool[i].parked && (pool[i].lane < 0 || pool[i].lane == l)) unparked.push_back(i);
         if (lane_packet[l] == null && unparked.size() > 0) begin
           int pick;
           pick = in_order_delivery ? unparked[0] : unparked[$urandom%unparked.size()];
@@ -441,14 +442,15 @@ module mar_ni_rob_tb;
       if (candidates.size() > 0) begin
         if (candidates.size() == 1) lane = candidates[0];
         else if (lane_mode == 1) lane = 1 - last_lane;
-        else if (lane_mode == 2) lane = (lane_packet[last_lane].sent > 0) ? last_lane : 1 - last_lane;
+        else if (lane_mode == 2)
+          lane = (lane_packet[last_lane].sent > 0) ? last_lane : 1 - last_lane;
         else lane = candidates[$urandom%candidates.size()];
         packet = lane_packet[lane];
         s_flit_valid = 1'b1;
-        s_flit_lane  = lane[0];
-        s_flit_head  = packet.head_bit[packet.sent];
-        s_flit_tail  = packet.tail_bit[packet.sent];
-        s_flit_data  = packet.flit[packet.sent];
+        s_flit_lane = lane[0];
+        s_flit_head = packet.head_bit[packet.sent];
+        s_flit_tail = packet.tail_bit[packet.sent];
+        s_flit_data = packet.flit[packet.sent];
         credits[lane]--;
         packet.sent++;
         last_lane = lane;
@@ -712,7 +714,8 @@ module mar_ni_rob_tb;
       3: issue_read(id, base + 64 * ($urandom % 4), 3, 7, 1, -1);
       default: issue_read(id, base + 32 * ($urandom % 4), 4, 1 + 2 * ($urandom % 3), 1, 0);
     endcase
-    if ($urandom % 6 == 0) issue_write_response(int'($urandom % 32), ($urandom % 4 == 0) ? 2'b10 : 2'b00);
+    if ($urandom % 6 == 0)
+      issue_write_response(int'($urandom % 32), ($urandom % 4 == 0) ? 2'b10 : 2'b00);
   endtask
 
   // Deliver a stream of headless reads on alternating lanes and check one pop per cycle
@@ -1023,11 +1026,11 @@ module mar_ni_rob_tb;
 
     // The same with the second flit of a packet held back, lanes picked at random
     start_test("headless_gaps");
-    gap_max = 8;
+    gap_max  = 8;
     hold_max = 10;
     for (int t = 0; t < 200; t++) mixed_read(8);
     drain(40000);
-    gap_max = 0;
+    gap_max  = 0;
     hold_max = 0;
     end_test("headless_gaps");
 
@@ -1069,11 +1072,11 @@ module mar_ni_rob_tb;
     lane_mode = 1;
     gap_max = 3;
     for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
-      issue_read(id, 64'hD0_0000_0000 + 256 * id, 4, 3, 1, -1);
+    issue_read(id, 64'hD0_0000_0000 + 256 * id, 4, 3, 1, -1);
     for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
-      issue_read(id, 64'hD0_0000_0040 + 256 * id, 4, 1, 1, 0);
+    issue_read(id, 64'hD0_0000_0040 + 256 * id, 4, 1, 1, 0);
     for (int id = 0; id < `MAR_REMAP_ENTRIES; id++)
-      issue_read(id, 64'hD0_0000_0080 + 256 * id, 4, 1, 1, -1);
+    issue_read(id, 64'hD0_0000_0080 + 256 * id, 4, 1, 1, -1);
     begin
       int open_groups = 0;
       for (int g = 0; g < `MAR_REMAP_ENTRIES; g++) if (dut.u_order.count_reg[g] == 3) open_groups++;
