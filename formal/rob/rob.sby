@@ -15,7 +15,7 @@ bound: mode cover
 bound: depth 11
 
 [engines]
-order: smtbmc boolector
+order: smtbmc bitwuzla
 progress: smtbmc boolector
 cover: smtbmc yices
 bound: smtbmc yices
