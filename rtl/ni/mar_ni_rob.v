@@ -190,14 +190,6 @@ module mar_ni_rob #(
   wire unpack_done_valid;
   wire [`MAR_ROB_SLOT_W-1:0] unpack_done_handle;
 
-  // Step a buffer slot, wrapping at the depth
-  function [`MAR_SLOT_W-1:0] next_slot;
-    input [`MAR_SLOT_W-1:0] slot;
-    begin
-      next_slot = (slot == DEPTH[`MAR_SLOT_W-1:0] - 1'b1) ? {`MAR_SLOT_W{1'b0}} : slot + 1'b1;
-    end
-  endfunction
-
   // Name the register file row of a lane's slot
   function [ROW_W-1:0] eject_row;
     input row_lane;
@@ -224,7 +216,16 @@ module mar_ni_rob #(
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_eject
-      assign eject_push[lane]  = s_flit_valid && (s_flit_lane == lane) && eject_ready[lane];
+      wire [`MAR_SLOT_W-1:0] write_next;
+      wire [`MAR_SLOT_W-1:0] read_next;
+
+      // Step the pointers, wrapping at the depth
+      assign write_next = (write_ptr_reg[lane] == DEPTH[`MAR_SLOT_W-1:0] - 1'b1) ?
+          {`MAR_SLOT_W{1'b0}} : write_ptr_reg[lane] + 1'b1;
+      assign read_next = (read_ptr_reg[lane] == DEPTH[`MAR_SLOT_W-1:0] - 1'b1) ?
+          {`MAR_SLOT_W{1'b0}} : read_ptr_reg[lane] + 1'b1;
+
+      assign eject_push[lane] = s_flit_valid && (s_flit_lane == lane) && eject_ready[lane];
       assign eject_valid[lane] = level_reg[lane] != {`MAR_CREDIT_W{1'b0}};
       assign eject_ready[lane] = level_reg[lane] != DEPTH[`MAR_CREDIT_W-1:0];
 
@@ -235,10 +236,10 @@ module mar_ni_rob #(
           level_reg[lane]     <= {`MAR_CREDIT_W{1'b0}};
         end else begin
           if (eject_push[lane]) begin
-            write_ptr_reg[lane] <= next_slot(write_ptr_reg[lane]);
+            write_ptr_reg[lane] <= write_next;
           end
           if (eject_pop[lane]) begin
-            read_ptr_reg[lane] <= next_slot(read_ptr_reg[lane]);
+            read_ptr_reg[lane] <= read_next;
           end
           if (eject_push[lane] && !eject_pop[lane]) begin
             level_reg[lane] <= level_reg[lane] + 1'b1;
