@@ -96,11 +96,11 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 
 The reorder buffer has since changed for read responses without a head flit,
 ejection buffers of eight flits and 32 release groups. Synthesized alone with
-the command above (commit ec523a1), it has 36,925 cells, 5,481 flop bits and
+the command above (commit 6a817e9), it has 36,693 cells, 5,480 flop bits and
 11 macros, against 42,014 cells before the change. The data words of its
 ejection buffers moved into six 32x46 register files. The release order unit
-grew from 9,549 to 14,919 cells with the groups and holds the worst path, at
-+193 ps.
+grew from 9,549 to 14,719 cells with the groups and holds the worst path, at
++247 ps.
 
 The interface is about 1.8 times its planned cell count (173,940 cells with
 ``make synth`` on commit 48e3ffa, against 185,089 on commit b932389 and 254,215
