@@ -115,7 +115,7 @@ class mar_perf;
   static mar_trip read_by_tag[bit [31:0]];
   static mar_trip memory_order[64][bit [13:0]][$];
   static mar_trip memory_return[64][bit [13:0]][$];
-  static mar_trip target_slot[64][4];
+  static mar_trip target_slot[64][16];
   static mar_trip finished[64][$];
   static longint trips_unmatched = 0;
   static longint trips_split = 0;

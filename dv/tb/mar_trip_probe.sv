@@ -2,20 +2,23 @@
 
 `include "mar_defs.vh"
 
-module mar_trip_probe (
+module mar_trip_probe #(
+    parameter SLOTS = 4,
+    parameter SLOT_W = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic [`MAR_COORD_W-1:0] node_x,
     input logic [`MAR_COORD_W-1:0] node_y,
     input logic alloc_valid,
-    input logic [1:0] alloc_slot,
+    input logic [SLOT_W-1:0] alloc_slot,
     input logic alloc_memory,
     input logic [`MAR_M_ID_W-1:0] alloc_id,
-    input logic [`MAR_H_USED_W-1:0] alloc_head,
-    input logic [3:0] hit,
+    input logic [`MAR_FLIT_W-1:0] alloc_head,
+    input logic [SLOTS-1:0] hit,
     input logic r_last,
     input logic release_take,
-    input logic [1:0] release_slot
+    input logic [SLOT_W-1:0] release_slot
 );
   import mar_tb_pkg::*;
 
@@ -28,7 +31,7 @@ module mar_trip_probe (
 
       // Note the last beat of a read before its slot is taken again
       if (r_last)
-        for (int slot = 0; slot < 4; slot++) if (hit[slot]) mar_perf::note_target_slot(node, slot, mar_trip::RESPONSE_DONE);
+        for (int slot = 0; slot < SLOTS; slot++) if (hit[slot]) mar_perf::note_target_slot(node, slot, mar_trip::RESPONSE_DONE);
       if (release_take) mar_perf::note_target_slot(node, int'(release_slot), mar_trip::RESPONSE_RELEASED);
       if (alloc_valid) mar_perf::note_target_accepted(node, int'(alloc_slot), alloc_head[`MAR_H_TAG], alloc_id, alloc_memory);
     end
@@ -36,7 +39,10 @@ module mar_trip_probe (
 
 endmodule
 
-bind mar_ni_tgt mar_trip_probe u_trip_probe (
+bind mar_ni_tgt mar_trip_probe #(
+    .SLOTS(READ_PACKETS),
+    .SLOT_W($clog2(READ_PACKETS))
+) u_trip_probe (
     .clk(clk),
     .rst_n(rst_n),
     .node_x(node_x),
