@@ -1,8 +1,8 @@
 # Marostica-NoC
 
-Version 0.9. Every unit of the router and the interface except the request side lays out alone at 425 MHz. Release 1.0 waits for the request side's detailed routing and for `make perf` on the tree to be tagged. The transpose and uniform-write targets are missed, as the results table states.
+Version 0.9. This version moves the router fields into the strobe field of every head flit, sends read responses of two or more data flits without a head flit, deepens every VC buffer to eight flits and widens the ID remap to 32 entries per direction. The layouts in the results table predate that change, so release 1.0 waits for new layouts of the changed units. The transpose and uniform-write targets are missed, as the results table states.
 
-Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerator. Every node holds one router and one network interface. A tile reaches the fabric through a 128-bit AXI4 subordinate port, the fabric reaches the tile's memory through a 128-bit AXI4 manager port, and software configures each node through an APB4 port. Packets travel as 288-bit flits (256 data bits and 32 byte strobes) in two message classes of two virtual channels each, routed by dual-path odd-even adaptive routing, and the interfaces restore AXI per-ID order.
+Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerator. Every node holds one router and one network interface. A tile reaches the fabric through a 128-bit AXI4 subordinate port, the fabric reaches the tile's memory through a 128-bit AXI4 manager port, and software configures each node through an APB4 port. Packets travel as 288-bit flits (256 data bits and 32 byte strobes) in two message classes of two virtual channels each, routed by dual-path odd-even adaptive routing, and the interfaces restore AXI per-ID order. Every head flit carries the fields that routers read in its strobe field, so a read response of two or more data flits needs no head flit.
 
 The design is hand-written Verilog-2005. Everything seen at the ports and registers is specified in the interface specification, and software uses the register header `sw/mar_regs.h`. The design review keeps the faults that reviews found, each with the test or run that covers it. The verification guide and the implementation guide describe how the results below were obtained. These four documents are in `doc/`, and each testbench, the proofs and the models have a guide in their own folder.
 
@@ -14,7 +14,7 @@ The design is hand-written Verilog-2005. Everything seen at the ports and regist
    manager)   | 10 async  |<--B/R------+---| mar_ni_rob |<--| mar_ni_port |<---> |
               | FIFOs,    |            |   +------------+   |  local link |   W--R--E   mar_router
   m_axi  <----| reset     |<--AW/W/AR--+---| mar_ni_tgt |<->|             |      |      (5 ports,
-  (tile       | handshake |---B/R------+-->|            |   +-------------+      S       4 VCs x 6 flits)
+  (tile       | handshake |---B/R------+-->|            |   +-------------+      S       4 VCs x 8 flits)
    memory)    +-----------+            |   +------------+
                                        |   mar_regs (APB4)   mar_qos (AxQOS, token buckets)
 ```
@@ -24,10 +24,10 @@ The design is hand-written Verilog-2005. Everything seen at the ports and regist
 | feature | state |
 | --- | --- |
 | 6x6 mesh top level (`mar_mesh`), with MESH_X and MESH_Y parameters and the node coordinates as ports | built |
-| Router with lookahead routing, the odd-even admissible set and XY, strict and loose selection with fallback at every hop when the preferred output's free credits fall below `THRESH`, age-ranked VC and switch allocation, two stages plus one link cycle per hop | built, own testbench passes |
-| Request side with the address map, ID remap, 32 + 32 outstanding entries with their records in register files, same-ID stall, burst split, 128-to-256-bit packing and the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
-| Reorder buffer of 4 KB in two RAM banks, with slots reserved at issue, packet descriptors and slot lists in register files, per-ID release and merging of split bursts and Bs | built, own testbench passes |
-| Target side with a 4 KB write data store, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level |
+| Router with eight-flit VC buffers, lookahead routing from the router fields in the strobe field, the odd-even admissible set and XY, strict and loose selection with fallback at every hop when the preferred output's free credits fall below `THRESH`, age-ranked VC and switch allocation, two stages plus one link cycle per hop | built, own testbench passes |
+| Request side with the address map, an ID remap of 32 entries per direction, 32 + 32 outstanding entries with their records in register files, same-ID stall, a PATH that alternates between groups started toward one destination, burst split, 128-to-256-bit packing and the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
+| Reorder buffer of 4 KB in two RAM banks, taking read responses with or without a head flit at one flit per cycle, with slots reserved at issue, packet descriptors and slot lists in register files, release in order within each of 32 groups per direction, and merging of split bursts and Bs | built, own testbench passes |
+| Target side with a 4 KB write data store, read responses sent without a head flit when they carry two or more data flits, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level |
 | Clock crossings with ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake and tile isolation | built, own testbenches pass |
 | Registers (APB4) and QoS regulators | built, tested at the top level |
 | Ordering protocol models in Murphi (`make model`) | both pass |
