@@ -258,11 +258,14 @@ never sent without a credit. On each link and VC, the flits sent minus the
 credits returned must stay between 0 and 8, and each flit that enters a
 router must leave it once, without loss or duplication.
 
-Six flits per VC cover the five-cycle credit loop with one to spare. The
-buffers hold eight, so that a whole 256-byte read response fits in one VC
-and a blocked response holds a single router. The depth is one parameter
-of the design, shared by the router inputs and the interface's ejection
-buffers.
+Six flits per VC, the depth the requirements name, cover the five-cycle
+credit loop with one to spare. The buffers hold eight, so that a whole
+256-byte read response fits in one VC and a blocked response holds a single
+router, and because eight flits gave the higher uniform-write rate when both
+depths were measured (verification guide, section VC depth). The depth is
+one definition of the design, shared by the router inputs and the
+interface's ejection buffers. The reset value of ``THRESH`` (12) is set for
+this depth.
 
 The injection and ejection links carry no ``congestion`` wire.
 On a mesh link, the receiving router drives ``congestion`` with the class-1
