@@ -37,6 +37,7 @@ request=(
   rtl/ni/mar_ni_req_wr.v
   rtl/ni/mar_ni_req.v
   dv/sva/mar_ni_req_checker.sv
+  dv/sva/mar_ni_req_group_checker.sv
 )
 status=0
 
