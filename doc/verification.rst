@@ -235,10 +235,10 @@ The Mutants guide gives the outcome of each row that is not killed. Rows
 12, 18 and 28 are proved equivalent and row 7 is waived.
 
 Row 31 (a group's record written when no group opens) survived once the
-remap table grew to 32 entries. The table can then be full only while the
-outstanding table is full too, so the request that stalls on it never
-reaches a group whose record the fault has overwritten, and no response
-leaves out of order in the loopback tests. The group checker's
+remap table grew to 32 entries. The fault overwrites a group in flight only
+while every group is taken, which with 32 entries happens only while the
+outstanding table is full too, and the loopback tests then saw no response
+out of order. The group checker's
 ``a_group_record_stable`` assertion now fails on it in the loopback test
 ``remap_groups_full``, as it must, since a group in flight must keep its AXI
 ID, destination, PATH and LANE.
