@@ -35,18 +35,18 @@ unit on either side.
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
 The results table of the README gives the worst slack and the cell count of
-each run. The ``make synth`` runs on commit b932389, at the slow ASAP7
-corner before placement, also gave these paths:
+each run. The ``make synth`` run on commit 4cc0bf6, at the slow ASAP7 corner
+before placement, also gave these paths:
 
 =================================  =============================================
 Run                                Further results
 =================================  =============================================
-Router                             +174 ps flop to flop, +655 ps input to flop,
-                                   6,459 flop bits, 35 macros
-Interface, mesh clock              +239 ps flop to flop (inside the reorder
+Router                             +236 ps flop to flop, +757 ps input to flop,
+                                   6,939 flop bits, 35 macros
+Interface, mesh clock              +195 ps flop to flop (inside the reorder
                                    buffer's release order), +144 ps flop to
-                                   output, +614 ps input to flop, 33,542 flop
-                                   bits, 27 macros
+                                   output, +581 ps input to flop, 30,922 flop
+                                   bits, 34 macros
 =================================  =============================================
 
 The worst path of the router runs from a flop to a link output, with the
@@ -59,55 +59,52 @@ the interface with 44,925 flop bits.
 Cells per unit
 --------------
 
-The cells of each unit below come from ``make synth`` on commit 48e3ffa (slow
-ASAP7 corner, before placement). A unit's cells include its submodules. The
-router rows were measured with VCs of six flits and have not been measured
-since the VCs grew to eight. The eight slots of a VC still fit the 32 rows
-of a port's macros, so the macro count is unchanged. The head fields kept
-in flops for the front copies now take 24 bits in each of 160 slots, where
-they took 28 bits in each of 120.
+The cells of each unit below come from ``make synth`` on commit 4cc0bf6 (slow
+ASAP7 corner, before placement), with VCs of eight flits, read responses
+without a head flit and 32 remap groups per direction. A unit's cells
+include its submodules.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
                           copies       all copies
 ================  ======  ===========  ===========  ======  ==================================================
-``mar_rt_in``     5       27,474       4,535        35      Four VCs of six 288-bit flits per port in seven
-                                                            32x46 register-file macros, and the head fields
-                                                            and straight-ahead bits of every slot in flops
-                                                            for the front copies
-``mar_rt_swa``    1       7,683        1,552        0       5x5 crossbar and output registers
+``mar_rt_in``     5       26,309       4,995        35      Four VCs of eight 288-bit flits per port in seven
+                                                            32x46 register-file macros, and the router
+                                                            fields and straight-ahead bits of every slot in
+                                                            flops for the front copies
+``mar_rt_swa``    1       7,714        1,552        0       5x5 crossbar and output registers
 ``mar_rt_vca``    1       5,943        220          0       VC allocation ranked by age key
-``mar_rt_route``  1       4,086        76           0       Selection flags in four variants per output
+``mar_rt_route``  1       4,743        80           0       Selection flags in four variants per output
                                                             pair, free credits, signed measures and report,
                                                             next-hop set
-``mar_ni_req``    1       43,966       7,441        6       Packing with a packet in progress per request
+``mar_ni_req``    1       48,992       8,392        6       Packing with a packet in progress per request
                                                             lane and its write strobes in 32x46 register
-                                                            files (16,612), outstanding tables with their
+                                                            files (16,901), outstanding tables with their
                                                             address and node in 32x46 register files
-                                                            (two copies, 16,633), remap groups
-``mar_ni_tgt``    1       42,695       7,350        18      Ejection lanes and response heads in 32x46
+                                                            (two copies, 21,296), remap groups of 32 per
+                                                            direction (9,023)
+``mar_ni_tgt``    1       43,303       7,471        17      Ejection lanes and response heads in 32x46
                                                             register files, read and write tables, write
                                                             store, per-lane response queues
-``mar_ni_rob``    1       41,949       7,117        5       Ejection buffers, free lists, release lists, R
-                                                            unpacking, packet descriptors and slot lists in
-                                                            128x64 register files
+``mar_ni_rob``    1       36,733       5,480        11      Ejection buffers with their data words in 32x46
+                                                            register files, free lists, release order of 32
+                                                            groups (14,782), R unpacking, packet descriptors
+                                                            and slot lists in 128x64 register files
 ``mar_cdc``       1       39,267       8,514        0       Ten depth-8 FIFOs with their data in flops
-``mar_regs``      1       3,086        636          0       Register map, error log, counters
-``mar_ni_port``   1       2,155        326          0       Local link multiplexer, request lane choice and
+``mar_regs``      1       3,079        637          0       Register map, error log, counters
+``mar_ni_port``   1       2,201        334          0       Local link multiplexer, request lane choice and
                                                             credit counters
 ``mar_qos``       1       821          94           0       Priority mapping and token buckets
 ================  ======  ===========  ===========  ======  ==================================================
 
-The reorder buffer has since changed for read responses without a head flit,
-ejection buffers of eight flits and 32 release groups. Synthesized alone with
-the command above (commit 6a817e9), it has 36,693 cells, 5,480 flop bits and
-11 macros, against 42,014 cells before the change. The data words of its
-ejection buffers moved into six 32x46 register files. The release order unit
-grew from 9,549 to 14,719 cells with the groups and holds the worst path, at
-+247 ps.
+The router has 45,374 cells. The measurement copy with VCs of eight flits
+and the old packet format had 50,133 (verification guide, section VC depth).
+Moving the router fields into the strobe field shortened the fields kept
+for the front copies, because TIME fell from 16 to 12 bits.
 
-The interface is about 1.8 times its planned cell count (173,940 cells with
-``make synth`` on commit 48e3ffa, against 185,089 on commit b932389 and 254,215
+The interface is about 1.8 times its planned cell count (174,397 cells with
+``make synth`` on commit 4cc0bf6, 173,940 on commit 48e3ffa, 185,089 on
+commit b932389 and 254,215
 on commit 86586dc before the tables moved into register files). The
 request side's packing stage doubled when the two request lanes were
 interleaved. Its write strobes have since moved from flops into two 32x46
@@ -115,8 +112,8 @@ register files, one beside each write data bank, which took the packing
 stage from 26,847 to 16,861 cells and the request side from 54,004 to 44,155
 when the unit is synthesized alone (commit f29be2e, with the command above).
 Its slack at 2.353 ns stayed at +143 ps worst (from a flop to
-``m_flit_valid``), and flop to flop went from +741 ps to +733 ps. In the whole interface the request side is 43,966 cells, the
-target 42,695 and the reorder buffer 41,949. The
+``m_flit_valid``), and flop to flop went from +741 ps to +733 ps. In the whole interface on commit 48e3ffa the request side was 43,966
+cells, the target 42,695 and the reorder buffer 41,949. The
 router is within its plan, since its flit buffers moved onto register-file
 macros.
 
