@@ -519,6 +519,65 @@ At depth 8 the round trip of tile 14 moved its wait from release ordering
 (155 to 67 cycles) to entering the router (9 to 109 cycles), while the wait
 for a target read slot fell only from 472 to 438 cycles.
 
+Packet format without head flits
+--------------------------------
+
+Read responses of two or more data flits then lost their head flit, the
+remap table grew to 32 groups per direction, and a new group's PATH came
+from a count of groups started. ``make perf`` on commit 54d08e4 gave the
+figures of the README. The transpose rows against the depth-8 copy of the
+old format (section VC depth):
+
+======================  ============================  ============================
+Run (``make perf``)     Depth 8, old format           New format
+======================  ============================  ============================
+``perf_transpose``      0.127 lowest (14), 0.210      0.147 lowest (21), 0.241
+``perf_transpose_xy``   0.152 lowest (14), 0.237      0.209 lowest (15), 0.278
+THRESH 0                0.125 (15), 0.218             0.125 (19), 0.239
+THRESH 4                0.119 (14), 0.206             0.146 (14), 0.233
+THRESH 8                0.123 (20), 0.208             0.149 (21), 0.239
+THRESH 10               0.124 (14), 0.211             0.149 (15), 0.239
+THRESH 12               0.128 (14), 0.216             0.149 (14), 0.238
+THRESH 14               0.128 (14), 0.215             0.151 (21), 0.239
+THRESH 16               0.133 (20), 0.216             0.149 (21), 0.239
+======================  ============================  ============================
+
+Dual-path mode still misses 0.22, and XY mode now comes within 5% of it.
+From 8 to 16 the threshold moves the lowest tile by 0.002 at most, so the
+reset value of 12 stays. The longest time any packet spent in the network
+was 490 cycles (``perf_thresh_12``), far below the 4,096 at which its age
+wraps.
+
+The lowest tiles still lose about half of their slot trip at the target.
+The table gives the means of the round trip split for tile 21, the lowest,
+and tile 23, near the mean, in mesh cycles.
+
+=========================================  ================  ================
+Segment                                    Tile 21 (3,3)     Tile 23 (5,3)
+=========================================  ================  ================
+AR to request injection (reorder slots)    588               336
+Request injection to target ejection       120               122
+Waiting for a target read slot             348               59
+Slot to memory AR                          5                 5
+Memory AR to last R beat                   57                60
+Last R beat back through the crossing      3                 3
+Waiting for release in ID and lane order   69                14
+Release to the router input                73                30
+Response head through the mesh             146               160
+Response ejection to the last R beat       39                41
+Slot trip                                  860               492
+=========================================  ================  ================
+
+Reads therefore still wait for one of the target's four read slots while
+its memory takes 57 cycles. A copy with eight read slots (``READ_PACKETS``
+= 8, commit 2d89947 with the default changed) gave 0.144 lowest (tile 21)
+and 0.240 mean in ``perf_transpose`` against 0.147 and 0.241 with four, and
+0.338 in ``perf_uniform`` with either. A slot is held until its response has
+left for the router, and the response waits for the response network, so
+more slots only lengthen the queue at the same drain rate. The target keeps
+four slots, which also keeps ``mar_ni_tgt`` at 43,303 cells instead of
+49,645 (implementation guide, section Target read slots).
+
 Uniform random writes
 ---------------------
 
