@@ -621,6 +621,19 @@ free in 0.526 of their waits. The 6x6 counts of the last two are not
 available, because the 6x6 build of that commit predates a fix to their
 probe.
 
+With read responses of two or more data flits sent without a head flit,
+eight-flit VCs and 32 remap groups, ``perf_uniform`` (now over 32 AXI IDs)
+gave 0.338 mean and 0.205 lowest on commit 54d08e4, and over 16 IDs
+(``perf_uniform_16ids``) the same 0.338 mean with 0.242 lowest. XY mode gave
+0.407 over 32 IDs and 0.399 over 16, and odd-even mode 0.329. The remap no
+longer limits a tile: a staged AW waited for its ID's group toward another
+tile in only 0.007 of cycles. It waited behind the split of the previous
+burst in 0.955, because that burst's W beats waited for room in the write
+data buffer in 0.395 of cycles, and a write's round trip grew from 599 to
+704 cycles with 32 IDs, so the extra writes in flight only lengthened the
+queue. The injection link refused a request flit for lack of credit in
+0.651 of cycles, and the busiest mesh link carried 0.642 flits per cycle.
+
 Testbench faults found by short resets
 ======================================
 
