@@ -60,13 +60,15 @@ Every figure below names the make target that measured it. Simulation figures ar
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
-| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 7de2a50 as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, 12,000 cycles after 5,000 of warm-up (commit 7de2a50) | at least 0.22 data flits per cycle | 0.125 lowest (tile 14), 0.202 mean, missed | `make perf` (`perf_transpose`) |
-| The same on the short window of `make test` | at least 0.22 | 0.123 lowest (tile 20), 0.202 mean, missed | `make test` (`target_transpose_6x6`) |
-| Transpose in odd-even and in XY mode (same tree as the dual-path row) | | odd-even 0.128 lowest, 0.207 mean. XY 0.155 lowest, 0.224 mean | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
-| Uniform random 256-byte writes over 16 AXI IDs, flits accepted per tile per cycle, dual-path mode (commit 7de2a50) | at least 0.40 | 0.319 mean, 0.222 lowest (tile 10), missed | `make perf` (`perf_uniform`) |
-| The same on the short window of `make test` | at least 0.40 | 0.304 mean, 0.160 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
-| Uniform random writes in odd-even and in XY mode, and on the 3x3 mesh (same tree as the dual-path row) | | odd-even 0.311 mean. XY 0.390 mean. 3x3 0.497 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_3x3`) |
+| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 54d08e4 as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
+| Transpose reads of 256-byte blocks, dual-path mode, lowest tile, 12,000 cycles after 5,000 of warm-up (commit 54d08e4) | at least 0.22 data flits per cycle | 0.147 lowest (tile 21), 0.241 mean, missed | `make perf` (`perf_transpose`) |
+| The same on the short window of `make test` | at least 0.22 | 0.145 lowest (tile 15), 0.240 mean, missed | `make test` (`target_transpose_6x6`) |
+| Transpose in odd-even and in XY mode (same tree as the dual-path row) | | odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose_oe`, `perf_transpose_xy`) |
+| Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node, 5,000 cycles after 2,000 of warm-up (same tree) | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
+| Uniform random 256-byte writes over 32 AXI IDs, flits accepted per tile per cycle, dual-path mode (same tree) | at least 0.40 | 0.338 mean, 0.205 lowest (tile 28), missed | `make perf` (`perf_uniform`) |
+| The same over 16 AXI IDs (same tree) | at least 0.40 | 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform_16ids`) |
+| Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
+| Uniform random writes in odd-even and in XY mode, and on the 3x3 mesh (same tree) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
 | Router, reorder buffer and request-side loopback, and clock-crossing testbenches | | 249 passed, 0 failed (router 76, reorder buffer and loopback 33, clock crossing 140) | `make test` |
 | Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 68 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 100.0% of lines (1,908 of 1,908), 99.0% of branches (4,909 of 4,957), all 68 cover properties and cover points hit | `make coverage` |
@@ -75,14 +77,14 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs, one line each, applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI from a fresh clone with an empty HOME, on six cores beside a layout (commit 4c36e39) | aiming at 30 minutes | passed in 14.7 minutes, 67 CPU-minutes, 2.5 GB peak. Lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s, formal 613 s beside them | `.ci/run` |
 | CI on two cores from a fresh clone (commit 6171b96) | aiming at 30 minutes | passed in 43.1 minutes, 83.8 CPU-minutes, 2.5 GB peak, so the aim is missed on two cores | `.ci/run` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit ba13a03) | 2.353 ns | +147 ps worst (flop to link output), +174 ps flop to flop, 45,718 cells | `make synth` |
-| Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +120 ps worst (APB address to PSLVERR), +221 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 174,524 cells, 31,586 flop bits | `make synth` |
-| 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +871 ps, +1,090 ps, +776 ps | `make synth` |
-| 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (same commit) | | +620 ps, +141 ps, +350 ps, +3 ps | `make synth` |
-| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 4c36e39) | every control output known after reset | passed, all 25 control outputs known on every edge after reset | `make gates` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 4cc0bf6) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
+| Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +125 ps worst (APB address to PSLVERR), +195 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 174,397 cells, 30,922 flop bits | `make synth` |
+| 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +951 ps, +937 ps, +887 ps | `make synth` |
+| 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (same commit) | | +581 ps, +145 ps, +350 ps, +3 ps | `make synth` |
+| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 4c36e39, before the change of packet format) | every control output known after reset | passed, all 25 control outputs known on every edge after reset | `make gates` |
 | `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed, 13,898 handshakes and 2,304 heads checked, memory image matched | `make gates` |
 
-Every unit is laid out alone by `make pnr PNR_UNITS=<unit>`, to every net routed, no DRC violation and no negative slack. Setup slack is taken at the slow corner and hold slack at the fast corner.
+Every unit is laid out alone by `make pnr PNR_UNITS=<unit>`, to every net routed, no DRC violation and no negative slack. Setup slack is taken at the slow corner and hold slack at the fast corner. Every layout below predates the change of packet format, VC depth and remap table, which changed every unit except `mar_cdc` and `mar_qos`, so these rows describe the earlier RTL of their commits.
 
 | unit | commit | cells | setup | hold | DRC | result |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -102,14 +104,16 @@ Every unit is laid out alone by `make pnr PNR_UNITS=<unit>`, to every net routed
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | The lowest tile reaches 0.125 of 0.22. The lowest tiles spend about 60% of their read round trip waiting at the target for responses that leave column 3 on a single odd-even path, and no selection rule or `THRESH` tried reaches the target (verification guide, section Transpose). |
-| Uniform random write target missed | A tile keeps about 22 writes in flight, capped by its 16 remap entries and the same-ID stall, over a round trip of about 631 cycles, which gives about 0.31 flits per cycle (verification guide, section Uniform random writes). |
-| `make perf` was last run on commit 7de2a50 | The request side's staged read piece came after it. Its outputs matched the earlier RTL cycle for cycle in the loopback testbench, and the short-window targets of `make test` give the same figures, but the full measurement was not repeated. |
-| Interface is about 1.8 times its planned cell count | It synthesizes to 174,524 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
+| Transpose target missed | The lowest tile reaches 0.147 of 0.22 in dual-path mode (`make perf`), and XY mode reaches 0.209. The lowest tiles spend about 40% of their read slot trip waiting for one of their target's four read slots, which stay held until the response network takes the responses. Eight read slots gave 0.144, and no `THRESH` from 4 to 16 gives more than 0.151 (verification guide, section Packet format without head flits). |
+| Uniform random write target missed | The mean reaches 0.338 of 0.40 in dual-path mode over 32 IDs and over 16 (`make perf`), and XY mode reaches 0.407. The remap no longer limits a tile. W waits for room in the write data buffer, which drains only as fast as the router local input takes request flits (verification guide, section Uniform random writes). |
+| Interface is about 1.8 times its planned cell count | It synthesizes to 174,397 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state. |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
-| The layout of `mar_ni_req` is not finished | Its second layout reached +148 ps after clock tree synthesis and +75 ps after global routing with no overflow, but its detailed routing needs about 20 GB for about 100 minutes and was stopped before it ended (implementation guide, section Layout runs). |
-| A new group's PATH can repeat the previous group's | PATH is taken from the destination's packet count when a group is admitted, so groups admitted before the previous packet issues share a PATH (design review R9-4). |
+| The changed units have no layout yet | The router's units, `mar_ni_req`, `mar_ni_rob`, `mar_ni_tgt`, `mar_ni_port` and `mar_regs` changed with the packet format, VC depth and remap table, and none has been laid out since. `mar_ni_req` had not finished detailed routing before the change either. |
+| `mar_ni_req` is over the size that lays out whole here | It synthesizes to 48,992 cells with 32 remap groups per direction, above the 45,000 at which a unit lays out whole on a 24 GB machine, and its last layout attempt, at 46,641 cells, peaked at 20.6 GB. |
+| A packet's age can wrap in a slow-tile reset test | `tile_reset_lengths_slow` kept one packet 3,971 cycles in the network, against the 4,096 cycles at which the 12-bit age wraps. The testbench fails any test in which a packet stays 4,096 cycles or more, and a wrapped age only makes the packet rank as young (design review R13-1). |
+| The target sends a read response lane's packets 8 flits in 9 cycles | Each response lane waits a cycle between packets. The two lanes interleave on the injection link, so the link stays full while both lanes have packets. |
+| The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 groups per direction the release order has 14,782 cells and keeps +195 ps flop to flop before placement (`make synth`), against +221 ps before the change. It has not been laid out since. |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles. A loose head, or one that older packets keep outranking, has no proved bound (Formal proofs, section Wait bounds). |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but the write head's record and the spare slot's enables still follow it (design review R11-2). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
