@@ -665,6 +665,19 @@ module mar_ni_rob_tb;
     if (!rob_empty()) report_error($sformatf("%0d slots still in use after drain", slots_used()));
   endtask
 
+  // Drop every expectation and wait for an isolated tile's responses to be discarded
+  task automatic drain_isolated(int limit);
+    int waited = 0;
+    for (int i = 0; i < 256; i++) expected[i].delete();
+    for (int i = 0; i < 32; i++) releases_expected[i] = -1;
+    while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || !rob_empty()) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (20) @(negedge clk);
+    if (!rob_empty()) report_error($sformatf("%0d slots still in use after isolation", slots_used()));
+  endtask
+
   task automatic start_test(string name);
     $display("RUN  %s", name);
     test_errors = 0;
@@ -999,19 +1012,7 @@ module mar_ni_rob_tb;
     repeat (3) @(negedge clk);
     if (!s_b_ready) report_error("B not taken while isolated");
     s_b_valid = 1'b0;
-    for (int i = 0; i < 256; i++) expected[i].delete();
-    for (int i = 0; i < 32; i++) releases_expected[i] = -1;
-    begin
-      int waited;
-      waited = 0;
-      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || !rob_empty()) && waited < 20000) begin
-        @(negedge clk);
-        waited++;
-      end
-    end
-    repeat (20) @(negedge clk);
-    if (!rob_empty())
-      report_error($sformatf("%0d slots still in use after isolation", slots_used()));
+    drain_isolated(20000);
     tile_isolated = 1'b0;
     end_test("isolation_discard");
 
@@ -1111,19 +1112,7 @@ module mar_ni_rob_tb;
     lane_of_next = -1;
     while (pop_cycles.size() < 3) @(negedge clk);
     tile_isolated = 1'b1;
-    for (int i = 0; i < 256; i++) expected[i].delete();
-    for (int i = 0; i < 32; i++) releases_expected[i] = -1;
-    begin
-      int waited;
-      waited = 0;
-      while ((pool.size() > 0 || lane_packet[0] != null || lane_packet[1] != null || !rob_empty()) && waited < 4000) begin
-        @(negedge clk);
-        waited++;
-      end
-    end
-    repeat (20) @(negedge clk);
-    if (!rob_empty())
-      report_error($sformatf("%0d slots still in use after isolation", slots_used()));
+    drain_isolated(4000);
     tile_isolated = 1'b0;
     for (int i = 0; i < 32; i++) begin
       releases_expected[i] = 0;
