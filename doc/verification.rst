@@ -118,6 +118,15 @@ detailed routing. It passed in 14.7 minutes wall and 67 CPU-minutes, at a
 2.5 GB peak: lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s
 and formal 613 s beside them.
 
+Commit dcb9abe, the first with the new packet format, eight-flit VCs and
+32 remap groups, ran ``.ci/run`` on all eight cores from a fresh clone with
+an empty HOME and compiler cache, with nothing else running. It passed in
+16.3 minutes wall and 90 CPU-minutes: lint 149 s, elab 26 s, test 642 s,
+coverage 6 s, mutants 180 s and formal 782 s beside them. The formal stage
+grew by about 170 s, because the router's credit proof takes about twice as
+long with eight-flit buffers, and the test stage by the seven new 3x3 tests.
+Its peak memory was not recorded.
+
 On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
 build. Commit c510186 came before the end of isolation under load was
 fixed, and the three ``tile_reset_lengths`` tests failed in it as known

@@ -56,7 +56,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus and lco
 
 ## Results
 
-Every figure below names the make target that measured it. Simulation figures are in mesh cycles, with 40-cycle tile memories, from the fixed seeds in the test scripts. Rows that name no commit give the CI run on commit 4c36e39 (verification guide, section CI runs). The verification guide and the implementation guide give the figures of earlier designs and say how each figure is measured.
+Every figure below names the make target that measured it. Simulation figures are in mesh cycles, with 40-cycle tile memories, from the fixed seeds in the test scripts. Rows that name no commit give the CI run on commit dcb9abe (verification guide, section CI runs). The verification guide and the implementation guide give the figures of earlier designs and say how each figure is measured.
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
@@ -69,13 +69,13 @@ Every figure below names the make target that measured it. Simulation figures ar
 | The same over 16 AXI IDs (same tree) | at least 0.40 | 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform_16ids`) |
 | Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
 | Uniform random writes in odd-even and in XY mode, and on the 3x3 mesh (same tree) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
-| Router, reorder buffer and request-side loopback, and clock-crossing testbenches | | 249 passed, 0 failed (router 76, reorder buffer and loopback 33, clock crossing 140) | `make test` |
-| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 68 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
-| Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 100.0% of lines (1,908 of 1,908), 99.0% of branches (4,909 of 4,957), all 68 cover properties and cover points hit | `make coverage` |
+| Router, reorder buffer and request-side loopback, and clock-crossing testbenches | | 261 passed, 0 failed (router 80, reorder buffer and loopback 41, clock crossing 140) | `make test` |
+| Top-level set (3x3 and 6x6, AXI protocol checkers and every bound checker on) | | 75 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| Line and branch coverage of the RTL over the unit suites, the 3x3 set on a coverage build and the 6x6 tests | 90% each | 100.0% of lines (2,017 of 2,017), 99.1% of branches (5,210 of 5,255), all 81 cover properties and cover points hit | `make coverage` |
 | SymbiYosys proofs | | 12 passed, among them the cycle bounds of a waiting strict head (see known issues) | `make formal` |
 | Murphi models (commit 455ad07, the models unchanged since) | | both pass: ordering 2,806,379 states, request pipeline 100,811 states | `make model` |
 | Mutant table (deliberate test bugs, one line each, applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI from a fresh clone with an empty HOME, on six cores beside a layout (commit 4c36e39) | aiming at 30 minutes | passed in 14.7 minutes, 67 CPU-minutes, 2.5 GB peak. Lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s, formal 613 s beside them | `.ci/run` |
+| CI from a fresh clone with an empty HOME, on eight cores | aiming at 30 minutes | passed in 16.3 minutes, 90 CPU-minutes. Lint 149 s, elab 26 s, test 642 s, coverage 6 s, mutants 180 s, formal 782 s beside them | `.ci/run` |
 | CI on two cores from a fresh clone (commit 6171b96) | aiming at 30 minutes | passed in 43.1 minutes, 83.8 CPU-minutes, 2.5 GB peak, so the aim is missed on two cores | `.ci/run` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 4cc0bf6) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +125 ps worst (APB address to PSLVERR), +195 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 174,397 cells, 30,922 flop bits | `make synth` |
