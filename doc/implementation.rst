@@ -35,7 +35,7 @@ unit on either side.
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
 The results table of the README gives the worst slack and the cell count of
-each run. The ``make synth`` run on commit 4cc0bf6, at the slow ASAP7 corner
+each run. The ``make synth`` run on commit 94c6a7d, at the slow ASAP7 corner
 before placement, also gave these paths:
 
 =================================  =============================================
@@ -59,7 +59,7 @@ the interface with 44,925 flop bits.
 Cells per unit
 --------------
 
-The cells of each unit below come from ``make synth`` on commit 4cc0bf6 (slow
+The cells of each unit below come from ``make synth`` on commit 94c6a7d (slow
 ASAP7 corner, before placement), with VCs of eight flits, read responses
 without a head flit and 32 remap groups per direction. A unit's cells
 include its submodules.
@@ -103,7 +103,7 @@ Moving the router fields into the strobe field shortened the fields kept
 for the front copies, because TIME fell from 16 to 12 bits.
 
 The interface is about 1.8 times its planned cell count (174,397 cells with
-``make synth`` on commit 4cc0bf6, 173,940 on commit 48e3ffa, 185,089 on
+``make synth`` on commit 94c6a7d, 173,940 on commit 48e3ffa, 185,089 on
 commit b932389 and 254,215
 on commit 86586dc before the tables moved into register files). The
 request side's packing stage doubled when the two request lanes were

@@ -77,12 +77,12 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Mutant table (deliberate test bugs, one line each, applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI from a fresh clone with an empty HOME, on eight cores | aiming at 30 minutes | passed in 16.3 minutes, 90 CPU-minutes. Lint 149 s, elab 26 s, test 642 s, coverage 6 s, mutants 180 s, formal 782 s beside them | `.ci/run` |
 | CI on two cores from a fresh clone (commit 6171b96) | aiming at 30 minutes | passed in 43.1 minutes, 83.8 CPU-minutes, 2.5 GB peak, so the aim is missed on two cores | `.ci/run` |
-| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 4cc0bf6) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
+| Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 94c6a7d) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +125 ps worst (APB address to PSLVERR), +195 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 174,397 cells, 30,922 flop bits | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +951 ps, +937 ps, +887 ps | `make synth` |
 | 6x6 mesh: mesh clock, mesh outputs, tile clocks, hold (same commit) | | +581 ps, +145 ps, +350 ps, +3 ps | `make synth` |
-| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (commit 4c36e39, before the change of packet format) | every control output known after reset | passed, all 25 control outputs known on every edge after reset | `make gates` |
-| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed, 13,898 handshakes and 2,304 heads checked, memory image matched | `make gates` |
+| Gate-level node (1,1) of a 2x2 mesh started from X in Icarus (router netlist of commit 94c6a7d, interface netlist of commit 91511da, both with the RTL of commit dcb9abe) | every control output known after reset | passed, all control outputs known on all 393 clock edges after reset | `make gates` |
+| `burst_kinds` on a 2x2 mesh of the same netlists in Verilator | passes | passed, 13,898 handshakes and 2,304 heads checked, 10,894 bytes of memory image matched | `make gates` |
 
 Every unit is laid out alone by `make pnr PNR_UNITS=<unit>`, to every net routed, no DRC violation and no negative slack. Setup slack is taken at the slow corner and hold slack at the fast corner. Every layout below predates the change of packet format, VC depth and remap table, which changed every unit except `mar_cdc` and `mar_qos`, so these rows describe the earlier RTL of their commits.
 
