@@ -95,12 +95,14 @@ an 8-core machine, from a fresh clone with an empty HOME and compiler cache,
 beside layouts, builds and tests on the other cores. Every run passed. The
 wall time is that of the whole run, and the CPU time is user plus system
 time. Commit 2429dbd is the first with the unit libraries, and its 6x6
-testbench built in 810 s. The peak memory of the run on commit c510186 was
-not recorded.
+testbench built in 810 s. The peak memory of the runs on commits dcb9abe and
+c510186 was not recorded, and commit dcb9abe ran with nothing else on the
+machine.
 
 =========  ======  =====  ========  ========  ========  =======  ========  =========  ======
 Commit     Lint    Elab   Test      Coverage  Mutants   Formal   Wall      CPU        Peak
 =========  ======  =====  ========  ========  ========  =======  ========  =========  ======
+dcb9abe    174 s   32 s   2,126 s   5 s       433 s     1,097 s  45.7 min  89.1 min
 6171b96    149 s   29 s   1,994 s   4 s       434 s     961 s    43.1 min  83.8 min   2.5 GB
 2429dbd    166 s   36 s   2,302 s   5 s       392 s     1,306 s  48.0 min  93.3 min   2.5 GB
 86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s    54.1 min  104 min    4.7 GB

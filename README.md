@@ -76,7 +76,7 @@ Every figure below names the make target that measured it. Simulation figures ar
 | Murphi models (commit 455ad07, the models unchanged since) | | both pass: ordering 2,806,379 states, request pipeline 100,811 states | `make model` |
 | Mutant table (deliberate test bugs, one line each, applied to copies of the RTL) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI from a fresh clone with an empty HOME, on eight cores | aiming at 30 minutes | passed in 16.3 minutes, 90 CPU-minutes. Lint 149 s, elab 26 s, test 642 s, coverage 6 s, mutants 180 s, formal 782 s beside them | `.ci/run` |
-| CI on two cores from a fresh clone (commit 6171b96) | aiming at 30 minutes | passed in 43.1 minutes, 83.8 CPU-minutes, 2.5 GB peak, so the aim is missed on two cores | `.ci/run` |
+| CI on two cores from a fresh clone (same commit, `taskset -c 0,1`) | aiming at 30 minutes | passed in 45.7 minutes, 89 CPU-minutes, so the aim is missed on two cores. Lint 174 s, elab 32 s, test 2,126 s, coverage 5 s, mutants 433 s, formal 1,097 s beside them | `.ci/run` |
 | Router (`mar_router`) at the slow ASAP7 corner, before placement (commit 94c6a7d) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +125 ps worst (APB address to PSLVERR), +195 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 174,397 cells, 30,922 flop bits | `make synth` |
 | 6x6 mesh from the block models: router to router links, router to interface, interface to router (same commit) | 2.353 ns, 500 ps wire charged | +951 ps, +937 ps, +887 ps | `make synth` |
