@@ -96,8 +96,8 @@ beside layouts, builds and tests on the other cores. Every run passed. The
 wall time is that of the whole run, and the CPU time is user plus system
 time. Commit 2429dbd is the first with the unit libraries, and its 6x6
 testbench built in 810 s. The peak memory of the runs on commits dcb9abe and
-c510186 was not recorded, and commit dcb9abe ran with nothing else on the
-machine.
+c510186 was not recorded. Commit dcb9abe ran beside a gate-level run on the
+other cores.
 
 =========  ======  =====  ========  ========  ========  =======  ========  =========  ======
 Commit     Lint    Elab   Test      Coverage  Mutants   Formal   Wall      CPU        Peak
