@@ -51,8 +51,8 @@ Interface, mesh clock              +195 ps flop to flop (inside the reorder
 
 The worst path of the router runs from a flop to a link output, with the
 link budget, and the worst path of the interface from the APB address to
-PSLVERR, which is decoded with no wait state. The interface outputs (+144
-ps) leave straight from flops into the 250 ps send budget. Commit 86586dc,
+PSLVERR, which is decoded with no wait state. The interface outputs leave
+straight from flops into the 250 ps send budget. Commit 86586dc,
 before the tables moved into register files, gave +250 ps flop to flop in
 the interface with 44,925 flop bits.
 
@@ -112,10 +112,10 @@ register files, one beside each write data bank, which took the packing
 stage from 26,847 to 16,861 cells and the request side from 54,004 to 44,155
 when the unit is synthesized alone (commit f29be2e, with the command above).
 Its slack at 2.353 ns stayed at +143 ps worst (from a flop to
-``m_flit_valid``), and flop to flop went from +741 ps to +733 ps. In the whole interface on commit 48e3ffa the request side was 43,966
-cells, the target 42,695 and the reorder buffer 41,949. The
-router is within its plan, since its flit buffers moved onto register-file
-macros.
+``m_flit_valid``), and flop to flop went from +741 ps to +733 ps. In the
+whole interface on commit 48e3ffa the request side was 43,966 cells, the
+target 42,695 and the reorder buffer 41,949. The router is within its plan,
+since its flit buffers moved onto register-file macros.
 
 The remap table has since grown from 16 to 32 groups per direction. The
 request side synthesized alone with the command above (commit eff1d60) then
@@ -221,11 +221,11 @@ layout, which assumes that the mesh clock tree balances the blocks.
 Layout runs
 -----------
 
-The README gives the outcome and slack of each layout. Every run below used
-2 threads on a machine shared with other work, and every unit that met the
-checks had every net routed, no DRC violation, and a minimum and a maximum
-delay on every port. Setup slack is taken at the slow corner and hold slack
-at the fast corner.
+Every run below used 2 threads, unless its row says otherwise, on a machine
+shared with other work. Every unit that met the checks had every net routed,
+no DRC violation, and a minimum and a maximum delay on every port. Setup
+slack is taken at the slow corner and hold slack at the fast corner. The
+README gives the outcome and slack of each layout.
 
 .. list-table::
    :header-rows: 1
@@ -278,14 +278,13 @@ at the fast corner.
    * - ``mar_cdc``
      - Third attempt, 28% core utilization and 0.50 placement density
        (commit 627422f)
-     - Met every check: 44,585 cells, every net routed, 0 DRC violations,
-       +146 ps setup (slow corner), +27 ps hold (fast corner), every port
-       with a minimum and a maximum delay. Detailed routing left 7,239
-       violations after its first pass, 382 after the second, 106 after the
-       third and none after the fourth. The flow was stopped once by the
-       machine running out of memory during detailed routing and resumed
-       from global routing, and the resumed part took 81 minutes on 3
-       threads beside other work, at a peak of 16.7 GB.
+     - Met every check at 44,585 cells, +146 ps setup and +27 ps hold.
+       Detailed routing left 7,239 violations after its first pass, 382
+       after the second, 106 after the third and none after the fourth. The
+       flow was stopped once by the machine running out of memory during
+       detailed routing and resumed from global routing, and the resumed
+       part took 81 minutes on 3 threads beside other work, at a peak of
+       16.7 GB.
    * - ``mar_cdc``
      - Second attempt
      - 41,899 cells after synthesis. No hold violation was left to repair
@@ -297,27 +296,27 @@ at the fast corner.
    * - ``mar_ni_rob``
      - First attempt, 5 um macro halo, 30% core utilization and 0.55
        placement density (commit c31f816)
-     - Met every check: 49,133 cells, every net routed, 0 DRC violations,
-       +122 ps setup (slow corner), +22 ps hold (fast corner). The unit
-       budget of its local link ports gave +150 ps after clock tree
+     - Met every check at 49,133 cells, +122 ps setup and +22 ps hold. The
+       unit budget of its local link ports gave +150 ps after clock tree
        synthesis. Detailed routing left 10,304 violations after its first
        pass, 849, 552 and 7 after the next three and none after the fifth.
-       It was stopped once by the machine running out of memory in
-       detailed routing at 18.3 GB on 3 threads and resumed from global
-       routing on 2 threads, which took 89 minutes at a peak of 18.6 GB.
-       The reorder buffer's RTL has since changed only by the shared grant
-       index of its round-robin arbiter, which eqy proves equivalent.
+       It was stopped once by the machine running out of memory in detailed
+       routing at 18.3 GB on 3 threads and resumed from global routing on 2
+       threads, which took 89 minutes at a peak of 18.6 GB. The reorder
+       buffer's RTL then changed by the shared grant index of its
+       round-robin arbiter, which eqy proves equivalent, and later with the
+       packet format and the remap table.
    * - ``mar_ni_tgt``
      - First attempt, 5 um macro halo, 30% core utilization and 0.55
        placement density (commit 7de2a50)
-     - Met every check: 53,820 cells and 18 macros, every net routed, 0 DRC
-       violations, +285 ps setup (slow corner), +18 ps hold (fast corner).
-       Setup slack was +305 ps after clock tree synthesis and +233 ps after
-       global routing, which left no overflow. Detailed routing left 10,725
-       violations after its first pass, then 1,227, 553, 14, 4 and 4, and
-       none after the seventh. It took 105 minutes on 2 threads at a peak of
-       23.2 GB, beside tests and builds under 4 GB. The flow was stopped once
-       in global routing and resumed from clock tree synthesis.
+     - Met every check at 53,820 cells and 18 macros, +285 ps setup and
+       +18 ps hold. Setup slack was +305 ps after clock tree synthesis and
+       +233 ps after global routing, which left no overflow. Detailed
+       routing left 10,725 violations after its first pass, then 1,227, 553,
+       14, 4 and 4, and none after the seventh. It took 105 minutes on 2
+       threads at a peak of 23.2 GB, beside tests and builds under 4 GB. The
+       flow was stopped once in global routing and resumed from clock tree
+       synthesis.
    * - ``mar_ni_req``
      - Second attempt, staged read piece, 5 um macro halo, 28% core
        utilization and 0.50 placement density (commit 4c36e39)
@@ -440,18 +439,19 @@ outputs of every link, the local link included, are 0 or 1, and it reads the
 Results
 -------
 
-On commit 4c36e39 the gate-level checks used the router netlist of ``make
-synth`` on commit ba13a03, whose RTL differs only in comments (45,718
+The results table of the README gives the checks on the RTL of commit
+dcb9abe. On commit 4c36e39 the gate-level checks used the router netlist of
+``make synth`` on commit ba13a03, whose RTL differs only in comments (45,718
 cells, 35 register files of 32x46), and the 2x2 interface netlist (with 16
-register files of 32x46, three of 128x64, eight fakeram macros of 64x256
-and two of 256x32). ``burst_kinds`` on the 2x2 mesh passed: no read data
-error, and no AXI protocol, route or link checker fired over 13,898
-handshakes and 2,304 heads, and the memory image (10,894 bytes) matched the
-model. The Icarus test saw 25 control outputs known on all 393 clock edges
-of 200 idle mesh cycles and two register reads after a 16-cycle power-on
-reset, and read ``ID`` and ``NODE`` correctly. The interface's gate library
-took 197 s at a peak of 3.4 GB, beside a layout's detailed routing, and the
-run took 5 minutes with the flat netlists of an earlier, stopped run.
+register files of 32x46, three of 128x64, eight fakeram macros of 64x256 and
+two of 256x32). ``burst_kinds`` on the 2x2 mesh passed: no read data error,
+and no AXI protocol, route or link checker fired over 13,898 handshakes and
+2,304 heads, and the memory image (10,894 bytes) matched the model. The
+Icarus test saw 25 control outputs known on all 393 clock edges of 200 idle
+mesh cycles and two register reads after a 16-cycle power-on reset, and read
+``ID`` and ``NODE`` correctly. The interface's gate library took 197 s at a
+peak of 3.4 GB, beside a layout's detailed routing, and the run took 5
+minutes with the flat netlists of an earlier, stopped run.
 
 On commit 7024f11 (RTL as commit 6171b96) the Icarus test passed in the
 same way on a 2x2 interface netlist of 171,967 cells, and ``burst_kinds``

@@ -120,14 +120,14 @@ detailed routing. It passed in 14.7 minutes wall and 67 CPU-minutes, at a
 2.5 GB peak: lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s
 and formal 613 s beside them.
 
-Commit dcb9abe, the first with the new packet format, eight-flit VCs and
-32 remap groups, ran ``.ci/run`` on all eight cores from a fresh clone with
-an empty HOME and compiler cache, with nothing else running. It passed in
-16.3 minutes wall and 90 CPU-minutes: lint 149 s, elab 26 s, test 642 s,
-coverage 6 s, mutants 180 s and formal 782 s beside them. The formal stage
-grew by about 170 s, because the router's credit proof takes about twice as
-long with eight-flit buffers, and the test stage by the seven new 3x3 tests.
-Its peak memory was not recorded.
+Commit dcb9abe, with the new packet format, eight-flit VCs and 32 remap
+groups, ran ``.ci/run`` on all eight cores from a fresh clone with an empty
+HOME and compiler cache, with nothing else running. It passed in 16.3
+minutes wall and 90 CPU-minutes: lint 149 s, elab 26 s, test 642 s, coverage
+6 s, mutants 180 s and formal 782 s beside them. Against commit 4c36e39 the
+formal stage grew by about 170 s, because the router's credit proof takes
+about twice as long with eight-flit buffers, and the test stage by the seven
+new 3x3 tests. Its peak memory was not recorded.
 
 On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
 build. Commit c510186 came before the end of isolation under load was
@@ -137,11 +137,12 @@ failures.
 Test results
 ============
 
-The results table of the README gives the count of each suite. The 140
-clock-crossing tests are 86 of the FIFO, 37 of the crossing, 16 power-on
-runs from random state at eight seeds and one power-on from X in Icarus.
-They apply backpressure on every output, one- and two-cycle resets and
-sweeps of the reset window.
+The 140 clock-crossing tests are 86 of the FIFO, 37 of the crossing, 16
+power-on runs from random state at eight seeds and one power-on from X in
+Icarus. They apply backpressure on every output, one- and two-cycle resets
+and sweeps of the reset window. The top-level set runs with the AXI protocol
+checkers and every bound checker on. The results table of the README gives
+the count of each suite.
 
 Read responses without a head flit
 ----------------------------------
@@ -180,17 +181,16 @@ zero_load_latency_3x3          3h + 4 cycles for 0 to 4 hops
 The longest time in the network was 3,971 cycles, in
 ``tile_reset_lengths_slow``, where requests wait at a target while its tile is
 isolated. That is close to the 4,096 at which the age wraps. The 6x6
-measurements of this format (``make perf`` and the 6x6 targets, the
-``THRESH`` sweep from 0 to 16, uniform writes over 32 and over 16 IDs) have
-not been run.
+measurements were not run on that commit, and section Packet format without
+head flits gives them on commit 54d08e4.
 
 Coverage
 --------
 
-The README gives the line, branch and cover figures of the CI run on
-commit 6171b96. The hits of each point in that run were not recorded. In the
-CI run on commit 86586dc, over the same suites, the corner-case points were
-hit as follows. No file is excluded.
+Line and branch coverage is taken over the unit suites, the 3x3 set on a
+coverage build and the 6x6 tests, and no file is excluded. The results table
+of the README gives the line, branch and cover figures. In the CI run on
+commit 86586dc the corner-case points were hit as follows.
 
 ====================================  ======
 Point                                 Hits
@@ -209,10 +209,10 @@ Point                                 Hits
 Cover points of the 3x3 set
 ---------------------------
 
-Before the CI run on commit 86586dc, the 3x3 set without the three ``tile_reset_lengths``
-runs was run on a plain build, not a coverage build, with ``bash
-dv/tb/run.sh`` and the 48 test names. Its 745 s of test run time at two
-tests at a time hit every corner-case point.
+Before the CI run on commit 86586dc, the 3x3 set without the three
+``tile_reset_lengths`` runs was run on a plain build, not a coverage build,
+with ``bash dv/tb/run.sh`` and the 48 test names. Its 745 s of test run time
+at two tests at a time hit every corner-case point.
 
 * ``cc_group_flip_at_landing`` had 10 hits, 4 in ``group_flip_landing`` and
   6 in ``same_id_read_at_rlast``. Two of the hits in
@@ -228,43 +228,32 @@ tests at a time hit every corner-case point.
   the drain. At seed offsets 1 to 3 the two phases gave 27 to 35 and 82 to
   85 (``SEED_OFFSET=n bash dv/tb/run.sh fallback_hotspot``).
 
-Proofs
-------
-
-The Formal proofs guide lists the twelve proofs with their depths, times,
-limits and the planted faults that each one was shown to catch. The formal
-stage of the CI run on commit 6171b96 passed all twelve in 961 s, one proof
-at a time. The three wait proofs (``swa_wait``, ``vc_release`` and
-``vca_wait``) bound a strict head's wait in the router to 4,832 cycles only
-when every request carries one key and the neighbours return credits and
-send flits within 8 cycles.
-
 Mutant table
 ------------
 
-The Mutants guide gives the outcome of each row that is not killed. Rows
-12, 18 and 28 are proved equivalent and row 7 is waived.
+Rows 12, 18 and 28 are proved equivalent and row 7 is waived. The Mutants
+guide gives the outcome of each row that is not killed.
 
 Row 31 (a group's record written when no group opens) survived once the
 remap table grew to 32 entries. The fault overwrites a group in flight only
 while every group is taken, which with 32 entries happens only while the
 outstanding table is full too, and the loopback tests then saw no response
-out of order. The group checker's
-``a_group_record_stable`` assertion now fails on it in the loopback test
-``remap_groups_full``, as it must, since a group in flight must keep its AXI
-ID, destination, PATH and LANE.
+out of order. The group checker's ``a_group_record_stable`` assertion now
+fails on it in the loopback test ``remap_groups_full``, as it must, since a
+group in flight must keep its AXI ID, destination, PATH and LANE.
 
 Planted group faults
 --------------------
 
 ``group_flip_landing`` was run against five deliberate test bugs, each
 applied to a copy of the request side of commit 7de2a50 and never to the
-product, at the fixed seed and at seed offsets 1 and 2. The test uses no random stimulus, so every seed gave the same
-result, to the cycle. Before the check took the cycle in which each burst takes
-its outstanding entry, it compared the cycle in which the second burst's
-head entered the router with the cycle the group leaves. That head enters 6
-cycles after the entry for a write and 3 for a read, so a group that ended a
-few cycles early or late passed.
+product, at the fixed seed and at seed offsets 1 and 2. The test uses no
+random stimulus, so every seed gave the same result, to the cycle. Before
+the check took the cycle in which each burst takes its outstanding entry, it
+compared the cycle in which the second burst's head entered the router with
+the cycle the group leaves. That head enters 6 cycles after the entry for a
+write and 3 for a read, so a group that ended a few cycles early or late
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -294,11 +283,11 @@ few cycles early or late passed.
 
 Another check of ``group_flip_landing``, that a new group does not keep the
 LANE of the group before it, was run against two faults in a copy of the
-request side of commit c3e5706. In each, the register that alternates the lane of
-new groups kept its value, for write groups or for read groups, so every new
-group of that direction opened on one lane. At the fixed seed and at seed
-offsets 1 and 2 the test failed at step -4 of the sweep concerned, with the
-same errors at every seed.
+request side of commit c3e5706. In each, the register that alternates the
+lane of new groups kept its value, for write groups or for read groups, so
+every new group of that direction opened on one lane. At the fixed seed and
+at seed offsets 1 and 2 the test failed at step -4 of the sweep concerned,
+with the same errors at every seed.
 
 ============================  ==============  ============================  ============================
 Fault                         First error     New group kept the LANE of    Burst issued after the group
@@ -355,16 +344,16 @@ With their earlier fixed delays, two of these tests did not reach their case
 at the fixed seed. ``mesh_reset_mid_burst`` reset the mesh 120 cycles after
 the write started, before the target's memory had taken a W beat of it, and
 ``target_mode_change`` wrote both mode changes before tile 0 had received any
-response. Both now wait for their case, as the guide describes. Every one of
-the eleven passes with its check at the fixed seed and at seed offsets 1 and
-2 (``SEED_OFFSET=n bash dv/tb/run.sh name``).
+response. Both now wait for their case, as the Mesh testbench guide
+describes. Every one of the eleven passes with its check at the fixed seed
+and at seed offsets 1 and 2 (``SEED_OFFSET=n bash dv/tb/run.sh name``).
 
 Performance
 ===========
 
-The Mesh testbench guide, section Measurements, says how each figure is
-taken. Simulation figures are in mesh cycles, with 40-cycle tile memories,
-from the fixed seeds in the test scripts.
+Simulation figures are in mesh cycles, with 40-cycle tile memories, from
+the fixed seeds in the test scripts. The Mesh testbench guide, section
+Measurements, says how each figure is taken.
 
 The ``make perf`` figures below were measured on commit 7de2a50 unless
 another commit is named. The test summaries match those of commit 4ede5a8
@@ -382,10 +371,10 @@ CPU, 4.8 GB peak), and the 13 runs took 1,911 s (3,505 s CPU). One of the
 Transpose
 ---------
 
-The README gives the figures of the current tree. Three design changes
-were made against the missed target, and ``perf_transpose`` (``make perf``)
-gave these figures after each. The share counts the two-way loose heads that
-left their PATH axis.
+Three design changes were made against the missed transpose target, and
+``perf_transpose`` (``make perf``) gave these figures after each. The share
+counts the two-way loose heads that left their PATH axis. The README gives
+the figures of the current tree.
 
 ============================================  =======  ===========  =====  =========  ============
 Design                                        Commit   Lowest tile  Mean   Off PATH   Busiest link
@@ -491,9 +480,9 @@ The VC buffers were first deepened from six to eight flits alone, on a
 measurement copy of commit c3e5706 that kept the old packet format, and
 measured with the same seeds and windows as ``make perf``. The copy
 reproduced the depth-6 figures of ``perf_transpose``, ``perf_uniform`` and
-``perf_thresh_6`` exactly when built at depth 6, so the differences below
-come from the depth alone. Depth 8 raised the uniform mean and, by a little,
-the lowest transpose tile, so it was adopted.
+the sweep point at THRESH 6 exactly when built at depth 6, so the
+differences below come from the depth alone. Depth 8 raised the uniform mean
+and, by a little, the lowest transpose tile, so it was adopted.
 
 ======================  ============================  ============================
 Run (``make perf``)     Depth 6                       Depth 8
@@ -592,13 +581,11 @@ four slots, which also keeps ``mar_ni_tgt`` at 43,303 cells instead of
 Uniform random writes
 ---------------------
 
-The README gives the figures of the current tree. Before the lane
-interleaving (commit 9c11354), ``perf_uniform`` gave 0.331 mean and 0.244 at
-the lowest tile (16). The injection link of a tile was then busy in 0.89 of
-cycles in ``make perf`` and a write packet
-had gaps in 0.63 of them, and commit 8ba8c67 gave the same figures. On the
-short window of ``make test`` the busiest link then carried 0.592 flits per
-cycle.
+Before the lane interleaving (commit 9c11354), ``perf_uniform`` gave 0.331
+mean and 0.244 at the lowest tile (16). The injection link of a tile was
+then busy in 0.89 of cycles in ``make perf`` and a write packet had gaps in
+0.63 of them, and commit 8ba8c67 gave the same figures. On the short window
+of ``make test`` the busiest link then carried 0.592 flits per cycle.
 
 Two design changes were made against the missed target. The first was the
 target's write data store with per-lane response queues. The second fixed
