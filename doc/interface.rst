@@ -63,7 +63,7 @@ MESH_Y     6        Rows, 2 to 6
 =========  =======  ==============================================
 
 Smaller meshes behave like the full mesh cut to size, so that tests and
-proofs can run quickly. The reset value of ``ILV_TILES`` names tiles 5, 30
+proofs can run quickly. The reset value of ``ILV_TILES`` names tiles 0, 5, 30
 and 35, so in a smaller mesh you must program ``ILV_TILES`` or clear
 ``CTRL.ILV_EN`` before you use the interleaved window.
 
@@ -88,42 +88,8 @@ clock through an asynchronous FIFO of eight entries, so a port takes at most
 eight transfers of a channel ahead of the side that drains them. A channel
 that the interface drives toward the tile (R and B of ``s_axi``, AW, W and AR
 of ``m_axi``) also has an output register in the tile clock behind its FIFO,
-so it holds up to nine transfers that the tile has not taken.
-
-Both reset inputs can be asserted and released at any time, without regard
-to either clock. Each passes through a three-stage synchronizer in the clock
-of its own domain, so a domain enters reset three of its cycles after you
-assert the input and leaves reset three cycles after you release it. In this
-specification the reset of a domain means this synchronized reset, and the
-first cycle after a reset is the first cycle in which the domain is out of
-it. A master or memory that shares a reset input with its tile should take it
-through the same delay, or stay idle for three tile cycles after the release.
-
-==========================  ==================================================
-Reset                       Minimum length of the asserted input
-==========================  ==================================================
-Power-on, both domains      16 cycles of the slower clock, both inputs
-                            asserted together
-One domain alone            Two rising edges of that domain's clock, or one
-                            cycle when the input changes only away from those
-                            edges (driven from that clock)
-==========================  ==================================================
-
-The power-on length is needed because the crossings reset their own
-handshake only while each side sees both domains in reset, and that view
-takes up to five cycles to form. The handshake then brings every crossing
-flop to a known state from any initial value. A reset of one domain alone is
-completed by the handshake however short it is, as long as the domain's own
-synchronizer samples it. Any later reset of both domains together must also
-meet the power-on length.
-
-A reset of one domain alone must be seen by that domain's own synchronizer,
-because the other domain samples the same input through a synchronizer of
-its own. A pulse that spans a single rising edge can be missed by its own
-domain while the other domain samples it. A tile reset missed this way
-leaves the tile isolated, with its ``s_axi`` port closed, until the next
-reset. A pulse that spans two rising edges is sampled by at least one of
-them.
+so it holds up to nine transfers that the tile has not taken. The reset
+inputs and their minimum lengths are given under `Reset inputs`_.
 
 AXI subordinate port
 --------------------
@@ -267,14 +233,13 @@ one definition of the design, shared by the router inputs and the
 interface's ejection buffers. The reset value of ``THRESH`` (12) is set for
 this depth.
 
-The injection and ejection links carry no ``congestion`` wire.
-On a mesh link, the receiving router drives ``congestion`` with the class-1
-local measure, floored at 0, of its output straight ahead, in the direction
-the link travels (see `Selection`_), and 16 while it is in reset. The report covers class 1 only,
-because every class-0 packet is strict and no choice reads it. An output at
-the mesh edge has no neighbor, and the router reads the ``congestion`` input
-of that output as 16. The report that a router sends for its own edge output
-is therefore always 16.
+On a mesh link, the receiving router drives ``congestion`` with the
+class-1 local measure, floored at 0, of its output straight ahead, in the
+direction the link travels (see `Selection`_), and 16 while it is in reset.
+The report covers class 1 only, because every class-0 packet is strict and
+no choice reads it. An output at the mesh edge has no neighbor, and the
+router reads the ``congestion`` input of that output as 16. The report that
+a router sends for its own edge output is therefore always 16.
 
 Link outputs are driven from registers. Flits of different VCs can interleave
 on a link flit by flit, but within one VC the flits of a packet are
@@ -286,7 +251,7 @@ request packet in progress on each request lane, and each cycle the link
 takes a flit of a lane that has one and a credit, so a packet whose lane has
 no credit never holds the link while the other lane can send. When both
 request lanes can send, they take turns flit by flit. Request and response
-flits take turns as before.
+flits take turns in the same way.
 
 Packets
 -------
@@ -309,7 +274,7 @@ Write response                     1       Head only
 =================================  ======  ==========================================
 
 A read response with two or more data flits is sent without a head flit,
-so a 256-byte read takes 8 flits on every link instead of 9. Its first data
+so a 256-byte read response takes eight flits on every link. Its first data
 flit carries the router fields with HEADER 0 in its strobe field, and its
 second data flit carries the reorder fields in its strobe field. The strobe
 field of its later data flits is zero. A read response whose response code
@@ -345,15 +310,14 @@ a request is also given in its header, so that the target can echo it.
 Every router keeps a 12-bit count of mesh cycles, cleared by the mesh reset,
 so all routers hold the same time. The interface sends TIME as zero, and the
 router of the source node writes its own time into TIME when the head enters
-from the injection link. A packet's age in a router is that router's time
-minus TIME, modulo 4,096. An age is therefore exact only while the packet
-has been in the network for fewer than 4,096 cycles. A packet held longer,
-for example behind a memory that holds AWREADY low for thousands of cycles,
-is still delivered, but it ranks as a young packet (see `Switch
-arbitration`_). The testbench checks at every ejection that no packet of its
-tests has been in the network that long.
-TIME on the ejection link is the injection time, and a checker that compares
-heads across hops must ignore TIME on the injection link.
+from the injection link. TIME on the ejection link is therefore the
+injection time, and a checker that compares heads across hops must ignore
+TIME on the injection link.
+
+A packet's age in a router is that router's time minus TIME, modulo 4,096.
+The age is exact only while the packet has been in the network for fewer
+than 4,096 cycles. A packet held longer is covered under `Switch
+arbitration`_.
 
 The sender of a head writes SET for the router the head enters. The interface
 computes it for the router of its node, with that node as the current node.
@@ -641,24 +605,6 @@ Read response    0       PKT_NUM[0] of the request  Either lane at each hop
 Both copy the LANE field of the request. The packets of a split read
 alternate paths on their way back.
 
-Changing the mode
------------------
-
-Every tile must be in XY mode, or none of them may be. You can mix the
-odd-even and dual-path modes freely, and you can move tiles between them one
-by one under traffic. A change that moves any tile into or out of XY mode
-must be made on all tiles while the fabric is drained.
-
-#. Stop issuing new transactions on all tiles.
-#. Wait until ``STATUS.IDLE`` reads 1 on every tile.
-#. Write ``CTRL.MODE`` on all tiles.
-#. Wait until ``STATUS.CHANGE_PENDING`` reads 0 on every tile.
-#. Resume traffic.
-
-Keep the fabric drained until the last tile's change has applied. A tile
-that changes alone, or tiles that change one by one under traffic, leave XY
-and odd-even packets in the network together, and that can deadlock.
-
 Latency and pipeline
 --------------------
 
@@ -683,11 +629,9 @@ can stream one flit per cycle through a hop.
 Switch arbitration
 ------------------
 
-Arbitration follows the age of each packet, so that the flows sharing a
-saturated link get about equal shares however far from the link they merge.
-The age of a packet in a router is the router's time minus the TIME field of
-its head, modulo 4,096 (see `Router fields`_). Every flit of a packet has the
-age of its head.
+Arbitration follows the age of each packet (see `Router fields`_), so that
+the flows sharing a saturated link get about equal shares however far from
+the link they merge. Every flit of a packet has the age of its head.
 
 When several flits compete for one output, the router ranks their requests
 in this order:
@@ -713,10 +657,10 @@ Age                Age key
 
 For example, ages 64 to 95 have age key 12, ages 96 to 127 age key 13 and
 ages 128 to 191 age key 14. The largest age key, 23, holds ages 3,072 to
-4,095. An age wraps to 0 after 4,095, so a packet that has been in the
-network that long ranks as a young packet once more, and the order among
-such packets is free. Its key rises again as it waits, and equal keys fall
-to round robin, so it still never waits forever.
+4,095. An age wraps to 0 after 4,095, so a packet held in the network that
+long, for example behind a memory that holds AWREADY low for thousands of
+cycles, ranks as a young packet once more. It is still delivered, and the
+order among such packets is free.
 
 The key of a packet with PRIO = 0 is its age key. A packet with PRIO = 1
 adds 2 to its age key, so the largest key is 25. A high-priority
@@ -724,11 +668,30 @@ packet therefore ranks like a low-priority packet about one octave older, at
 any age. A high-priority head of age 1,000 (age key 19, key 21), for
 example, wins against a low-priority head of age 1,500 (key 20), ties one of
 age 1,600 (key 21), where round robin decides, and loses against one of age
-3,100 (key 23). Because the key of a waiting packet keeps rising and equal
-keys fall to round robin, no packet waits forever behind younger ones.
+3,100 (key 23). No packet waits forever, because the key of a waiting
+packet keeps rising (from 0 again after its age wraps) and equal keys fall
+to round robin.
 
 PRIO of a request is 1 when its AxQOS is at or above ``QOS_CTRL.LEVEL`` of
 the requester, and a response inherits the PRIO of its request.
+
+Changing the mode
+-----------------
+
+Every tile must be in XY mode, or none of them may be. You can mix the
+odd-even and dual-path modes freely, and you can move tiles between them one
+by one under traffic. A change that moves any tile into or out of XY mode
+must be made on all tiles while the fabric is drained.
+
+#. Stop issuing new transactions on all tiles.
+#. Wait until ``STATUS.IDLE`` reads 1 on every tile.
+#. Write ``CTRL.MODE`` on all tiles.
+#. Wait until ``STATUS.CHANGE_PENDING`` reads 0 on every tile.
+#. Resume traffic.
+
+Keep the fabric drained until the last tile's change has applied. A tile
+that changes alone, or tiles that change one by one under traffic, leave XY
+and odd-even packets in the network together, and that can deadlock.
 
 AXI behaviour
 =============
@@ -895,8 +858,8 @@ has a place in the response queue of its lane. The target therefore never
 holds RREADY or BREADY low. Each response lane has its own queue, and the
 target injects from whichever lane holds a credit, so a stall on one lane
 never holds the responses of the other. When both lanes have a flit and a
-credit, the target sends from the two lanes in turn, one flit each. Within a lane, write responses leave
-in the order the memory returned them.
+credit, the target sends from the two lanes in turn, one flit each. Within a
+lane, write responses leave in the order the memory returned them.
 
 Ordering rules
 ==============
@@ -979,8 +942,8 @@ The outcomes of requests that meet on one address are given under
 Cases for the tests
 -------------------
 
-Each case below broke an early form of the rules in the models, and each is
-a directed test at the top level.
+Each case below is a counterexample that the models found against a
+weaker rule, and each is a directed test at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1076,6 +1039,42 @@ acknowledges, and only then are both halves cleared. The ports reopen as
 given under `Reopening the ports`_. The handshake itself keeps running
 through a reset of one domain alone, and it is reset only while both
 domains are in reset.
+
+Reset inputs
+------------
+
+Both reset inputs can be asserted and released at any time, without regard
+to either clock. Each passes through a three-stage synchronizer in the clock
+of its own domain, so a domain enters reset three of its cycles after you
+assert the input and leaves reset three cycles after you release it. In this
+specification the reset of a domain means this synchronized reset, and the
+first cycle after a reset is the first cycle in which the domain is out of
+it. A master or memory that shares a reset input with its tile should take it
+through the same delay, or stay idle for three tile cycles after the release.
+
+==========================  ==================================================
+Reset                       Minimum length of the asserted input
+==========================  ==================================================
+Power-on, both domains      16 cycles of the slower clock, both inputs
+                            asserted together
+One domain alone            Two rising edges of that domain's clock, or one
+                            cycle when the input changes only away from those
+                            edges (driven from that clock)
+==========================  ==================================================
+
+The power-on length is needed because the crossings reset their own
+handshake only while each side sees both domains in reset, and that view
+takes up to five cycles to form. The handshake then brings every crossing
+flop to a known state from any initial value. Any later reset of both
+domains together must also meet the power-on length.
+
+A reset of one domain alone is completed by the handshake however short it
+is, as long as that domain's own synchronizer samples it. The other domain
+samples the same input through a synchronizer of its own, so a pulse that
+spans a single rising edge can be missed by its own domain while the other
+domain sees it. A tile reset missed this way leaves the tile isolated, with
+its ``s_axi`` port closed, until the next reset. A pulse that spans two
+rising edges is sampled by at least one of them.
 
 Mesh reset alone
 ----------------
@@ -1292,8 +1291,7 @@ RD_REGULATOR      27:16    DEPTH            64           Bucket size in flits
 WR_REGULATOR      0        EN               0            Enables the write regulator
 WR_REGULATOR      15:8     RATE             0x40         Tokens added per cycle, in 1/256 flit
 WR_REGULATOR      27:16    DEPTH            64           Bucket size in flits
-ERR_STATUS        0        VALID            0            An error is captured. Write 1 to clear the log
-                                                         and COUNT.
+ERR_STATUS        0        VALID            0            An error is captured. Write 1 to clear.
 ERR_STATUS        2:1      RESP             0            2 SLVERR, 3 DECERR
 ERR_STATUS        3        WRITE            0            1 for a write, 0 for a read
 ERR_STATUS        31:16    COUNT            0            Errors after the first, saturating
