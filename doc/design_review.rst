@@ -3,14 +3,15 @@ Design review
 =============
 
 Each row below is a fault that a review showed with a failing case, with
-its severity, the fix now in the design or the reason for none, and the test
-or run that covers it. Rows DR-1 to DR-15 come from the review of the plan
+its severity, the fix in the design or the reason for none, and the test or
+run that covers it. Rows DR-1 to DR-15 come from the review of the plan
 before any design work, and rows R2-1 onward from the reviews of later
 changes, numbered by review. Rows R7-1 and R10-1 were found by top-level
 tests. Rows R12-1 to R12-5 come from the review of the change to the packet
 format, the VC depth and the remap table, and rows R13-1 to R13-7 from the
-review of the specification and definitions built for it. A test name refers to the top-level testbench unless the router,
-reorder buffer, request-side loopback or clock-crossing testbench is named.
+review of the specification and shared definitions written for that change.
+A test name refers to the top-level testbench unless the router, reorder
+buffer, request-side loopback or clock-crossing testbench is named.
 
 .. list-table::
    :header-rows: 1
@@ -136,11 +137,12 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - High
      - The other side freezes its half and acknowledges before both
        pointer sets are cleared together.
-     - Clock-crossing FIFO steps ``write_reset_<n>``, ``read_reset_<n>``,
-       ``long_read_reset``, ``long_write_reset`` and
-       ``overlapping_resets`` at five clock ratios, each with the FIFO
-       filled first. The testbench fails a pop of an entry that was never
-       pushed.
+     - Clock-crossing FIFO steps ``fifo.<ratio>.write_reset_<n>``,
+       ``fifo.<ratio>.read_reset_<n>``, ``fifo.<ratio>.long_read_reset``,
+       ``fifo.<ratio>.long_write_reset`` and
+       ``fifo.<ratio>.overlapping_resets`` at six clock ratios, each with
+       the FIFO filled first. The testbench fails a pop of an entry that was
+       never pushed.
    * - DR-14
      - A same-ID write to the tile's own aperture is pending at the memory
        when the next write goes to an unmapped address. Its DECERR
@@ -381,7 +383,7 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - Documentation
      - Both sections corrected. An output at the mesh edge has no neighbor
        and reads its report as 12, and the report a router sends for its
-       own edge output is always 12.
+       own edge output is always 12. At the depth of R12-4 both read 16.
      - Router ``congestion_report_centre`` and
        ``congestion_report_corner``, and the link checker's report bounds
        in the top-level set
@@ -401,7 +403,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        cost four wires and four flops per link.
      - Area
      - The ``congestion`` wire carries the class-1 local measure only, in
-       4 bits. Class-0 selection uses the local measure.
+       4 bits (5 bits at the depth of R12-4). Class-0 selection uses the
+       local measure.
      - Router ``congestion_report_centre`` and
        ``congestion_report_corner``, ``make lint``, ``make elab`` and the
        3x3 top-level set
@@ -706,9 +709,9 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        to 64 in the loopback testbench.
      - Low
      - None yet. The layout of ``mar_ni_req`` with this RTL reached +75 ps
-       after global routing (results table). Loading the spare slot without the pop term, forming
-       the write head per lane, and an exact PKT_NUM reference are listed as
-       later work.
+       after global routing (README, section Results). Loading the spare
+       slot without the pop term, forming the write head per lane, and an
+       exact PKT_NUM reference are listed as later work.
      - Review only
    * - R12-1
      - Read A (one data flit, with its head flit) and read B (two data flits,
@@ -719,7 +722,9 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - High
      - The router fields carry a HEADER bit, set when the data field of the
        flit holds a header.
-     - Reorder buffer testbench (``headless_back_to_back``, ``headless_gaps``, ``headless_packet_alternate``, ``split_last_first_headless``, ``headless_rate``), top-level ``mixed_read_sizes``
+     - Reorder buffer ``headless_back_to_back``, ``headless_gaps``,
+       ``headless_packet_alternate``, ``split_last_first_headless`` and
+       ``headless_rate``, top-level ``mixed_read_sizes``
    * - R12-2
      - A response from (1,0) to (4,2) without a head flit carries no source.
        Router (1,0) must give (2,0) the set {E}. A router that assumes
@@ -727,7 +732,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        in an even column. The route checker cannot recompute the set either.
      - High
      - The source column is a router field.
-     - Router testbench ``headless_source_column``, route checker on every hop (top-level ``headless_route_every_hop``)
+     - Router ``headless_source_column``, route checker on every hop
+       (top-level ``headless_route_every_hop``)
    * - R12-3
      - Credit counters count to 8 while the interface keeps six-flit
        ejection buffers. A 9-flit write packet ejects into a full write
@@ -736,7 +742,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - Every output's counters reset to the depth of the buffer behind it,
        and the interface's ejection buffers take the router's depth from
        one shared definition.
-     - Link and local-port credit checkers at depth 8, top-level ``target_store_full_ejection``
+     - Link and local-port credit checkers at depth 8, top-level
+       ``target_store_full_ejection``
    * - R12-4
      - At depth 8 a link that is busy every cycle keeps 11 of its 16 class
        credits free, so a threshold of 8 never flags it, fallback stops,
@@ -744,14 +751,16 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - High
      - The depth-8 copy was measured over a THRESH sweep to 16, and the
        reset THRESH is set for the depth built.
-     - ``make perf`` THRESH sweep at both depths (verification guide, section VC depth)
+     - ``make perf`` THRESH sweep at both depths (verification guide,
+       section VC depth)
    * - R12-5
      - The budget gave the flit buffers as 34,560 flop bits, so depth 8
        would cost about 30,000 cells per router.
      - Low
      - The buffers are 32-row register files with eight rows per VC, so
        depth 8 adds no macro. The depth comparison reports cell counts.
-     - ``make synth`` router cells at both depths (verification guide, section VC depth)
+     - ``make synth`` router cells at both depths (verification guide,
+       section VC depth)
    * - R13-1
      - A memory holds AWREADY low for 5,000 mesh cycles while another tile
        streams writes to it. The 17th packet waits in the network for more
@@ -763,7 +772,8 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
        again, so no packet waits forever. The testbench fails any of its
        tests in which a packet stays in the network 4,096 cycles or more,
        and reports the longest time.
-     - Age check at every ejection in every top-level test, longest time reported by ``make perf``
+     - Age check at every ejection in every top-level test, with the
+       longest time reported by ``make perf``
    * - R13-2
      - The arbitration section still gave the largest age key as 31, for
        ages up to 65,535.
@@ -808,4 +818,5 @@ reorder buffer, request-side loopback or clock-crossing testbench is named.
      - Medium
      - The checks follow the per-direction group count and compare PKT_NUM
        modulo 64.
-     - Top-level ``group_flip``, ``group_flip_landing`` and ``path_split``, loopback ``group_path_split``
+     - Top-level ``group_flip``, ``group_flip_landing`` and
+       ``path_split``, loopback ``group_path_split``
