@@ -6,7 +6,6 @@
 // Mesh geometry
 `define MAR_COORD_W 3
 `define MAR_NODE_W 6
-`define MAR_MESH_MAX 8
 
 // Router ports
 `define MAR_PORTS 5
