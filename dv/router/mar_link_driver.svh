@@ -107,6 +107,7 @@ class mar_link_driver;
       scoreboard.flits_in++;
 
       if (index == 0) packet.head_in_cycle = cycle;
+      packet.flit_in_cycle.push_back(cycle);
       packet.flits_sent++;
       if (packet.flits_sent == packet.length()) void'(pending[v].pop_front());
     end else begin

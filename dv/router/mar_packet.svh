@@ -23,14 +23,17 @@ class mar_packet;
   int flits_sent;
   int flits_seen;
   int out_port;
+  int out_vc;
   longint head_in_cycle;
   longint tail_out_cycle;
+  longint flit_in_cycle[$];
   longint flit_out_cycle[$];
   bit [`MAR_FLIT_W-1:0] flits_out[$];
 
   function new();
     expect_port = -1;
     out_port = -1;
+    out_vc = -1;
     link_age = -1;
   endfunction
 

@@ -1528,6 +1528,344 @@ class mar_router_tests;
       mar_log::error("headless_passthrough: no packet changed its set, so the case was not reached");
   endtask
 
+  // Count the flits of a packet that did not leave one zero-load hop after their link cycle
+  function int off_pace(mar_packet packet);
+    off_pace = 0;
+    if (packet.flit_out_cycle.size() != packet.length()) return packet.length();
+    foreach (packet.flit_out_cycle[f])
+      if (packet.flit_out_cycle[f] != packet.flit_in_cycle[f] + 3) off_pace++;
+  endfunction
+
+  // Requests blocked at an output hold neither the VCs nor the switch that responses need
+  task class_isolation();
+    int out_port;
+    int inputs[$];
+    int sources[2];
+    mar_packet packet;
+    mar_packet requests[$];
+    mar_packet responses[$];
+    int requests_out;
+    int late;
+
+    out_port = contested_output(inputs);
+    if (out_port < 0) begin
+      mar_log::error("class_isolation: no output with two mesh inputs here");
+      return;
+    end
+    sources = '{inputs[0], inputs[1]};
+    mar_log::info($sformatf("class_isolation: output %0d, inputs %0d and %0d", out_port,
+                            sources[0], sources[1]));
+
+    // Block class 0 at the output with both request lanes allocated to packets of the first input
+    env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b1);
+    for (int lane = 0; lane < 2; lane++)
+      for (int k = 0; k < 2; k++) begin
+        packet = route_between(sources[0], out_port, `MAR_CLASS_REQ, lane, `MAR_PKT_FLITS);
+        packet.link_age = 0;
+        requests.push_back(packet);
+        env.send(packet);
+      end
+    env.run(20);
+
+    // Queue old high-priority request heads on the second input, waiting for those VCs
+    for (int lane = 0; lane < 2; lane++) begin
+      packet = route_between(sources[1], out_port, `MAR_CLASS_REQ, lane, `MAR_PKT_FLITS, 1);
+      packet.link_age = 3000;
+      requests.push_back(packet);
+      env.send(packet);
+    end
+    env.run(20);
+
+    // Check that both request lanes are stuck with full input buffers on both inputs
+    if (requests[0].flits_seen != `MAR_VC_DEPTH || requests[1].flits_seen != 0 ||
+        requests[2].flits_seen != `MAR_VC_DEPTH || requests[3].flits_seen != 0 ||
+        requests[4].flits_seen != 0 || requests[4].flits_sent != `MAR_VC_DEPTH ||
+        requests[5].flits_seen != 0 || requests[5].flits_sent != `MAR_VC_DEPTH) begin
+      mar_log::error("class_isolation: the requests were not blocked as planned, so the case was not reached");
+      env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b0);
+      return;
+    end
+    requests_out = env.scoreboard.flits_out;
+
+    // Send young responses through both inputs to the same output, one at a time
+    foreach (sources[s]) begin
+      for (int lane = 0; lane < 2; lane++)
+        responses.push_back(route_between(sources[s], out_port, `MAR_CLASS_RSP, lane, 0));
+      packet = only_route(sources[s], out_port, 0, `MAR_PKT_FLITS);
+      if (packet == null)
+        packet = route_between(sources[s], out_port, `MAR_CLASS_RSP, 1, `MAR_PKT_FLITS);
+      responses.push_back(packet);
+    end
+    foreach (responses[r]) begin
+      responses[r].link_age = 0;
+      env.send(responses[r]);
+      env.wait_flits(responses[r], responses[r].length(), "class_isolation");
+      env.run(3);
+      late = off_pace(responses[r]);
+      mar_log::info($sformatf("class_isolation: %s left with %0d of %0d flits late",
+                              responses[r].describe(), late, responses[r].length()));
+      if (late > 0)
+        mar_log::error($sformatf("class_isolation: %s waited behind blocked requests, %0d flits later than 3 cycles",
+                                 responses[r].describe(), late));
+      requests_out += responses[r].length();
+    end
+
+    // Check that the requests stayed blocked while the responses passed
+    if (env.scoreboard.flits_out != requests_out)
+      mar_log::error("class_isolation: a request moved while the responses passed, so the case was not kept");
+    mar_log::info($sformatf("class_isolation: %0d responses passed %0d blocked requests",
+                            responses.size(), requests.size()));
+    env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b0);
+    env.drain("class_isolation");
+  endtask
+
+  // A speculative head loses the switch to a body flit of a packet that holds its VC, whatever
+  // their ages, and ranks by age once it holds its own VC
+  task nonspeculative_first();
+    int out_port;
+    int inputs[$];
+    mar_packet body;
+    mar_packet head;
+    longint start;
+    longint head_out;
+    int late;
+    int cases;
+
+    out_port = contested_output(inputs);
+    if (out_port < 0) begin
+      mar_log::error("nonspeculative_first: no output with two mesh inputs here");
+      return;
+    end
+
+    cases = 0;
+    for (int old_body = 0; old_body < 2; old_body++) begin
+      body = route_between(inputs[0], out_port, `MAR_CLASS_REQ, 0, `MAR_PKT_FLITS, old_body);
+      body.link_age = old_body ? 3000 : 0;
+      head = route_between(inputs[1], out_port, `MAR_CLASS_RSP, 0, 0, !old_body);
+      head.link_age = old_body ? 0 : 3000;
+
+      // Send the head in the link cycle of the fourth flit of the body packet
+      env.send(body);
+      start = env.cycle;
+      while (body.flits_sent < 3) begin
+        env.step();
+        if (env.cycle - start > env.hang_limit) env.finish_test("hang");
+      end
+      env.send(head);
+      env.wait_flits(body, body.length(), "nonspeculative_first");
+      env.wait_flits(head, 1, "nonspeculative_first");
+      head_out = head.flit_out_cycle[0];
+
+      // Check that the body flits entered back to back and one of them met the head
+      foreach (body.flit_in_cycle[f])
+        if (body.flit_in_cycle[f] != body.flit_in_cycle[0] + f || head.head_in_cycle != body.flit_in_cycle[3]) begin
+          mar_log::error("nonspeculative_first: the body flits did not meet the head, so the case was not reached");
+          break;
+        end
+
+      mar_log::info($sformatf("nonspeculative_first: %s body from input %0d, %s head from input %0d, head entered in cycle %0d and left in %0d, body tail left in %0d",
+                              old_body ? "old" : "young", inputs[0], old_body ? "young" : "old",
+                              inputs[1], head.head_in_cycle, head_out, body.tail_out_cycle));
+
+      // The body flit that met the head wins its first request
+      if (head_out == head.head_in_cycle + 3)
+        mar_log::error($sformatf("nonspeculative_first: the %s speculative head left at zero load ahead of a body flit holding its VC",
+                                 old_body ? "young" : "old"));
+
+      // An old head wins the next cycle, a young one waits for the tail of the old body
+      late = off_pace(body);
+      if (!old_body && (head_out != head.head_in_cycle + 4 || late != body.length() - 4))
+        mar_log::error($sformatf("nonspeculative_first: the old head left %0d cycles after its link cycle with %0d body flits late, expected 4 and %0d",
+                                 head_out - head.head_in_cycle, late, body.length() - 4));
+      if (old_body && (head_out != body.tail_out_cycle + 1 || late != 0))
+        mar_log::error($sformatf("nonspeculative_first: the young head left in cycle %0d with %0d body flits late, expected cycle %0d and none",
+                                 head_out, late, body.tail_out_cycle + 1));
+      env.drain("nonspeculative_first");
+      env.run(10);
+      cases++;
+    end
+    mar_log::info($sformatf("nonspeculative_first: %0d cases checked", cases));
+  endtask
+
+  // Give back one request credit of a lane at an output and expect one flit on it 3 cycles later
+  task return_credit(int out_port, int lane, ref longint expected[$]);
+    bit [`MAR_VC_W-1:0] vc;
+    vc = {`MAR_CLASS_REQ, lane[0]};
+    env.sinks[out_port].hold[vc] = 1'b0;
+    env.step();
+    env.sinks[out_port].hold[vc] = 1'b1;
+    if (!env.vif.m_credit_valid[out_port] || env.vif.m_credit_vc[out_port] != vc)
+      mar_log::error($sformatf("credit_reuse: the sink gave back no credit on vc %0d in cycle %0d",
+                               vc, env.cycle));
+    expected.push_back(env.cycle + 3);
+  endtask
+
+  // Output cycles of the flits of some packets, in order, from a given flit of the first
+  function void out_cycles(mar_packet packets[$], int from, ref longint cycles[$]);
+    cycles.delete();
+    foreach (packets[k])
+      foreach (packets[k].flit_out_cycle[f])
+        if (k > 0 || f >= from) cycles.push_back(packets[k].flit_out_cycle[f]);
+  endfunction
+
+  // A credit counts at the end of the cycle it arrives, and only for its own VC
+  task credit_reuse();
+    int in_port;
+    int out_port;
+    int gaps[8] = '{1, 1, 3, 2, 5, 1, 4, 1};
+    int lane_one_gaps[4] = '{2, 1, 1, 3};
+    mar_packet lanes[2][$];
+    mar_packet packet;
+    longint expected[$];
+    longint seen[$];
+    int lane_zero_out;
+    int lane_one_out;
+
+    // Find a request route that leaves by a mesh output, from a neighbor where there is one
+    in_port = -1;
+    for (int o = 1; o < `MAR_PORTS && in_port < 0; o++)
+      for (int n = 1; n <= `MAR_PORTS && in_port < 0; n++)
+        if (n % `MAR_PORTS != o && route_between(n % `MAR_PORTS, o, `MAR_CLASS_REQ, 0, 0) != null) begin
+          in_port = n % `MAR_PORTS;
+          out_port = o;
+        end
+    if (in_port < 0) begin
+      mar_log::error("credit_reuse: no request route through this node");
+      return;
+    end
+
+    // Use up the credits of both request lanes, with two packets waiting behind on each
+    env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b1);
+    for (int lane = 0; lane < 2; lane++)
+      for (int k = 0; k < 2; k++) begin
+        packet = route_between(in_port, out_port, `MAR_CLASS_REQ, lane, `MAR_PKT_FLITS);
+        lanes[lane].push_back(packet);
+        env.send(packet);
+      end
+    env.run(40);
+    if (lanes[0][0].flits_seen != `MAR_VC_DEPTH || lanes[1][0].flits_seen != `MAR_VC_DEPTH ||
+        lanes[0][1].flits_seen != 0 || lanes[1][1].flits_seen != 0) begin
+      mar_log::error("credit_reuse: the request lanes did not fill up, so the case was not reached");
+      env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b0);
+      return;
+    end
+
+    // Return lane 0 credits one at a time, some in consecutive cycles
+    foreach (gaps[g]) begin
+      env.run(gaps[g] - 1);
+      return_credit(out_port, 0, expected);
+    end
+    env.run(10);
+    out_cycles(lanes[0], `MAR_VC_DEPTH, seen);
+    lane_zero_out = seen.size();
+    if (seen != expected)
+      mar_log::error($sformatf("credit_reuse: lane 0 flits left in cycles %p after credits, expected %p",
+                               seen, expected));
+    if (lanes[1][0].flits_seen != `MAR_VC_DEPTH)
+      mar_log::error("credit_reuse: a lane 0 credit let a lane 1 flit leave");
+
+    // Return lane 1 credits while lane 0 still has flits waiting
+    expected.delete();
+    foreach (lane_one_gaps[g]) begin
+      env.run(lane_one_gaps[g] - 1);
+      return_credit(out_port, 1, expected);
+    end
+    env.run(10);
+    out_cycles(lanes[1], `MAR_VC_DEPTH, seen);
+    lane_one_out = seen.size();
+    if (seen != expected)
+      mar_log::error($sformatf("credit_reuse: lane 1 flits left in cycles %p after credits, expected %p",
+                               seen, expected));
+    out_cycles(lanes[0], `MAR_VC_DEPTH, seen);
+    if (seen.size() != lane_zero_out)
+      mar_log::error("credit_reuse: a lane 1 credit let a lane 0 flit leave");
+
+    mar_log::info($sformatf("credit_reuse: input %0d to output %0d, %0d lane 0 and %0d lane 1 flits left 3 cycles after their credits",
+                            in_port, out_port, lane_zero_out, lane_one_out));
+    env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b0);
+    env.drain("credit_reuse");
+  endtask
+
+  // Send a loose response toward an output whose lane 0 is taken, and expect lane 1 at zero load
+  task loose_on_lane_one(int in_port, int out_port, int in_lane, string what);
+    mar_packet packet;
+    int late;
+    packet = only_route(in_port, out_port, in_lane, `MAR_PKT_FLITS);
+    env.send(packet);
+    env.wait_flits(packet, packet.length(), "loose_free_lane");
+    late = off_pace(packet);
+    mar_log::info($sformatf("loose_free_lane: %s, %s left on vc %0d with %0d flits late", what,
+                            packet.describe(), packet.out_vc, late));
+    if (packet.out_vc != {`MAR_CLASS_RSP, 1'b1})
+      mar_log::error($sformatf("loose_free_lane: %s, %s left on vc %0d, expected the free lane 1",
+                               what, packet.describe(), packet.out_vc));
+    if (late > 0)
+      mar_log::error($sformatf("loose_free_lane: %s, %s had %0d flits later than 3 cycles", what,
+                               packet.describe(), late));
+  endtask
+
+  // A loose packet takes the free lane of its class while the other one is allocated
+  task loose_free_lane();
+    int out_port;
+    int loose_port;
+    int strict_port;
+    mar_packet packet;
+    mar_packet holder;
+
+    // Find a loose single-output route and a strict route from another input to one output,
+    // taking the loose one from a neighbor where there is one
+    out_port = -1;
+    for (int o = 1; o < `MAR_PORTS && out_port < 0; o++)
+      for (int n = 1; n <= `MAR_PORTS && out_port < 0; n++)
+        if (n % `MAR_PORTS != o && only_route(n % `MAR_PORTS, o, 0, `MAR_PKT_FLITS) != null)
+          for (int k = 0; k < `MAR_PORTS && out_port < 0; k++)
+            if (k != o && k != n % `MAR_PORTS && route_between(k, o, `MAR_CLASS_RSP, 0, 0) != null) begin
+              out_port = o;
+              loose_port = n % `MAR_PORTS;
+              strict_port = k;
+            end
+    if (out_port < 0) begin
+      mar_log::error("loose_free_lane: no output with a loose and a strict route here");
+      return;
+    end
+    mar_log::info($sformatf("loose_free_lane: output %0d, loose input %0d, strict input %0d",
+                            out_port, loose_port, strict_port));
+
+    // Lane 0 allocated to a packet with no credits
+    for (int k = 0; k < `MAR_VC_DEPTH; k++)
+      env.send(route_between(strict_port, out_port, `MAR_CLASS_RSP, 0, 0));
+    env.sinks[out_port].hold[{`MAR_CLASS_RSP, 1'b0}] = 1'b1;
+    env.wait_done("loose_free_lane");
+    holder = route_between(strict_port, out_port, `MAR_CLASS_RSP, 0, `MAR_PKT_FLITS);
+    env.send(holder);
+    env.run(20);
+    if (holder.flits_sent != `MAR_VC_DEPTH || holder.flits_seen != 0)
+      mar_log::error("loose_free_lane: the lane 0 packet was not held, so the first case was not reached");
+    loose_on_lane_one(loose_port, out_port, 0, "lane 0 without credits");
+    loose_on_lane_one(loose_port, out_port, 1, "lane 0 without credits");
+    if (holder.flits_seen != 0)
+      mar_log::error("loose_free_lane: the lane 0 packet moved, so the first case was not kept");
+    env.sinks[out_port].hold[{`MAR_CLASS_RSP, 1'b0}] = 1'b0;
+    env.drain("loose_free_lane");
+    env.run(10);
+
+    // Lane 0 allocated to a packet whose head has left and whose body has not arrived
+    holder = route_between(strict_port, out_port, `MAR_CLASS_RSP, 0, `MAR_PKT_FLITS);
+    env.send(holder);
+    env.step();
+    env.drivers[strict_port].idle_percent = 100;
+    env.wait_flits(holder, 1, "loose_free_lane");
+    env.run(3);
+    if (holder.flits_sent != 1)
+      mar_log::error("loose_free_lane: the body of the lane 0 packet was sent, so the second case was not reached");
+    loose_on_lane_one(loose_port, out_port, 0, "lane 0 with credits, body not arrived");
+    loose_on_lane_one(loose_port, out_port, 1, "lane 0 with credits, body not arrived");
+    if (holder.flits_seen != 1)
+      mar_log::error("loose_free_lane: the lane 0 packet moved, so the second case was not kept");
+    env.drivers[strict_port].idle_percent = 0;
+    env.drain("loose_free_lane");
+  endtask
+
   // Random traffic on every input with random backpressure
   function void queue_random(int per_input, int max_idle);
     mar_packet packet;
@@ -1682,6 +2020,10 @@ class mar_router_tests;
       "age_key_table": age_key_table();
       "headless_source_column": headless_source_column();
       "headless_passthrough": headless_passthrough();
+      "class_isolation": class_isolation();
+      "nonspeculative_first": nonspeculative_first();
+      "credit_reuse": credit_reuse();
+      "loose_free_lane": loose_free_lane();
       "random": begin
         queue_random(packets, max_idle);
         random_traffic();

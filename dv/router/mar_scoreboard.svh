@@ -159,6 +159,7 @@ class mar_scoreboard;
         return;
       end
       packet.out_port = port;
+      packet.out_vc = vc;
       check_route(packet, port, vc, data);
 
       // Compare all but the lookahead set, which the local port may carry as it likes.

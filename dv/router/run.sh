@@ -94,6 +94,14 @@ run age_key_table +TEST=age_key_table +X=2 +Y=2 +SEED=50 +verilator+seed+50
 run headless_source_column +TEST=headless_source_column +X=1 +Y=0 +SEED=51 +verilator+seed+51
 run headless_passthrough_centre +TEST=headless_passthrough +X=2 +Y=3 +SEED=52 +verilator+seed+52
 run headless_passthrough_odd +TEST=headless_passthrough +X=3 +Y=1 +SEED=53 +verilator+seed+53
+run class_isolation_even +TEST=class_isolation +X=2 +Y=3 +SEED=54 +verilator+seed+54
+run class_isolation_odd +TEST=class_isolation +X=3 +Y=4 +SEED=55 +verilator+seed+55
+run nonspeculative_first_centre +TEST=nonspeculative_first +X=2 +Y=2 +SEED=56 +verilator+seed+56
+run nonspeculative_first_odd +TEST=nonspeculative_first +X=3 +Y=1 +SEED=57 +verilator+seed+57
+run credit_reuse_edge +TEST=credit_reuse +X=0 +Y=2 +SEED=58 +verilator+seed+58
+run credit_reuse_odd +TEST=credit_reuse +X=3 +Y=5 +SEED=59 +verilator+seed+59
+run loose_free_lane_even +TEST=loose_free_lane +X=2 +Y=1 +SEED=60 +verilator+seed+60
+run loose_free_lane_odd +TEST=loose_free_lane +X=3 +Y=3 +SEED=61 +verilator+seed+61
 
 # Reset under load
 run reset_mid_traffic_centre +TEST=reset_mid_traffic +X=2 +Y=3 +SEED=18 +PACKETS=100 \
