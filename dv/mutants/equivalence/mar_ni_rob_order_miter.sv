@@ -27,6 +27,10 @@ module mar_ni_rob_order_miter (
   wire gate_valid;
   wire [`MAR_ROB_SLOT_W-1:0] gold_slot;
   wire [`MAR_ROB_SLOT_W-1:0] gate_slot;
+  wire gold_next_valid;
+  wire gate_next_valid;
+  wire [`MAR_ROB_SLOT_W-1:0] gold_next_slot;
+  wire [`MAR_ROB_SLOT_W-1:0] gate_next_slot;
 
   mar_ni_rob_order gold (
       .clk(clk),
@@ -37,7 +41,9 @@ module mar_ni_rob_order_miter (
       .done(done),
       .m_valid(gold_valid),
       .m_ready(m_ready),
-      .m_slot(gold_slot)
+      .m_slot(gold_slot),
+      .next_valid(gold_next_valid),
+      .next_slot(gold_next_slot)
   );
 
   mar_ni_rob_order_gate gate (
@@ -49,7 +55,9 @@ module mar_ni_rob_order_miter (
       .done(done),
       .m_valid(gate_valid),
       .m_ready(m_ready),
-      .m_slot(gate_slot)
+      .m_slot(gate_slot),
+      .next_valid(gate_next_valid),
+      .next_slot(gate_next_slot)
   );
 
   integer g;
@@ -66,12 +74,15 @@ module mar_ni_rob_order_miter (
     end
   end
 
-  // Compare the outputs, the slot only while valid, and every flop except a head pointer whose
-  // list is empty. Together these are inductive, so k-induction closes at a small depth.
+  // Compare the outputs, each slot only while its valid bit is set, and every flop except a
+  // head pointer whose list is empty. Together these are inductive, so k-induction closes at a
+  // small depth.
   always @(posedge clk) begin
     if (rst_n) begin
       assert (gold_valid == gate_valid);
       assert (!gold_valid || (gold_slot == gate_slot));
+      assert (gold_next_valid == gate_next_valid);
+      assert (!gold_next_valid || (gold_next_slot == gate_next_slot));
       assert (gold.select_valid_reg == gate.select_valid_reg);
       assert (gold.priority_reg == gate.priority_reg);
       assert ((gold.priority_reg != 0) &&
