@@ -69,6 +69,13 @@ ifeq ($(PNR_UNIT),mar_rt_in)
   export CORE_UTILIZATION = 30
 endif
 
+# Repair the input port's hold paths with some margin. The flow repairs at the slow corner,
+# and four paths that met hold there by 2 ps missed it at the fast corner after detailed
+# routing by up to 2 ps.
+ifeq ($(PNR_UNIT),mar_rt_in)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Spread the clock crossing over a larger die. At 40% its first detailed routing pass left
 # 7,817 violations among the FIFO data flops and three passes did not clear them.
 ifeq ($(PNR_UNIT),mar_cdc)
