@@ -308,6 +308,71 @@ Write groups on one lane      Write step -4   15                            15
 Read groups on one lane       Read step -4    16                            14
 ============================  ==============  ============================  ============================
 
+AXI rules at the ports
+----------------------
+
+The table maps each rule of the interface specification, section AXI
+behaviour, that a tile's AXI traffic can see to the top-level tests that
+check it. The manager, the memory model and the protocol checkers judge
+every test, so the tests named are those that reach the rule on purpose.
+
+=====================================  ================================================
+Rule                                   Tests
+=====================================  ================================================
+R bursts of one ARID in AR order       Every test (the manager matches R by ID), and
+                                       ``same_id_read_at_rlast``,
+                                       ``split_read_rready_low``,
+                                       ``decerr_read_in_group``, ``same_id_two_targets``
+Bs of one AWID in AW order             ``same_id_b_order``, ``decerr_then_own_write``,
+                                       ``own_write_then_decerr``,
+                                       ``same_id_two_targets``
+Same-ID stall toward another tile,     ``same_id_two_targets`` (the second tile's memory
+seen at ``m_axi``                      takes the request only after the first tile's
+                                       memory has answered)
+No order between IDs, or between       The model accepts every order the rules allow,
+reads and writes                       and ``two_id_same_address`` requires the later
+                                       of two writes of two IDs to reach the memory
+                                       first at least once
+Requests that meet on one address      ``same_id_same_address``, ``two_id_same_address``
+                                       and the model in the random tests
+One RLAST or one B per split burst,    ``burst_kinds``, ``error_log_severity``,
+with the most severe code              ``split_write_b_back_to_back``,
+                                       ``split_read_r_back_to_back``
+Exclusive access and EXOKAY            ``exclusive_pairs``, ``exclusive_lost``,
+                                       ``qos_sideband``, ``isolation_edge``, and for
+                                       narrow bursts, bursts up to 128 bytes, SLVERR
+                                       and DECERR, ``exclusive_shapes``
+DECERR for an unmapped address         ``decerr_then_own_write``,
+                                       ``decerr_read_in_group``,
+                                       ``address_map_windows``, the random tests, and
+                                       split WRAP bursts in ``split_boundary_sweep``
+SLVERR, on one piece of a split burst  ``error_log_severity``, ``error_beat_in_packet``,
+                                       ``split_write_b_back_to_back``,
+                                       ``split_read_r_back_to_back``,
+                                       ``same_id_two_targets``
+Narrow and unaligned beats, strobes    ``narrow_sparse``, ``burst_kinds``,
+                                       ``error_beat_in_packet`` and the memory image
+                                       compared at the end of every test
+WRAP and INCR bursts across the        ``burst_kinds`` (one start per shape), the random
+split boundaries                       tests, and every start beat in
+                                       ``split_boundary_sweep``
+Outstanding limits                     ``requester_limits``, ``remap_full_table``,
+                                       ``target_limits_under_load``,
+                                       ``crossing_read_bursts``
+QoS priority and side-band fields      ``qos_sideband`` (PRIO from AxQOS and LEVEL, in
+                                       the request and the response)
+R interleaved only at packet           The protocol checker in every test, and
+boundaries                             ``read_interleave_boundaries``
+W taken only after its AW              The protocol checker in every test, and
+                                       ``mesh_reset_early_w``
+=====================================  ================================================
+
+Three rules have no top-level check. The effect of PRIO on arbitration is
+checked only in the router testbench. That later requests on a channel wait
+behind a request held by the same-ID stall is not checked. An exclusive read that
+the memory answers with OKAY is never made, because the memory model
+always answers EXOKAY.
+
 Reach checks
 ------------
 
@@ -358,6 +423,25 @@ the write started, before the target's memory had taken a W beat of it, and
 response. Both now wait for their case, as the guide describes. Every one of
 the eleven passes with its check at the fixed seed and at seed offsets 1 and
 2 (``SEED_OFFSET=n bash dv/tb/run.sh name``).
+
+The AXI rule tests ``same_id_two_targets``, ``exclusive_shapes``,
+``split_boundary_sweep`` and ``crossing_read_bursts`` check their case in the
+same way. Each was run at its fixed seed against one deliberate test bug, with
+the four bugs in one copy of the testbench, and the testbench with no bug
+passed.
+
+=======================  =====================================  ===============================================
+Test                     Deliberate test bug                    Result
+=======================  =====================================  ===============================================
+same_id_two_targets      Second burst submitted after the       Fails, the second burst accepted while the
+                         first has finished                     first was in flight in 0 of 8 pairs
+exclusive_shapes         AxLOCK left low                        Fails, RRESP and BRESP OKAY where EXOKAY is
+                                                                expected and no locked piece at the memory
+split_boundary_sweep     Every WRAP burst started at its        Fails, 0 of 130 WRAP reads off their boundary
+                         boundary                               returned whole
+crossing_read_bursts     RREADY high                            Fails, 56 reads injected against at most 37,
+                                                                35 and 34, and RVALID never waits
+=======================  =====================================  ===============================================
 
 Performance
 ===========

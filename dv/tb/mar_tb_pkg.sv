@@ -442,5 +442,6 @@ package mar_tb_pkg;
   `include "mar_env.svh"
   `include "mar_perf_report.svh"
   `include "mar_tests.svh"
+  `include "mar_tests_axi_rules.svh"
 
 endpackage

@@ -1,7 +1,10 @@
 // Directed and random tests
 
+typedef class mar_axi_rule_tests;
+
 class mar_tests;
   mar_env env;
+  mar_axi_rule_tests axi_rules;
   int nodes;
   int idle_limit = 200000;
   string label = "";
@@ -12,6 +15,7 @@ class mar_tests;
   function new(mar_env env);
     this.env = env;
     nodes = env.nodes;
+    axi_rules = new(this);
   endfunction
 
   // Build transactions
@@ -195,6 +199,10 @@ class mar_tests;
       "target_store_full_ejection": target_store_full_ejection();
       "remap_full_table": remap_full_table();
       "path_split": path_split();
+      "same_id_two_targets": axi_rules.same_id_two_targets();
+      "exclusive_shapes": axi_rules.exclusive_shapes();
+      "split_boundary_sweep": axi_rules.split_boundary_sweep();
+      "crossing_read_bursts": axi_rules.crossing_read_bursts();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);

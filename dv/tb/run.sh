@@ -87,6 +87,10 @@ quick_tests=(
   "target_store_full_ejection 3 target_store_full_ejection"
   "remap_full_table 3 remap_full_table"
   "path_split 3 path_split"
+  "same_id_two_targets 3 same_id_two_targets"
+  "exclusive_shapes 3 exclusive_shapes"
+  "split_boundary_sweep 3 split_boundary_sweep"
+  "crossing_read_bursts 3 crossing_read_bursts"
   "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
