@@ -17,6 +17,7 @@ case "$set_name" in
       "router|bash dv/router/run.sh"
       "rob|bash dv/rob/run.sh"
       "cdc|bash dv/cdc/run.sh"
+      "tgt|bash dv/tgt/run.sh"
     )
     ;;
   top)
