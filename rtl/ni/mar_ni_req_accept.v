@@ -132,7 +132,7 @@ module mar_ni_req_accept #(
   );
 
   // Take the wrap mask ahead of the stage
-  assign wrap_mask = (({{(WINDOW_W - `MAR_LEN_W) {1'b0}}, s_axi_axlen} + 1'b1) << s_axi_axsize) - 1'b1;
+  assign wrap_mask = ((s_axi_axlen + 1'b1) << s_axi_axsize) - 1'b1;
 
   // Cut the first piece on acceptance and stage it with the request.
   // Admission is decided late in the cycle, so it only selects the staged piece and never
