@@ -10,8 +10,10 @@ changes, numbered by review. Rows R7-1 and R10-1 were found by top-level
 tests. Rows R12-1 to R12-5 come from the review of the change to the packet
 format, the VC depth and the remap table, and rows R13-1 to R13-7 from the
 review of the specification and shared definitions written for that change.
+Row R14-1 was found by a read of the interface RTL before release.
 A test name refers to the top-level testbench unless the router, reorder
-buffer, request-side loopback or clock-crossing testbench is named.
+buffer, request-side loopback, target write table or clock-crossing
+testbench is named.
 
 .. list-table::
    :header-rows: 1
@@ -820,3 +822,18 @@ buffer, request-side loopback or clock-crossing testbench is named.
        modulo 64.
      - Top-level ``group_flip``, ``group_flip_landing`` and
        ``path_split``, loopback ``group_path_split``
+   * - R14-1
+     - Four writes wait on one response lane of a target. Slot 1 is a
+       DECERR answered at once, behind a memory write of the same ID in
+       slot 0. The memory returns B for slot 0, then slot 3 and then slot 2
+       (other IDs) in consecutive cycles. The lane carries slot 2 before
+       slot 3, because done entries are released by a round-robin arbiter
+       among IDs rather than in the order the memory answered them.
+     - Low
+     - None yet. Order per ``m_axi`` ID holds, which is all that AXI and
+       the requester's reorder buffer need, so no response is lost or
+       misordered at ``s_axi``. The specification's rule of memory order
+       within a lane is not met, and it is listed in the README's known
+       issues.
+     - Target write table testbench ``write_responses_in_memory_order``
+       (a known failure)
