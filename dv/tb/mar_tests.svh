@@ -129,6 +129,10 @@ class mar_tests;
     case (name)
       "smoke_rw": smoke_rw();
       "registers": registers();
+      "apb_write_rules": apb_write_rules();
+      "error_log_clear_irq": error_log_clear_irq();
+      "counter_clear": counter_clear();
+      "regulator_refill": regulator_refill();
       "burst_kinds": burst_kinds();
       "narrow_sparse": narrow_sparse();
       "random_dp": random_traffic(`MAR_MODE_DP, 40, 30);
@@ -296,6 +300,8 @@ class mar_tests;
       for (int offset = 0; offset <= 'h9C; offset += 4) env.read_register(tile, 12'(offset), data);
     end
   endtask
+
+  `include "mar_tests_registers.svh"
 
   // Write and read back every burst kind, size and length class
   task burst_kinds();

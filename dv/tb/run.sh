@@ -17,6 +17,10 @@ build=$(cd "$build" && pwd)
 quick_tests=(
   "smoke_rw 3 smoke_rw"
   "registers 3 registers"
+  "apb_write_rules 3 apb_write_rules"
+  "error_log_clear_irq 3 error_log_clear_irq"
+  "counter_clear 3 counter_clear"
+  "regulator_refill 3 regulator_refill"
   "burst_kinds 3 burst_kinds"
   "narrow_sparse 3 narrow_sparse"
   "random_local 3 random_local"

@@ -1,0 +1,425 @@
+// Register block tests
+
+  // Watch PREADY and the access phases of every APB port
+  bit watching_apb = 0;
+  longint apb_wait_cycles = 0;
+  longint apb_access_cycles = 0;
+
+  task watch_apb(int tile);
+    virtual mar_apb_if port = env.apbs[tile].vif;
+    while (watching_apb) begin
+      @(posedge port.clk);
+      if (port.pready !== 1'b1) apb_wait_cycles++;
+      if (port.psel === 1'b1 && port.penable === 1'b1) apb_access_cycles++;
+    end
+  endtask
+
+  // Access a register at a byte address, checked against the model at the word that holds it
+  task byte_write(int tile, bit [11:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
+    bit error;
+    bit expected = env.model.register_write(tile, {address[11:2], 2'b00}, data, strobe);
+    env.apbs[tile].write(address, data, error, strobe);
+    if (error != expected)
+      mar_log::error($sformatf("tile %0d APB write at byte 0x%03h = 0x%08h: PSLVERR %0d, expected %0d", tile, address,
+                               data, error, expected));
+  endtask
+
+  task byte_read(int tile, bit [11:0] address);
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit error;
+    bit expect_error;
+    env.apbs[tile].read(address, data, error);
+    if (!env.model.register_expected(tile, {address[11:2], 2'b00}, expected, expect_error)) return;
+    if (data != expected || error != expect_error)
+      mar_log::error($sformatf("tile %0d APB read at byte 0x%03h: 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d", tile,
+                               address, data, error, expected, expect_error));
+  endtask
+
+  // Read STATUS and compare the fields named in the mask
+  task check_status(int tile, bit [31:0] expected, bit [31:0] mask, string what);
+    bit [31:0] status;
+    bit error;
+    env.apbs[tile].read(`MAR_REG_STATUS, status, error);
+    if ((status & mask) != (expected & mask) || error)
+      mar_log::error($sformatf("tile %0d %s: STATUS 0x%08h PSLVERR %0d, expected 0x%08h under mask 0x%08h", tile, what,
+                               status, error, expected, mask));
+  endtask
+
+  // Byte addresses, PPROT, PREADY, refused shifts and writes to a pending change
+  task apb_write_rules();
+    int far = nodes - 1;
+    bit [11:0] refused_shifts[$] = '{`MAR_REG_TILE_SHIFT, `MAR_REG_ILV_SHIFT};
+    int refused_values[2][4] = '{'{0, 11, 34, 63}, '{0, 13, 40, 63}};
+    mar_axi_txn old_reads[$];
+    mar_axi_txn new_txns[$];
+    mar_axi_txn txn;
+    bit [31:0] status;
+    bit error;
+    int bursts_before;
+    int waited = 0;
+    int heads_new = 0;
+
+    watching_apb = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        watch_apb(index);
+      join_none
+    end
+
+    // Address bits 1:0 select nothing
+    for (int tile = 0; tile < nodes; tile += 4) begin
+      env.progress($sformatf("tile %0d: accesses with address bits 1:0 set", tile));
+      for (int low = 1; low < 4; low++) begin
+        byte_write(tile, `MAR_REG_THRESH | 12'(low), 32'(4 + low));
+        byte_read(tile, `MAR_REG_THRESH | 12'(3 - low));
+        byte_read(tile, `MAR_REG_NODE | 12'(low));
+        byte_write(tile, `MAR_REG_ID | 12'(low), 32'h0);
+        byte_read(tile, `MAR_REG_ID | 12'(low));
+        byte_read(tile, 12'h014 | 12'(low));
+        byte_write(tile, 12'h0A0 | 12'(low), 32'hFFFF_FFFF);
+        byte_write(tile, `MAR_REG_QOS_CTRL | 12'(low), 32'h0000_0C00 | 32'(low), 4'b0010);
+        byte_read(tile, `MAR_REG_QOS_CTRL | 12'(low));
+        byte_read(tile, `MAR_REG_CNT_CTRL | 12'(low));
+      end
+      byte_write(tile, `MAR_REG_THRESH, 32'(`MAR_THRESH_RESET));
+
+      // Refuse every shift outside its range, with and without PPROT
+      env.progress($sformatf("tile %0d: shifts out of range, PPROT set", tile));
+      foreach (refused_shifts[which]) begin
+        foreach (refused_values[which][index]) begin
+          env.apbs[tile].vif.pprot = 3'(index * 3 + 1);
+          env.write_register(tile, refused_shifts[which], 32'(refused_values[which][index]));
+          env.read_register(tile, refused_shifts[which], status);
+        end
+      end
+      env.apbs[tile].vif.pprot = 3'b111;
+      env.write_register(tile, `MAR_REG_ILV_SHIFT, 32'h0000_0128, 4'b0001);
+      env.write_register(tile, `MAR_REG_THRESH, 32'd7);
+      env.read_register(tile, `MAR_REG_THRESH, status);
+      env.write_register(tile, `MAR_REG_THRESH, 32'(`MAR_THRESH_RESET));
+      env.apbs[tile].vif.pprot = 3'b000;
+    end
+
+    // Hold two reads of tile 0 at a slow memory, so that tile 0 stays busy while its change is written
+    env.progress($sformatf("tile 0 reads a slow tile %0d, then writes a map and mode change twice", far));
+    env.memories[far].latency = 1500;
+    bursts_before = env.memories[far].read_bursts;
+    for (int index = 0; index < 2; index++) begin
+      txn = make(0, 8'h40 + 8'(index), mar_ref_model::tile_address(far, 40'h3_0000 + 40'(index) * 40'h100), 15, 4);
+      env.managers[0].submit(txn);
+      old_reads.push_back(txn);
+    end
+    while (env.memories[far].read_bursts - bursts_before < 2 && waited < 2000) begin
+      env.mesh_cycles(10);
+      waited += 10;
+    end
+    mar_probe::clear_head_log();
+    mar_probe::head_log_on = 1;
+
+    // The second write of a register replaces the first, and a refused one leaves the pending value
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h04);
+    env.write_register(0, `MAR_REG_CTRL, 32'h21);
+    check_status(0, 32'h1, 32'h3, "after the first map write with reads outstanding");
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h08);
+    env.write_register(0, `MAR_REG_CTRL, 32'h31);
+    env.write_register(0, `MAR_REG_TILE_SHIFT, 32'd11);
+    env.write_register(0, `MAR_REG_CTRL, 32'h33);
+    env.read_register(0, `MAR_REG_TILE_BASE_HI, status);
+    env.read_register(0, `MAR_REG_TILE_SHIFT, status);
+    env.read_register(0, `MAR_REG_CTRL, status);
+    env.apbs[0].read(`MAR_REG_STATUS, status, error);
+    if (!status[0] || status[1] || old_reads[1].done)
+      mar_log::error($sformatf("STATUS 0x%08h after the second writes, with %0d of 2 reads answered: the change was not pending, so the case was not reached",
+                               status, int'(old_reads[0].done) + int'(old_reads[1].done)));
+
+    // Offer requests under the new map, which the model decodes from now on
+    env.model.apply_pending(0);
+    new_txns.push_back(make(0, 8'h48, 40'h08_0000_0000 | mar_ref_model::tile_address(2, 40'h3_1000), 3, 4));
+    new_txns.push_back(make(1, 8'h49, 40'h08_0000_0000 | mar_ref_model::tile_address(1, 40'h3_2000), 3, 4));
+    new_txns.push_back(make(0, 8'h4A, 40'h04_0000_0000 | mar_ref_model::tile_address(2, 40'h3_1000), 3, 4));
+    new_txns.push_back(make(0, 8'h4B, mar_ref_model::tile_address(2, 40'h3_1000), 3, 4));
+    foreach (new_txns[index]) env.managers[0].submit(new_txns[index]);
+    env.wait_change_applied(0);
+    foreach (new_txns[index]) wait_done(new_txns[index]);
+    foreach (old_reads[index]) wait_done(old_reads[index]);
+    env.mesh_cycles(20);
+    check_status(0, 32'h2, 32'h7, "with the change applied and nothing outstanding");
+    mar_probe::head_log_on = 0;
+
+    // Expect the second values in force, and the new mode in every head offered while pending
+    foreach (new_txns[index]) begin
+      bit [1:0] expected = index < 2 ? `MAR_RESP_OKAY : `MAR_RESP_DECERR;
+      bit [1:0] seen = new_txns[index].write ? new_txns[index].bresp :
+          (new_txns[index].rresp.size() > 0 ? new_txns[index].rresp[0] : 2'bxx);
+      if (!new_txns[index].done || seen !== expected)
+        mar_log::error($sformatf("%s offered while the change was pending: response %0d, expected %0d under the second values",
+                                 new_txns[index].describe(), seen, expected));
+    end
+    foreach (mar_probe::injected_heads[0][index]) begin
+      mar_packet_t head = mar_probe::injected_heads[0][index];
+      if (head.kind != `MAR_PKT_RD_REQ && head.kind != `MAR_PKT_WR_REQ) continue;
+      if (head.axi_id >= 'h48 && head.axi_id <= 'h4B) begin
+        heads_new++;
+        if (head.mode != `MAR_MODE_OE || head.path != 0)
+          mar_log::error($sformatf("request head of ID 0x%02h offered while pending: MODE %0d PATH %0d, expected the new odd-even mode",
+                                   head.axi_id, head.mode, head.path));
+      end
+    end
+    if (heads_new == 0) mar_log::error("no request head of the requests offered while pending was logged");
+    env.progress($sformatf("%0d request heads offered while pending left in odd-even mode", heads_new));
+
+    // Restore the reset map and mode
+    env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h0);
+    env.write_register(0, `MAR_REG_CTRL, 32'h32);
+    env.wait_change_applied(0);
+    env.memories[far].latency = 40;
+
+    watching_apb = 0;
+    env.mesh_cycles(2);
+    env.progress($sformatf("%0d APB access phases seen, %0d port cycles with PREADY low", apb_access_cycles,
+                           apb_wait_cycles));
+    if (apb_wait_cycles != 0) mar_log::error($sformatf("PREADY low in %0d port cycles", apb_wait_cycles));
+    if (apb_access_cycles < 100) mar_log::error("fewer than 100 APB access phases seen, so PREADY was hardly checked");
+  endtask
+
+  // Check that irq follows VALID and IRQ_ENABLE.ERR of one tile over a number of cycles
+  task check_irq_level(int tile, bit expected, int cycles, string what);
+    int wrong = 0;
+    env.mesh_cycles(2);
+    repeat (cycles) begin
+      if (env.resets.irq[tile] !== expected) wrong++;
+      for (int other = 0; other < nodes; other++)
+        if (other != tile && env.resets.irq[other] !== 1'b0) wrong++;
+      env.mesh_cycles(1);
+    end
+    if (wrong != 0)
+      mar_log::error($sformatf("%s: irq of tile %0d not held at %0d, or another tile's irq high, in %0d of %0d cycles", what,
+                               tile, expected, wrong, cycles));
+  endtask
+
+  // Writes to ERR_STATUS that must not clear the log, and irq against IRQ_ENABLE
+  task error_log_clear_irq();
+    bit [39:0] first_addr = 40'h30_0000_1230;
+    bit [39:0] second_addr = 40'h31_0000_4560;
+    bit [31:0] status;
+    bit error;
+
+    env.progress("decode error on tile 0 with IRQ_ENABLE clear");
+    transfer(0, make(1, 8'h3A, first_addr, 0, 4));
+    check_error_log("first error", `MAR_RESP_DECERR, 1, first_addr, 8'h3A, 0, 0);
+    check_irq_level(0, 0, 40, "error captured, IRQ_ENABLE 0");
+
+    env.progress("irq follows IRQ_ENABLE while the log holds an error");
+    env.write_register(0, `MAR_REG_IRQ_ENABLE, 32'h1);
+    check_irq_level(0, 1, 40, "IRQ_ENABLE set after the error");
+    env.write_register(0, `MAR_REG_IRQ_ENABLE, 32'h0);
+    check_irq_level(0, 0, 20, "IRQ_ENABLE cleared with the error kept");
+    env.write_register(0, `MAR_REG_IRQ_ENABLE, 32'h1);
+    check_irq_level(0, 1, 20, "IRQ_ENABLE set again");
+
+    env.progress("writes that leave VALID clear or miss its byte lane");
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h0);
+    check_error_log("after a write of 0", `MAR_RESP_DECERR, 1, first_addr, 8'h3A, 0, 0);
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h0000_0001, 4'b1110);
+    check_error_log("after a write of 1 without byte lane 0", `MAR_RESP_DECERR, 1, first_addr, 8'h3A, 0, 0);
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h0000_0100, 4'b0010);
+    check_error_log("after a write of 1 to bit 8", `MAR_RESP_DECERR, 1, first_addr, 8'h3A, 0, 0);
+    check_irq_level(0, 1, 20, "log kept through the writes");
+
+    env.progress("second error, then a clear through byte lane 0 alone");
+    transfer(0, make(0, 8'h3B, second_addr, 1, 4));
+    check_error_log("second error", `MAR_RESP_DECERR, 1, first_addr, 8'h3A, 0, 1);
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h0000_0001, 4'b0001);
+    env.apbs[0].read(`MAR_REG_ERR_STATUS, status, error);
+    if (status != 0) mar_log::error($sformatf("ERR_STATUS 0x%08h after a clear through byte lane 0", status));
+    check_irq_level(0, 0, 20, "log cleared with IRQ_ENABLE set");
+
+    env.progress("a new error after the clear is captured as the first");
+    transfer(0, make(0, 8'h3C, second_addr, 1, 4));
+    check_error_log("error after the clear", `MAR_RESP_DECERR, 0, second_addr, 8'h3C, 0, 0);
+    check_irq_level(0, 1, 20, "new error with IRQ_ENABLE set");
+    env.write_register(0, `MAR_REG_ERR_STATUS, 32'h1);
+    env.write_register(0, `MAR_REG_IRQ_ENABLE, 32'h0);
+    check_irq_level(0, 0, 10, "log cleared at the end");
+  endtask
+
+  // Offsets of the eight counters
+  bit [11:0] counter_offsets[8] = '{`MAR_REG_INJ_FLITS_REQ, `MAR_REG_INJ_FLITS_RSP, `MAR_REG_EJ_FLITS_REQ,
+                                    `MAR_REG_EJ_FLITS_RSP, `MAR_REG_INJ_PKTS_REQ, `MAR_REG_INJ_PKTS_RSP,
+                                    `MAR_REG_EJ_PKTS_REQ, `MAR_REG_EJ_PKTS_RSP};
+
+  // Give the link probe's count behind one counter
+  function longint probe_count(int tile, int index);
+    case (index)
+      0: return mar_probe::in_flits[tile][0][0];
+      1: return mar_probe::in_flits[tile][0][1];
+      2: return mar_probe::out_flits[tile][0][0];
+      3: return mar_probe::out_flits[tile][0][1];
+      4: return mar_probe::in_heads[tile][0][0];
+      5: return mar_probe::in_heads[tile][0][1];
+      6: return mar_probe::out_heads[tile][0][0];
+      default: return mar_probe::out_heads[tile][0][1];
+    endcase
+  endfunction
+
+  // Read the eight counters of a tile against the probe counts less a base, and count the nonzero ones
+  task check_counters(int tile, longint base[8], string what, output int nonzero);
+    bit [31:0] data;
+    bit error;
+    nonzero = 0;
+    foreach (counter_offsets[index]) begin
+      env.apbs[tile].read(counter_offsets[index], data, error);
+      if (data != 32'(probe_count(tile, index) - base[index]) || error)
+        mar_log::error($sformatf("tile %0d %s: counter 0x%03h reads %0d PSLVERR %0d, expected %0d", tile, what,
+                                 counter_offsets[index], data, error, probe_count(tile, index) - base[index]));
+      if (data != 0) nonzero++;
+    end
+  endtask
+
+  // Every tile reads and writes its neighbour, and the test waits for the mesh to drain
+  task neighbour_traffic(bit [39:0] offset);
+    bit idle;
+    for (int tile = 0; tile < nodes; tile++) begin
+      int dest = (tile + 1) % nodes;
+      env.managers[tile].submit(make(1, 8'h60, mar_ref_model::tile_address(dest, offset + 40'(tile) * 40'h400), 31, 4));
+      env.managers[tile].submit(make(0, 8'h61, mar_ref_model::tile_address(dest, offset + 40'(tile) * 40'h400), 31, 4));
+      env.managers[tile].submit(make(0, 8'h62, mar_ref_model::tile_address(dest, offset + 40'(tile) * 40'h400), 0, 4));
+    end
+    env.wait_idle(idle_limit, idle);
+    env.mesh_cycles(50);
+  endtask
+
+  // CNT_CTRL writes that must not clear, a clear per tile, and a mesh reset of the live registers
+  task counter_clear();
+    int kept = nodes / 2;
+    longint zero[8] = '{default: 0};
+    longint base[64][8];
+    int nonzero;
+    int all_nonzero = 0;
+    bit [31:0] data;
+    bit error;
+
+    env.progress("every tile reads and writes its neighbour");
+    neighbour_traffic(40'h4_0000);
+    for (int tile = 0; tile < nodes; tile++) begin
+      check_counters(tile, zero, "after the first traffic", nonzero);
+      if (nonzero == 8) all_nonzero++;
+    end
+    if (all_nonzero != nodes)
+      mar_log::error($sformatf("only %0d tiles have all eight counters above 0, so a clear would not be seen", all_nonzero));
+
+    env.progress("CNT_CTRL writes without CLEAR, or without its byte lane");
+    for (int tile = 0; tile < nodes; tile++) begin
+      env.write_register(tile, `MAR_REG_CNT_CTRL, 32'h0);
+      env.write_register(tile, `MAR_REG_CNT_CTRL, 32'hFFFF_FFFE);
+      env.write_register(tile, `MAR_REG_CNT_CTRL, 32'h1, 4'b1110);
+    end
+    env.mesh_cycles(4);
+    for (int tile = 0; tile < nodes; tile++) check_counters(tile, zero, "after writes without CLEAR", nonzero);
+
+    env.progress($sformatf("CLEAR on every tile but tile %0d", kept));
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile != kept) env.write_register(tile, `MAR_REG_CNT_CTRL, 32'h1, 4'b0001);
+      foreach (counter_offsets[index]) base[tile][index] = tile == kept ? 0 : probe_count(tile, index);
+    end
+    env.mesh_cycles(4);
+    for (int tile = 0; tile < nodes; tile++) check_counters(tile, base[tile], "after the clear", nonzero);
+
+    env.progress("the counters count on from the clear");
+    neighbour_traffic(40'h5_0000);
+    for (int tile = 0; tile < nodes; tile++) check_counters(tile, base[tile], "after the second traffic", nonzero);
+
+    // Log an error, so that the mesh reset has an error log to clear
+    transfer(0, make(1, 8'h63, 40'h30_0000_2340, 0, 4));
+    check_error_log("before the mesh reset", `MAR_RESP_DECERR, 1, 40'h30_0000_2340, 8'h63, 0, 0);
+
+    env.progress("mesh reset alone with the mesh idle");
+    env.reset_mesh(40);
+    env.mesh_cycles(20);
+    for (int tile = 0; tile < nodes; tile++) begin
+      foreach (counter_offsets[index]) begin
+        env.apbs[tile].read(counter_offsets[index], data, error);
+        if (data != 0) mar_log::error($sformatf("tile %0d counter 0x%03h reads %0d after a mesh reset", tile,
+                                                counter_offsets[index], data));
+      end
+      for (int offset = `MAR_REG_ERR_STATUS; offset <= `MAR_REG_ERR_INFO; offset += 4) begin
+        env.apbs[tile].read(12'(offset), data, error);
+        if (data != 0) mar_log::error($sformatf("tile %0d register 0x%03h reads 0x%08h after a mesh reset", tile, offset, data));
+      end
+      check_status(tile, 32'h2, 32'h7, "after a mesh reset alone");
+    end
+  endtask
+
+  // Count the data flits that tile 0 has issued in one direction, a read counted by its response
+  function longint issued_flits(bit write);
+    if (write) return mar_probe::in_flits[0][0][0] - mar_probe::in_heads[0][0][0];
+    return 8 * mar_probe::in_heads[0][0][0];
+  endfunction
+
+  // Offer eight 256-byte bursts and count the data flits issued over a window
+  task regulated_phase(bit write, int dest, bit [39:0] base, int window, output longint flits);
+    longint start = issued_flits(write);
+    for (int block = 0; block < 8; block++)
+      env.managers[0].submit(make(write, 8'h70 + 8'(block % 4), mar_ref_model::tile_address(dest, base + 40'(block) * 256), 15, 4));
+    env.mesh_cycles(window);
+    flits = issued_flits(write) - start;
+  endtask
+
+  // Let the rest of a phase through with the regulator disabled
+  task release_regulator(bit [11:0] offset, int depth, int rate);
+    bit idle;
+    env.write_register(0, offset, {4'd0, 12'(depth), 8'(rate), 7'd0, 1'b0});
+    env.wait_idle(idle_limit, idle);
+    env.mesh_cycles(50);
+  endtask
+
+  // Compare the flits of one phase with a full bucket of DEPTH and the token bound
+  function void check_bucket(string what, longint flits, int depth, int window);
+    real allowed = depth + 8 + real'(window) / 256.0;
+    env.progress($sformatf("%s: %0d data flits in %0d cycles, from %0d to %0.1f allowed", what, flits, window, depth,
+                           allowed));
+    if (flits < depth)
+      mar_log::error($sformatf("%s: %0d data flits in %0d cycles, a full bucket of DEPTH %0d lets at least %0d through",
+                               what, flits, window, depth, depth));
+    if (flits > allowed)
+      mar_log::error($sformatf("%s: %0d data flits in %0d cycles, at most %0.1f allowed", what, flits, window, allowed));
+  endfunction
+
+  // Refill on EN rising, and the bucket held at DEPTH while idle, at RATE 1 in both directions
+  task regulator_refill();
+    int far = nodes - 1;
+    int window = 1200;
+    longint flits;
+    bit [11:0] offsets[2] = '{`MAR_REG_RD_REGULATOR, `MAR_REG_WR_REGULATOR};
+    string names[2] = '{"RD_REGULATOR", "WR_REGULATOR"};
+
+    for (int write = 1; write >= 0; write--) begin
+      bit [11:0] offset = offsets[write];
+
+      // EN rises from its reset value, so the bucket starts full
+      env.progress($sformatf("%s: EN 1, RATE 1, DEPTH 32", names[write]));
+      env.write_register(0, offset, {4'd0, 12'd32, 8'd1, 7'd0, 1'b1});
+      regulated_phase(write, far, 40'h6_0000, window, flits);
+      check_bucket($sformatf("%s first enable", names[write]), flits, 32, window);
+      release_regulator(offset, 32, 1);
+
+      // EN rises again after the bucket was spent
+      env.progress($sformatf("%s: EN 0, then 1 again", names[write]));
+      env.write_register(0, offset, {4'd0, 12'd32, 8'd1, 7'd0, 1'b1});
+      regulated_phase(write, far, 40'h6_1000, window, flits);
+      check_bucket($sformatf("%s second enable", names[write]), flits, 32, window);
+      release_regulator(offset, 32, 1);
+    end
+
+    // Fill at RATE 0xFF for 1,500 idle cycles, then drop RATE to 1 with EN held at 1
+    env.progress("WR_REGULATOR: DEPTH 16 at RATE 0xFF for 1500 idle cycles, then RATE 1");
+    env.write_register(0, `MAR_REG_WR_REGULATOR, {4'd0, 12'd16, 8'hFF, 7'd0, 1'b1});
+    env.mesh_cycles(1500);
+    env.write_register(0, `MAR_REG_WR_REGULATOR, {4'd0, 12'd16, 8'd1, 7'd0, 1'b1});
+    regulated_phase(1, far, 40'h6_2000, window, flits);
+    check_bucket("WR_REGULATOR after idle at RATE 0xFF", flits, 16, window);
+    release_regulator(`MAR_REG_WR_REGULATOR, 64, 'h40);
+    env.write_register(0, `MAR_REG_RD_REGULATOR, 32'h0040_4000);
+  endtask
