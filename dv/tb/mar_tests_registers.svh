@@ -46,7 +46,7 @@
                                status, error, expected, mask));
   endtask
 
-  // Byte addresses, PPROT, PREADY, refused shifts and writes to a pending change
+  // Check byte addresses, PPROT, PREADY, refused shifts and writes to a pending change
   task apb_write_rules();
     int far = nodes - 1;
     bit [11:0] refused_shifts[$] = '{`MAR_REG_TILE_SHIFT, `MAR_REG_ILV_SHIFT};
@@ -68,7 +68,7 @@
       join_none
     end
 
-    // Address bits 1:0 select nothing
+    // Access registers with address bits 1:0 set
     for (int tile = 0; tile < nodes; tile += 4) begin
       env.progress($sformatf("tile %0d: accesses with address bits 1:0 set", tile));
       for (int low = 1; low < 4; low++) begin
@@ -118,7 +118,7 @@
     mar_probe::clear_head_log();
     mar_probe::head_log_on = 1;
 
-    // The second write of a register replaces the first, and a refused one leaves the pending value
+    // Write the map and mode twice while pending, the second value replacing the first, and refuse one
     env.write_register(0, `MAR_REG_TILE_BASE_HI, 32'h04);
     env.write_register(0, `MAR_REG_CTRL, 32'h21);
     check_status(0, 32'h1, 32'h3, "after the first map write with reads outstanding");
@@ -199,7 +199,7 @@
                                tile, expected, wrong, cycles));
   endtask
 
-  // Writes to ERR_STATUS that must not clear the log, and irq against IRQ_ENABLE
+  // Check writes to ERR_STATUS that must not clear the log, and irq against IRQ_ENABLE
   task error_log_clear_irq();
     bit [39:0] first_addr = 40'h30_0000_1230;
     bit [39:0] second_addr = 40'h31_0000_4560;
@@ -245,7 +245,7 @@
     check_irq_level(0, 0, 10, "log cleared at the end");
   endtask
 
-  // Offsets of the eight counters
+  // Name the offsets of the eight counters
   bit [11:0] counter_offsets[8] = '{`MAR_REG_INJ_FLITS_REQ, `MAR_REG_INJ_FLITS_RSP, `MAR_REG_EJ_FLITS_REQ,
                                     `MAR_REG_EJ_FLITS_RSP, `MAR_REG_INJ_PKTS_REQ, `MAR_REG_INJ_PKTS_RSP,
                                     `MAR_REG_EJ_PKTS_REQ, `MAR_REG_EJ_PKTS_RSP};
@@ -278,8 +278,8 @@
     end
   endtask
 
-  // Every tile reads and writes its neighbour, and the test waits for the mesh to drain
-  task neighbour_traffic(bit [39:0] offset);
+  // Read and write the neighbor from every tile, then drain
+  task neighbor_traffic(bit [39:0] offset);
     bit idle;
     for (int tile = 0; tile < nodes; tile++) begin
       int dest = (tile + 1) % nodes;
@@ -291,7 +291,7 @@
     env.mesh_cycles(50);
   endtask
 
-  // CNT_CTRL writes that must not clear, a clear per tile, and a mesh reset of the live registers
+  // Check CNT_CTRL writes that must not clear, a clear per tile, and a mesh reset of the live registers
   task counter_clear();
     int kept = nodes / 2;
     longint zero[8] = '{default: 0};
@@ -301,8 +301,8 @@
     bit [31:0] data;
     bit error;
 
-    env.progress("every tile reads and writes its neighbour");
-    neighbour_traffic(40'h4_0000);
+    env.progress("every tile reads and writes its neighbor");
+    neighbor_traffic(40'h4_0000);
     for (int tile = 0; tile < nodes; tile++) begin
       check_counters(tile, zero, "after the first traffic", nonzero);
       if (nonzero == 8) all_nonzero++;
@@ -328,7 +328,7 @@
     for (int tile = 0; tile < nodes; tile++) check_counters(tile, base[tile], "after the clear", nonzero);
 
     env.progress("the counters count on from the clear");
-    neighbour_traffic(40'h5_0000);
+    neighbor_traffic(40'h5_0000);
     for (int tile = 0; tile < nodes; tile++) check_counters(tile, base[tile], "after the second traffic", nonzero);
 
     // Log an error, so that the mesh reset has an error log to clear
@@ -387,7 +387,7 @@
       mar_log::error($sformatf("%s: %0d data flits in %0d cycles, at most %0.1f allowed", what, flits, window, allowed));
   endfunction
 
-  // Refill on EN rising, and the bucket held at DEPTH while idle, at RATE 1 in both directions
+  // Check the refill on EN rising, and the bucket held at DEPTH while idle, at RATE 1 in both directions
   task regulator_refill();
     int far = nodes - 1;
     int window = 1200;
@@ -398,14 +398,14 @@
     for (int write = 1; write >= 0; write--) begin
       bit [11:0] offset = offsets[write];
 
-      // EN rises from its reset value, so the bucket starts full
+      // Raise EN from its reset value, so the bucket starts full
       env.progress($sformatf("%s: EN 1, RATE 1, DEPTH 32", names[write]));
       env.write_register(0, offset, {4'd0, 12'd32, 8'd1, 7'd0, 1'b1});
       regulated_phase(write, far, 40'h6_0000, window, flits);
       check_bucket($sformatf("%s first enable", names[write]), flits, 32, window);
       release_regulator(offset, 32, 1);
 
-      // EN rises again after the bucket was spent
+      // Raise EN again after the bucket was spent
       env.progress($sformatf("%s: EN 0, then 1 again", names[write]));
       env.write_register(0, offset, {4'd0, 12'd32, 8'd1, 7'd0, 1'b1});
       regulated_phase(write, far, 40'h6_1000, window, flits);
