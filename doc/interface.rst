@@ -1207,7 +1207,9 @@ Registers
 
 Each tile has one APB4 register block in the mesh clock. Addresses are byte
 offsets, and all registers are 32 bits wide and word aligned. PREADY is
-always 1. PSLVERR is 1 for an access to an unmapped offset (a write is
+always 1. The register block judges each transfer in its setup phase, so
+PADDR, PWRITE, PWDATA and PSTRB must hold their setup-phase values through
+the access phase, as APB requires. PSLVERR is 1 for an access to an unmapped offset (a write is
 ignored and a read returns 0), for a write to a read-only register (it is
 ignored) and for the invalid values listed below (the write is ignored).
 Reserved bits read 0. A read of the write-only ``CNT_CTRL`` returns 0

@@ -98,6 +98,7 @@ module mar_regs #(
   localparam CNT_INJ_PKTS = 4;
   localparam CNT_EJ_PKTS = 6;
 
+  wire setup;
   wire access;
   wire write;
   wire [DATA_W-1:0] byte_mask;
@@ -184,6 +185,7 @@ module mar_regs #(
   reg read_only;
   reg bad_value;
   wire error;
+  reg error_reg;
   wire accept;
   wire apply;
   wire clear_log;
@@ -191,6 +193,7 @@ module mar_regs #(
   wire set_pending;
 
   // Decode the access phase
+  assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
   assign write = access && s_apb_pwrite;
   assign offset = {s_apb_paddr[`MAR_APB_ADDR_W-1:2], 2'b00};
@@ -268,7 +271,19 @@ module mar_regs #(
   end
 
   assign error = !mapped || (s_apb_pwrite && (read_only || bad_value));
-  assign accept = write && !error;
+
+  // Judge the transfer in its setup phase. The address, data and strobes hold still into
+  // the access phase, and the registers that a bad value is checked against change only on
+  // an accepted write, so PSLVERR and the write enable leave from a flop.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_reg <= 1'b0;
+    end else if (setup) begin
+      error_reg <= error;
+    end
+  end
+
+  assign accept = write && !error_reg;
   assign clear_log = accept && (offset == `MAR_REG_ERR_STATUS) && s_apb_pstrb[0] &&
       s_apb_pwdata[ERR_VALID];
   assign clear_counters = accept && (offset == `MAR_REG_CNT_CTRL) && s_apb_pstrb[0] &&
@@ -518,7 +533,7 @@ module mar_regs #(
 
   // Responses
   assign s_apb_pready = 1'b1;
-  assign s_apb_pslverr = access && error;
+  assign s_apb_pslverr = access && error_reg;
   assign irq = err_logged_reg && irq_enable_reg;
 
   // Configuration outputs
