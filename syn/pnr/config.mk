@@ -96,10 +96,3 @@ ifeq ($(PNR_UNIT),mar_ni_req)
   export CORE_UTILIZATION = 28
   export PLACE_DENSITY = 0.50
 endif
-
-# Map the register unit for depth. Its APB path from PWDATA to PSLVERR has only the fifth of
-# the cycle that the APB budget leaves, and the default mapping at the clock period missed it
-# by 6 ps after routing, with every cell on it already upsized.
-ifeq ($(PNR_UNIT),mar_regs)
-  export ABC_CLOCK_PERIOD_IN_PS = 400
-endif
