@@ -35,7 +35,7 @@ unit on either side.
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
 The results table of the README gives the worst slack and the cell count of
-each run. The ``make synth`` run on commit 94c6a7d, at the slow ASAP7 corner
+each run. The ``make synth`` run on commit 7dce52f, at the slow ASAP7 corner
 before placement, also gave these paths:
 
 =================================  =============================================
@@ -43,23 +43,29 @@ Run                                Further results
 =================================  =============================================
 Router                             +236 ps flop to flop, +757 ps input to flop,
                                    6,939 flop bits, 35 macros
-Interface, mesh clock              +195 ps flop to flop (inside the reorder
-                                   buffer's release order), +144 ps flop to
-                                   output, +581 ps input to flop, 30,922 flop
-                                   bits, 34 macros
+Interface, mesh clock              +159 ps flop to flop (inside the reorder
+                                   buffer's release order), +143 ps flop to
+                                   output, +761 ps input to flop, +303 ps
+                                   input to output (PSEL to PRDATA), 30,923
+                                   flop bits, 34 macros
 =================================  =============================================
 
 The worst path of the router runs from a flop to a link output, with the
-link budget, and the worst path of the interface from the APB address to
-PSLVERR, which is decoded with no wait state. The interface outputs leave
-straight from flops into the 250 ps send budget. Commit 86586dc,
+link budget, and the worst path of the interface from a configuration
+register to its output toward the router (``cfg_threshold``). The interface
+outputs leave straight from flops into the 250 ps send budget. PSLVERR
+leaves from a flop, because the register block judges each transfer in its
+setup phase. Decoded in the access phase, it kept +125 ps in the whole
+interface and missed by 6 ps in the layout of ``mar_regs``, whose APB path
+from PWDATA to PSLVERR had only the fifth of the cycle that the APB budget
+leaves. Commit 86586dc,
 before the tables moved into register files, gave +250 ps flop to flop in
 the interface with 44,925 flop bits.
 
 Cells per unit
 --------------
 
-The cells of each unit below come from ``make synth`` on commit 94c6a7d (slow
+The cells of each unit below come from ``make synth`` on commit 7dce52f (slow
 ASAP7 corner, before placement), with VCs of eight flits, read responses
 without a head flit and 32 remap groups per direction. A unit's cells
 include its submodules.
@@ -77,22 +83,22 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 ``mar_rt_route``  1       4,743        80           0       Selection flags in four variants per output
                                                             pair, free credits, signed measures and report,
                                                             next-hop set
-``mar_ni_req``    1       48,992       8,392        6       Packing with a packet in progress per request
+``mar_ni_req``    1       49,197       8,392        6       Packing with a packet in progress per request
                                                             lane and its write strobes in 32x46 register
                                                             files (16,901), outstanding tables with their
                                                             address and node in 32x46 register files
-                                                            (two copies, 21,296), remap groups of 32 per
-                                                            direction (9,023)
-``mar_ni_tgt``    1       43,303       7,471        17      Ejection lanes and response heads in 32x46
+                                                            (two copies, 21,483), remap groups of 32 per
+                                                            direction (9,041)
+``mar_ni_tgt``    1       43,403       7,471        17      Ejection lanes and response heads in 32x46
                                                             register files, read and write tables, write
                                                             store, per-lane response queues
-``mar_ni_rob``    1       36,733       5,480        11      Ejection buffers with their data words in 32x46
+``mar_ni_rob``    1       37,055       5,480        11      Ejection buffers with their data words in 32x46
                                                             register files, free lists, release order of 32
-                                                            groups (14,782), R unpacking, packet descriptors
+                                                            groups (15,061), R unpacking, packet descriptors
                                                             and slot lists in 128x64 register files
 ``mar_cdc``       1       39,267       8,514        0       Ten depth-8 FIFOs with their data in flops
-``mar_regs``      1       3,079        637          0       Register map, error log, counters
-``mar_ni_port``   1       2,201        334          0       Local link multiplexer, request lane choice and
+``mar_regs``      1       3,109        638          0       Register map, error log, counters
+``mar_ni_port``   1       2,203        334          0       Local link multiplexer, request lane choice and
                                                             credit counters
 ``mar_qos``       1       821          94           0       Priority mapping and token buckets
 ================  ======  ===========  ===========  ======  ==================================================
@@ -102,8 +108,8 @@ and the old packet format had 50,133 (verification guide, section VC depth).
 Moving the router fields into the strobe field shortened the fields kept
 for the front copies, because TIME fell from 16 to 12 bits.
 
-The interface is about 1.8 times its planned cell count (174,397 cells with
-``make synth`` on commit 94c6a7d, 173,940 on commit 48e3ffa, 185,089 on
+The interface is about 1.8 times its planned cell count (175,056 cells with
+``make synth`` on commit 7dce52f, 174,397 on commit 94c6a7d, 173,940 on commit 48e3ffa, 185,089 on
 commit b932389 and 254,215
 on commit 86586dc before the tables moved into register files). The
 request side's packing stage doubled when the two request lanes were

@@ -72,9 +72,9 @@ Every figure below names the make target that measured it, and rows that name no
 | Mutant table | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI on eight cores | aiming at 30 minutes | passed in 16.3 minutes, 90 CPU-minutes. Lint 149 s, elab 26 s, test 642 s, coverage 6 s, mutants 180 s, formal 782 s beside them | `.ci/run` |
 | CI on two cores | aiming at 30 minutes | passed in 45.7 minutes, 89 CPU-minutes, so the aim is missed on two cores. Lint 174 s, elab 32 s, test 2,126 s, coverage 5 s, mutants 433 s, formal 1,097 s beside them | `.ci/run` |
-| Router (`mar_router`) before placement (commit 94c6a7d) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
-| Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +125 ps worst (APB address to PSLVERR), +195 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 174,397 cells, 30,922 flop bits | `make synth` |
-| 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +937 ps, interface to router +887 ps, mesh clock +581 ps, mesh outputs +145 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
+| Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
+| Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
+| 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
 | Gate-level 2x2 mesh of the router netlist of commit 94c6a7d and the interface netlist of commit 91511da, both with the RTL of commit dcb9abe | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. In Icarus every control output of node (1,1) was known on all 393 clock edges after reset. In Verilator `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image | `make gates` |
 
 `make pnr PNR_UNITS=<unit>` lays out each unit alone. Setup slack is taken at the slow corner and hold slack at the fast corner.
@@ -99,14 +99,16 @@ Every figure below names the make target that measured it, and rows that name no
 | --- | --- |
 | Transpose target missed | The lowest tile reaches 0.147 of 0.22 in dual-path mode and 0.209 in XY mode (`make perf`). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
 | Uniform random write target missed | The mean reaches 0.338 of 0.40 in dual-path mode over 32 IDs and over 16, and 0.407 in XY mode (`make perf`). W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
-| Interface is about 1.8 times its planned cell count | It synthesizes to 174,397 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
-| Interface link outputs and APB PSLVERR keep less than 150 ps of slack before placement | The link outputs leave straight from flops into the 250 ps send budget, and PSLVERR is decoded from the address with no wait state (implementation guide, section Synthesis). |
+| Interface is about 1.8 times its planned cell count | It synthesizes to 175,056 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
+| Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
 | `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
 | The changed units have no layout yet | The router's units, `mar_ni_req`, `mar_ni_rob`, `mar_ni_tgt`, `mar_ni_port` and `mar_regs` changed with the packet format, VC depth and remap table, so the layout table gives earlier RTL for them. `mar_ni_req` had not finished detailed routing before the change either. |
 | `mar_ni_req` may not lay out whole on a 24 GB machine | It synthesizes to 48,992 cells, more than the 46,641 of its last layout attempt, which peaked at 20.6 GB (implementation guide, section Layout runs). |
 | A packet's age can wrap in a slow-tile reset test | `tile_reset_lengths_slow` kept one packet 3,971 cycles in the network, close to the 4,096 at which the 12-bit age wraps, and a wrapped age only makes a packet rank as young (verification guide, section Read responses without a head flit, and design review R13-1). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
-| The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 groups per direction it has 14,782 cells and keeps +195 ps flop to flop before placement (`make synth`), against +221 ps before the packet format and remap table changed. |
+| Write responses of different IDs can leave a target's response lane out of memory order | The target releases answered writes by a round-robin arbiter among IDs, so a B the memory returned later can pass an earlier one of another ID. Order per ID holds, so `s_axi` sees correct order, but the specification's rule of memory order within a lane is not met (known failure `write_responses_in_memory_order`, design review R14-1). |
+| The mutant table has 19 control rows and 11 data rows | The requirement asks for half in control logic. Rows whose lines disappeared were replaced by later draws, which came out control-heavy, and the table only takes added rows (Mutants guide). |
+| The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 groups per direction it has 15,061 cells and keeps +159 ps flop to flop before placement (`make synth`). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles (Formal proofs, section Wait bounds). A loose head, or one that older packets keep outranking, has no proved bound. |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
