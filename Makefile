@@ -162,8 +162,9 @@ $(GATE_NI): rtl/ni.f rtl/include/mar_defs.vh $(filter %.v,$(shell cat rtl/ni.f))
 gates: $(GATE_ROUTER) $(GATE_NI)
 	@BUILD=$(BUILD) GATE_ROUTER=$(GATE_ROUTER) GATE_NI=$(GATE_NI) JOBS=$(JOBS) bash dv/gates/run.sh
 
-# Layout of each unit in the OpenROAD flow (outside CI)
-PNR_UNITS ?= mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_ni_req mar_ni_rob mar_ni_tgt mar_ni_port mar_cdc mar_regs mar_qos
+# Layout of each unit in the OpenROAD flow (outside CI). The request side is laid out as its
+# read and write halves, because the whole unit needs more memory than this machine has.
+PNR_UNITS ?= mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_ni_req_rd mar_ni_req_wr mar_ni_rob mar_ni_tgt mar_ni_port mar_cdc mar_regs mar_qos
 
 pnr:
 	@mkdir -p $(abspath $(BUILD))/pnr

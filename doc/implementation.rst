@@ -227,11 +227,14 @@ layout, which assumes that the mesh clock tree balances the blocks.
 Layout runs
 -----------
 
-Every run below used 2 threads, unless its row says otherwise, on a machine
-shared with other work. Every unit that met the checks had every net routed,
-no DRC violation, and a minimum and a maximum delay on every port. Setup
-slack is taken at the slow corner and hold slack at the fast corner. The
-README gives the outcome and slack of each layout.
+Every unit below was laid out from the RTL of commit 7dce52f, on a copy of
+the tree that still held one unused define in the shared header. Up to four
+layouts ran at once on 8 cores and 24 GB, with a 16 GB swap file beside the
+memory, and each row gives its own threads, wall time and peak memory. Every
+unit that met the checks had every net routed, no DRC violation, and a
+minimum and a maximum delay on every port. Setup slack is taken at the slow
+corner and hold slack at the fast corner, and cells are counted after
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -240,103 +243,88 @@ README gives the outcome and slack of each layout.
    * - Unit
      - Settings
      - Run
-   * - ``mar_rt_vca``
-     - Pins two tracks apart
-     - 7,302 cells, 27 minutes. An earlier tree with the earlier unit
-       constraints met the checks at +392 ps and +8 ps.
+   * - ``mar_rt_in``
+     - 5 um macro halo, 30% core utilization, 20 ps hold margin
+     - Met every check at 10,624 cells, +100 ps and +18 ps. Detailed routing
+       left 1,669 violations after its first pass and none at its end, and
+       hold repair added 1,027 buffers. 22 minutes on 2 threads at 3.7 GB.
+       The first run without the hold margin (32 minutes, 4.4 GB) ended at
+       -2 ps hold at the fast corner on four paths that met hold at the slow
+       corner, at which the flow repairs, by 2 ps.
    * - ``mar_rt_route``
-     - Pins two tracks apart
-     - 6,102 cells and 6,888 nets. Detailed routing left 1,317 violations
-       after the first pass and none after four, in 16 minutes. With pins one
-       track apart, two M4 spacing violations between the clock pin and its
-       neighbours stayed from the fourth pass until the run was stopped in
-       the twentieth.
-   * - ``mar_ni_port``
-     - Port delays from a flop's clock
-     - 2,361 cells, 53 minutes.
-   * - ``mar_regs``
-     - Pins two tracks apart
-     - 3,878 cells and 3,648 nets. Detailed routing left 1,133 violations
-       after the first pass and none after four, in 26 minutes. The die was
-       not changed, because global routing used 11% of the routing resources
-       with no overflow.
-   * - ``mar_qos``
-     - Pins two tracks apart
-     - 1,582 cells and 1,488 nets. Detailed routing left 326 violations after
-       the first pass and none after four, in 6 minutes. With pins one track
-       apart (commit f079835) it also met every check, at +957 ps and +30 ps.
+     - Default
+     - Met every check at 6,942 cells, +58 ps and +56 ps. Detailed routing
+       left 1,240 violations after its first pass and none at its end. 10
+       minutes on 2 threads at 2.4 GB.
+   * - ``mar_rt_vca``
+     - Default
+     - Met every check at 7,302 cells, +119 ps and +20 ps. Detailed routing
+       left 3,650 violations after its first pass and none at its end. 22
+       minutes on 2 threads at 3.9 GB.
    * - ``mar_rt_swa``
      - 20% core utilization, pins one track apart
-     - 11,329 cells and 11,967 nets. Detailed routing left 6,474 violations
-       after the first pass, most of them M2 end-of-line rules among the
-       cells, and none after eight. The run took 85 minutes, 64 of them in
-       detailed routing, at 5.5 GB. Its 3,937 pins take 58% of the edge
-       slots.
-   * - ``mar_rt_in``
-     - Register-file buffers, 5 um macro halo, 30% core utilization, pins
-       two tracks apart
-     - 10,319 cells, 7 macros and 9,165 nets. Detailed routing left 1,855
-       violations after the first pass, most of them M2 end-of-line rules
-       among the cells, and none after six. Hold was met after 640 hold
-       buffers. The run took 34 minutes at 3.9 GB. With a 2 um halo and 40%
-       (commit 8e56428) detailed routing was stopped after 77 minutes, with
-       2,199 violations left by its first pass around the macros.
-   * - ``mar_cdc``
-     - Third attempt, 28% core utilization and 0.50 placement density
-       (commit 627422f)
-     - Met every check at 44,585 cells, +146 ps setup and +27 ps hold.
-       Detailed routing left 7,239 violations after its first pass, 382
-       after the second, 106 after the third and none after the fourth. The
-       flow was stopped once by the machine running out of memory during
-       detailed routing and resumed from global routing, and the resumed
-       part took 81 minutes on 3 threads beside other work, at a peak of
-       16.7 GB.
-   * - ``mar_cdc``
-     - Second attempt
-     - 41,899 cells after synthesis. No hold violation was left to repair
-       after clock tree synthesis or global route, and setup slack was +82
-       ps after clock tree synthesis and +85 ps after global route. Detailed
-       routing at 12.7 GB left 7,817 violations after its first pass (26
-       minutes) and 472 after its second, and was stopped for lack of time
-       at 314 in its third, 95 minutes into the flow.
+     - Met every check at 10,634 cells, +35 ps and +30 ps. Detailed routing
+       left 5,715 violations after its first pass and none at its end. 52
+       minutes on 2 threads at 5.2 GB.
+   * - ``mar_ni_req_rd``
+     - Default
+     - Met every check at 17,016 cells, +69 ps and +5 ps. Setup slack was
+       +78 ps after clock tree synthesis and +10 ps after global routing.
+       Detailed routing left 4,209 violations after its first pass and none
+       at its end. 38 minutes on 2 threads at 5.3 GB.
+   * - ``mar_ni_req_wr``
+     - Default
+     - Met every check at 33,220 cells, +315 ps and +5 ps. Setup slack was +324 ps after clock tree synthesis and +282 ps after global routing, and hold repair added 132 buffers. Detailed routing left 7,763 violations after its first pass and none at its end. 83 minutes on 2 threads at a peak of 10.6 GB, partly in swap.
    * - ``mar_ni_rob``
-     - First attempt, 5 um macro halo, 30% core utilization and 0.55
-       placement density (commit c31f816)
-     - Met every check at 49,133 cells, +122 ps setup and +22 ps hold. The
-       unit budget of its local link ports gave +150 ps after clock tree
-       synthesis. Detailed routing left 10,304 violations after its first
-       pass, 849, 552 and 7 after the next three and none after the fifth.
-       It was stopped once by the machine running out of memory in detailed
-       routing at 18.3 GB on 3 threads and resumed from global routing on 2
-       threads, which took 89 minutes at a peak of 18.6 GB. The reorder
-       buffer's RTL then changed by the shared grant index of its
-       round-robin arbiter, which eqy proves equivalent, and later with the
-       packet format and the remap table.
+     - 5 um macro halo, 30% core utilization and 0.55 placement density
+     - Met every check at 47,328 cells, +114 ps and +22 ps. Setup slack was +200 ps after clock tree synthesis and +97 ps after global routing, and hold repair added 1,382 buffers. Detailed routing left 11,192 violations after its first pass and none at its end. 81 minutes on 3 threads at a peak of 17.4 GB, partly in swap.
    * - ``mar_ni_tgt``
-     - First attempt, 5 um macro halo, 30% core utilization and 0.55
-       placement density (commit 7de2a50)
-     - Met every check at 53,820 cells and 18 macros, +285 ps setup and
-       +18 ps hold. Setup slack was +305 ps after clock tree synthesis and
-       +233 ps after global routing, which left no overflow. Detailed
-       routing left 10,725 violations after its first pass, then 1,227, 553,
-       14, 4 and 4, and none after the seventh. It took 105 minutes on 2
-       threads at a peak of 23.2 GB, beside tests and builds under 4 GB. The
-       flow was stopped once in global routing and resumed from clock tree
-       synthesis.
-   * - ``mar_ni_req``
-     - Second attempt, staged read piece, 5 um macro halo, 28% core
-       utilization and 0.50 placement density (commit 4c36e39)
-     - Not finished. 46,641 cells after synthesis. Setup slack was +151 ps
-       after placement, +148 ps after clock tree synthesis and +75 ps after
-       global routing, which left no overflow. Detailed routing left 12,775
-       violations after its first pass (26 minutes) and 1,715 after its
-       second, at a peak of 20.6 GB, and was stopped in its third pass 68
-       minutes in, to end the run on time.
-   * - ``mar_ni_req``
-     - First attempt
-     - 61,286 cells after synthesis. Worst setup slack was -313 ps and total
-       -5,557 ps after clock tree synthesis, and global routing stopped with
-       55 overflows left (GRT-0116) after 46 minutes.
+     - 5 um macro halo, 30% core utilization and 0.55 placement density
+     - Met every check at 52,272 cells, +228 ps and +39 ps. Setup slack was
+       +248 ps after clock tree synthesis and +195 ps after global routing.
+       Detailed routing left 10,575 violations after its first pass and none
+       at its end, and hold repair added 619 buffers. 101 minutes on 3
+       threads at a peak of 20.3 GB, with about 8 GB of other layouts in
+       swap during its detailed routing.
+   * - ``mar_ni_port``
+     - Pins one track apart
+     - Met every check at 3,623 cells, +98 ps and +24 ps. Detailed routing
+       left 627 violations after its first pass and none at its end. 12
+       minutes on 2 threads at 1.9 GB.
+   * - ``mar_regs``
+     - Default
+     - Met every check at 3,937 cells, +141 ps and +33 ps, on 1 thread in
+       22 minutes at 3.5 GB. The first run, with PSLVERR decoded in the
+       access phase, missed setup by 6 ps from PWDATA to PSLVERR (eight
+       cells, every one already upsized by the flow's repair), and a second
+       run with ABC mapping for a 400 ps period gave the same netlist, since
+       the flow's speed script maps for delay whatever the period. The
+       register block now judges a transfer in its setup phase (see
+       `Synthesis`_).
+
+The RTL of ``mar_cdc`` and ``mar_qos`` has not changed since their layouts,
+which met every check: ``mar_cdc`` on commit 627422f at 44,585 cells, +146 ps
+and +27 ps, with 28% core utilization and 0.50 placement density, after two
+attempts that stopped in detailed routing, and ``mar_qos`` on commit d15b358
+at 1,582 cells, +957 ps and +32 ps.
+
+``mar_ni_req`` is laid out as its read half (``mar_ni_req_rd``) and its write
+half (``mar_ni_req_wr``). Each half holds its AR or AW stage, its burst split,
+its outstanding table and its remap groups, and the write half also holds the
+packing stage. The top of the unit, 8,666 of its 49,197 cells (the lane
+choice, the route sets and the injection multiplexer), is in neither layout.
+The whole unit was laid out twice on earlier RTL and did not finish:
+
+* Commit 4c36e39, staged read piece, 5 um macro halo, 28% core utilization
+  and 0.50 placement density: 46,641 cells after synthesis. Setup slack was
+  +151 ps after placement, +148 ps after clock tree synthesis and +75 ps
+  after global routing, which left no overflow. Detailed routing left
+  12,775 violations after its first pass (26 minutes) and 1,715 after its
+  second, at a peak of 20.6 GB, and was stopped in its third pass 68 minutes
+  in.
+* The first attempt, at 61,286 cells after synthesis, met -313 ps worst
+  setup slack after clock tree synthesis, and global routing stopped with 55
+  overflows (GRT-0116) after 46 minutes.
 
 The request side's late paths were first in the burst split (depth 44 to
 49, from the AR stage's head pointer through the wrap mask and the first

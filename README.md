@@ -31,7 +31,7 @@ Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerat
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | every unit but `mar_ni_req` met every check on earlier RTL, see known issues |
+| Layout of each unit (`make pnr`) | every unit meets every check, `mar_ni_req` as its read and write halves, see known issues |
 
 ## Using the repository
 
@@ -77,21 +77,22 @@ Every figure below names the make target that measured it, and rows that name no
 | 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
 | Gate-level 2x2 mesh of the router netlist of commit 94c6a7d and the interface netlist of commit 91511da, both with the RTL of commit dcb9abe | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. In Icarus every control output of node (1,1) was known on all 393 clock edges after reset. In Verilator `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image | `make gates` |
 
-`make pnr PNR_UNITS=<unit>` lays out each unit alone. Setup slack is taken at the slow corner and hold slack at the fast corner.
+`make pnr PNR_UNITS=<unit>` lays out each unit alone from `syn/pnr/config.mk`. Setup slack is taken at the slow corner and hold slack at the fast corner, and cells are counted after layout. `mar_ni_req` is laid out as its read and write halves (see known issues).
 
-| unit | commit | cells | setup | hold | DRC | result |
+| unit | RTL of commit | cells | setup | hold | DRC | result |
 | --- | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 46eb167 | 10,319 | +89 ps | +2 ps | 0 | met |
-| `mar_rt_route` | d15b358 | 6,102 | +243 ps | +44 ps | 0 | met |
-| `mar_rt_vca` | eb211cb | 7,302 | +119 ps | +20 ps | 0 | met |
-| `mar_rt_swa` | f079835 | 11,329 | +41 ps | +31 ps | 0 | met |
-| `mar_ni_port` | 8e56428 | 2,361 | +98 ps | +24 ps | 0 | met |
-| `mar_regs` | d15b358 | 3,878 | +43 ps | +29 ps | 0 | met |
-| `mar_qos` | d15b358 | 1,582 | +957 ps | +32 ps | 0 | met |
-| `mar_cdc` | 627422f | 44,585 | +146 ps | +27 ps | 0 | met |
-| `mar_ni_rob` | c31f816 | 49,133 | +122 ps | +22 ps | 0 | met |
-| `mar_ni_tgt` | 7de2a50 | 53,820 | +285 ps | +18 ps | 0 | met |
-| `mar_ni_req` | 4c36e39 | 46,641 after synthesis | +75 ps after global routing | | | detailed routing not finished, see known issues |
+| `mar_rt_in` | 7dce52f | 10,624 | +100 ps | +18 ps | 0 | met |
+| `mar_rt_route` | 7dce52f | 6,942 | +58 ps | +56 ps | 0 | met |
+| `mar_rt_vca` | 7dce52f | 7,302 | +119 ps | +20 ps | 0 | met |
+| `mar_rt_swa` | 7dce52f | 10,634 | +35 ps | +30 ps | 0 | met |
+| `mar_ni_req_rd` | 7dce52f | 17,016 | +69 ps | +5 ps | 0 | met |
+| `mar_ni_req_wr` | 7dce52f | 33,220 | +315 ps | +5 ps | 0 | met |
+| `mar_ni_rob` | 7dce52f | 47,328 | +114 ps | +22 ps | 0 | met |
+| `mar_ni_tgt` | 7dce52f | 52,272 | +228 ps | +39 ps | 0 | met |
+| `mar_ni_port` | 7dce52f | 3,623 | +98 ps | +24 ps | 0 | met |
+| `mar_regs` | 7dce52f | 3,937 | +141 ps | +33 ps | 0 | met |
+| `mar_cdc` | 627422f, unchanged since | 44,585 | +146 ps | +27 ps | 0 | met |
+| `mar_qos` | d15b358, unchanged since | 1,582 | +957 ps | +32 ps | 0 | met |
 
 ## Known issues
 
@@ -101,9 +102,7 @@ Every figure below names the make target that measured it, and rows that name no
 | Uniform random write target missed | The mean reaches 0.338 of 0.40 in dual-path mode over 32 IDs and over 16, and 0.407 in XY mode (`make perf`). W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
 | Interface is about 1.8 times its planned cell count | It synthesizes to 175,056 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
-| `mar_rt_in` keeps only +2 ps of hold slack at the fast corner | It meets every check, with little margin. |
-| The changed units have no layout yet | The router's units, `mar_ni_req`, `mar_ni_rob`, `mar_ni_tgt`, `mar_ni_port` and `mar_regs` changed with the packet format, VC depth and remap table, so the layout table gives earlier RTL for them. `mar_ni_req` had not finished detailed routing before the change either. |
-| `mar_ni_req` may not lay out whole on a 24 GB machine | It synthesizes to 48,992 cells, more than the 46,641 of its last layout attempt, which peaked at 20.6 GB (implementation guide, section Layout runs). |
+| `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit, 8,666 of its 49,197 cells (lane choice, route sets and injection multiplexer), is in neither layout. Both whole-unit attempts, on earlier RTL, stopped before the end of the flow, the later one in detailed routing at a peak of 20.6 GB (implementation guide, section Layout runs). |
 | A packet's age can wrap in a slow-tile reset test | `tile_reset_lengths_slow` kept one packet 3,971 cycles in the network, close to the 4,096 at which the 12-bit age wraps, and a wrapped age only makes a packet rank as young (verification guide, section Read responses without a head flit, and design review R13-1). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | Write responses of different IDs can leave a target's response lane out of memory order | The target releases answered writes by a round-robin arbiter among IDs, so a B the memory returned later can pass an earlier one of another ID. Order per ID holds, so `s_axi` sees correct order, but the specification's rule of memory order within a lane is not met (known failure `write_responses_in_memory_order`, design review R14-1). |
