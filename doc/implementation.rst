@@ -433,8 +433,10 @@ outputs of every link, the local link included, are 0 or 1, and it reads the
 Results
 -------
 
-The results table of the README gives the checks on the RTL of commit
-dcb9abe. On commit 4c36e39 the gate-level checks used the router netlist of
+The results table of the README gives the checks on netlists of commit
+7dce52f. The 2x2 interface netlist flattens to 678,256 cells and 30,611
+flops for Verilator, its gate library took 267 s at a peak of 3.5 GB, and
+the whole run took 11 minutes. On commit 4c36e39 the gate-level checks used the router netlist of
 ``make synth`` on commit ba13a03, whose RTL differs only in comments (45,718
 cells, 35 register files of 32x46), and the 2x2 interface netlist (with 16
 register files of 32x46, three of 128x64, eight fakeram macros of 64x256 and

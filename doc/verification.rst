@@ -120,6 +120,13 @@ detailed routing. It passed in 14.7 minutes wall and 67 CPU-minutes, at a
 2.5 GB peak: lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s
 and formal 613 s beside them.
 
+Commit ff5a04b, the release RTL with the router, top-level and target write
+table tests added in its last round, ran ``.ci/run`` on all eight cores from
+a fresh clone with an empty HOME and compiler cache, for its first 10 minutes
+beside a gate-level run. It passed in 15.4 minutes wall and 86 CPU-minutes:
+lint 123 s, elab 21 s, test 638 s, coverage 5 s, mutants 155 s and formal
+714 s beside them. It was not run on two cores.
+
 Commit dcb9abe, with the new packet format, eight-flit VCs and 32 remap
 groups, ran ``.ci/run`` on all eight cores from a fresh clone with an empty
 HOME and compiler cache, with nothing else running. It passed in 16.3

@@ -54,7 +54,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus and lco
 
 ## Results
 
-Every figure below names the make target that measured it, and rows that name no commit come from the CI run on commit dcb9abe. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
+Every figure below names the make target that measured it, and rows that name no commit come from the CI run on commit ff5a04b. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
@@ -65,17 +65,17 @@ Every figure below names the make target that measured it, and rows that name no
 | Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 54d08e4) | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
 | Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
 | Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 54d08e4) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
-| Unit testbenches and the top-level set (3x3 and 6x6) | | units 261 passed, 0 failed (router 80, reorder buffer and loopback 41, clock crossing 140). Top level 75 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
-| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 100.0% of lines (2,017 of 2,017), 99.1% of branches (5,210 of 5,255), all 81 cover properties and cover points hit | `make coverage` |
+| Unit testbenches and the top-level set (3x3 and 6x6) | | units 269 passed and 1 known failure (router 88, reorder buffer and loopback 41, clock crossing 140, and the target write table's `write_responses_in_memory_order`). Top level 83 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
+| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 100.0% of lines (2,022 of 2,022), 99.1% of branches (5,212 of 5,257), all 83 cover properties and cover points hit | `make coverage` |
 | SymbiYosys proofs | | 12 passed, among them the cycle bounds of a waiting strict head (see known issues) | `make formal` |
 | Murphi models (commit 455ad07, the models unchanged since) | | both pass: ordering 2,806,379 states, request pipeline 100,811 states | `make model` |
 | Mutant table | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI on eight cores | aiming at 30 minutes | passed in 16.3 minutes, 90 CPU-minutes. Lint 149 s, elab 26 s, test 642 s, coverage 6 s, mutants 180 s, formal 782 s beside them | `.ci/run` |
-| CI on two cores | aiming at 30 minutes | passed in 45.7 minutes, 89 CPU-minutes, so the aim is missed on two cores. Lint 174 s, elab 32 s, test 2,126 s, coverage 5 s, mutants 433 s, formal 1,097 s beside them | `.ci/run` |
+| CI on eight cores | aiming at 30 minutes | passed in 15.4 minutes, 86 CPU-minutes. Lint 123 s, elab 21 s, test 638 s, coverage 5 s, mutants 155 s, formal 714 s beside them | `.ci/run` |
+| CI on two cores (commit dcb9abe) | aiming at 30 minutes | passed in 45.7 minutes, 89 CPU-minutes, so the aim is missed on two cores. Lint 174 s, elab 32 s, test 2,126 s, coverage 5 s, mutants 433 s, formal 1,097 s beside them | `.ci/run` |
 | Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
 | 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
-| Gate-level 2x2 mesh of the router netlist of commit 94c6a7d and the interface netlist of commit 91511da, both with the RTL of commit dcb9abe | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. In Icarus every control output of node (1,1) was known on all 393 clock edges after reset. In Verilator `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image | `make gates` |
+| Gate-level 2x2 mesh of the router netlist and a 2x2 interface netlist, both synthesized from commit 7dce52f | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. In Icarus every control output of node (1,1) was known on all 393 clock edges after reset. In Verilator `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image | `make gates` |
 
 `make pnr PNR_UNITS=<unit>` lays out each unit alone from `syn/pnr/config.mk`. Setup slack is taken at the slow corner and hold slack at the fast corner, and cells are counted after layout. `mar_ni_req` is laid out as its read and write halves (see known issues).
 
