@@ -27,6 +27,8 @@ module mar_ni_tgt_wtab_tb;
   int test_errors;
   int memory_order[$];
   int lane_order[$];
+  int decerr_tags[$];
+  int b_refused;
 
   always #1 clk = !clk;
 
@@ -56,7 +58,13 @@ module mar_ni_tgt_wtab_tb;
     if (rst_n && flit_valid[0]) begin
       $display("  lane 0 response tag %0d resp %0d", flit0_data[`MAR_H_TAG], flit0_data[`MAR_H_RESP]);
       if (flit0_data[`MAR_H_RESP] == `MAR_RESP_OKAY) lane_order.push_back(int'(flit0_data[`MAR_H_TAG]));
+      else if (flit0_data[`MAR_H_RESP] == `MAR_RESP_DECERR) decerr_tags.push_back(int'(flit0_data[`MAR_H_TAG]));
     end
+  end
+
+  // Count the Bs presented while the table refused them, which would break the intended order
+  always @(posedge clk) begin
+    if (rst_n && b_valid && !b_ready) b_refused++;
   end
 
   // Take one write on lane 0, for the memory or answered at once with DECERR
@@ -82,6 +90,8 @@ module mar_ni_tgt_wtab_tb;
     test_errors = 0;
     memory_order.delete();
     lane_order.delete();
+    decerr_tags.delete();
+    b_refused = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -129,6 +139,16 @@ module mar_ni_tgt_wtab_tb;
     $display("  memory B order %p, lane 0 order %p", memory_order, lane_order);
     if (lane_order != memory_order) begin
       $display("  write responses left lane 0 out of memory order");
+      test_errors++;
+    end
+
+    // Check that the Bs were taken as presented and that the DECERR answer left once
+    if (b_refused != 0) begin
+      $display("  BREADY low in %0d cycles with a B presented, so the Bs did not arrive back to back", b_refused);
+      test_errors++;
+    end
+    if (decerr_tags.size() != 1 || decerr_tags[0] != 5) begin
+      $display("  DECERR answers on lane 0 with tags %p, expected one with tag 5", decerr_tags);
       test_errors++;
     end
     end_test("write_responses_in_memory_order");

@@ -26,12 +26,19 @@ fi
 # Run from random initial state
 echo "tgt: running $top"
 timeout 600 "$out/$top/V$top" +verilator+seed+1 +verilator+rand+reset+2 2>&1 | tee "$log"
+sim_status=${PIPESTATUS[0]}
 
 passed=$(grep -c '^PASS ' "$log")
 failed=$(grep -c '^FAIL ' "$log")
 if [ $((passed + failed)) -eq 0 ]; then
   echo "FAIL $top: no test ran"
   failed=1
+fi
+
+# An assertion, a crash or the time limit stops the run before its summary line
+if [ "$sim_status" -ne 0 ] || ! grep -qE '^wtab: [0-9]+ passed, [0-9]+ failed$' "$log"; then
+  echo "FAIL $top: simulation stopped early, exit status $sim_status"
+  failed=$((failed + 1))
 fi
 echo "tgt: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
