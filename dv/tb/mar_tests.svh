@@ -111,6 +111,11 @@ class mar_tests;
         mar_log::error($sformatf("router %0d: %0d credits not returned at the end", tile,
                                  mar_probe::router_credits[tile]));
     end
+    foreach (mar_probe::network_entries[identity])
+      if (mar_probe::network_entries[identity].size() != 0)
+        mar_log::error($sformatf("%0d packets with head 0x%0h injected and never ejected",
+                                 mar_probe::network_entries[identity].size(), identity));
+    if (mode_under_test >= 0) check_head_modes(mode_under_test);
     env.check_memories();
     env.model.check_pieces_done();
     env.progress($sformatf("%0d m_axi requests matched with their s_axi bursts", env.model.pieces_checked));
@@ -350,6 +355,8 @@ class mar_tests;
   task narrow_sparse();
     mar_axi_txn txn;
     int dest;
+    longint writes_before = mar_cover::count("cc_narrow_sparse_write");
+    longint reads_before = mar_cover::count("cc_narrow_unaligned_read");
     for (int round = 0; round < 120; round++) begin
       dest = $urandom_range(nodes - 1);
       txn = make(1, 8'($urandom_range(3)),
@@ -361,6 +368,14 @@ class mar_tests;
       if (round % 3 == 2) env.managers[round % nodes].submit(
             make(0, txn.id, txn.addr, txn.len, txn.size, `MAR_BURST_INCR));
     end
+
+    // Wait for the answers, since the points count completed bursts
+    drain();
+    env.progress($sformatf("%0d narrow sparse writes and %0d narrow unaligned reads completed with OKAY",
+                           mar_cover::count("cc_narrow_sparse_write") - writes_before,
+                           mar_cover::count("cc_narrow_unaligned_read") - reads_before));
+    require_hits("cc_narrow_sparse_write", writes_before, "no narrow, unaligned write with a sparse strobe completed");
+    require_hits("cc_narrow_unaligned_read", reads_before, "no narrow, unaligned read completed");
   endtask
 
   // Send random traffic from every tile to every tile
@@ -368,7 +383,12 @@ class mar_tests;
     mar_axi_txn txn;
     env.progress($sformatf("mode %0d, %0d transactions per tile, %0d%% backpressure", mode, per_tile,
                            backpressure));
-    if (mode != `MAR_MODE_DP) env.set_mode_all(mode);
+    if (mode != `MAR_MODE_DP) begin
+      env.set_mode_all(mode);
+      mode_under_test = mode;
+      mar_probe::clear_head_log();
+      mar_probe::head_log_on = 1;
+    end
     add_backpressure(backpressure);
     foreach (env.memories[tile]) begin
       mar_range_t range;
@@ -392,6 +412,36 @@ class mar_tests;
     env.progress("traffic submitted");
   endtask
 
+  // Check that every request carries its requester's mode, with PATH 0 outside dual-path mode,
+  // and that every response landed with the mode of its request
+  int mode_under_test = -1;
+
+  function void check_head_modes(int mode);
+    int requests = 0;
+    int responses = 0;
+    int reported = 0;
+    for (int tile = 0; tile < nodes; tile++) begin
+      foreach (mar_probe::injected_heads[tile][index]) begin
+        mar_packet_t head = mar_probe::injected_heads[tile][index];
+        requests++;
+        if ((int'(head.mode) != mode || (mode != `MAR_MODE_DP && head.path)) && reported++ < 8)
+          mar_log::error($sformatf("tile %0d in mode %0d injected a request with MODE %0d PATH %0d: %s", tile, mode,
+                                   head.mode, head.path, mar_flit::describe(head)));
+      end
+      foreach (mar_probe::ejected_heads[tile][index]) begin
+        mar_packet_t head = mar_probe::ejected_heads[tile][index];
+        responses++;
+        if (int'(head.mode) != mode && reported++ < 8)
+          mar_log::error($sformatf("tile %0d in mode %0d received a response with MODE %0d: %s", tile, mode, head.mode,
+                                   mar_flit::describe(head)));
+      end
+    end
+    env.progress($sformatf("%0d request heads and %0d response heads checked for mode %0d", requests, responses, mode));
+    if (requests == 0 || responses == 0)
+      mar_log::error($sformatf("%0d request and %0d response heads logged, so the mode was not checked", requests,
+                               responses));
+  endfunction
+
   // Send random traffic from every tile to its own memory
   task random_local();
     mar_axi_txn txn;
@@ -408,11 +458,18 @@ class mar_tests;
     int column = env.mesh_x / 2;
     int top = env.node(column, env.mesh_y - 1);
     int bottom = env.node(column, 0);
+    longint hits_before = mar_cover::count("cc_column_no_split");
     for (int round = 0; round < 20; round++) begin
       env.managers[top].submit(random_txn(top, bottom, round % 2, 2));
       env.managers[bottom].submit(random_txn(bottom, top, (round + 1) % 2, 2));
       env.managers[top].submit(make(0, 8'h0, mar_ref_model::tile_address(bottom, 40'(round) << 8), 15, 4));
     end
+
+    // Wait for the answers, then check that PATH 1 packets crossed the column
+    drain();
+    env.progress($sformatf("%0d PATH 1 packets stayed in their column to the destination",
+                           mar_cover::count("cc_column_no_split") - hits_before));
+    require_hits("cc_column_no_split", hits_before, "no PATH 1 packet was sent inside one column");
   endtask
 
   // Keep bursts of one kind queued at a tile while feeding is set
@@ -493,12 +550,35 @@ class mar_tests;
   task group_flip();
     int far = nodes - 1;
     mar_axi_txn txn;
+    int last_path[2] = '{-1, -1};
+    int kept[2] = '{0, 0};
+    int flipped[2] = '{0, 0};
+    mar_probe::clear_head_log();
+    mar_probe::head_log_on = 1;
     for (int gap = 0; gap < 120; gap += 3) begin
       txn = make(gap % 2, 8'h9, mar_ref_model::tile_address(far, 40'h6_0000 + 40'((gap % 8) * 512)), 31, 4);
       env.managers[0].submit(txn);
       env.managers[0].submit(make(0, 8'h9, mar_ref_model::tile_address(far, 40'h6_0000 + 40'((gap % 8) * 512)), 3, 4));
       env.mesh_cycles(gap);
     end
+    drain();
+    mar_probe::head_log_on = 0;
+
+    // Count the request heads of ID 9 that kept or changed the PATH of the one before in their direction
+    foreach (mar_probe::injected_heads[0][index]) begin
+      mar_packet_t head = mar_probe::injected_heads[0][index];
+      int write = head.kind == `MAR_PKT_WR_REQ;
+      if (head.axi_id != 9) continue;
+      if (last_path[write] >= 0) begin
+        if (int'(head.path) == last_path[write]) kept[write]++;
+        else flipped[write]++;
+      end
+      last_path[write] = int'(head.path);
+    end
+    env.progress($sformatf("ID 9 request heads: reads kept PATH %0d times and changed it %0d times, writes %0d and %0d",
+                           kept[0], flipped[0], kept[1], flipped[1]));
+    if (flipped[0] == 0 || flipped[1] == 0)
+      mar_log::error("the group of ID 9 never moved to the other PATH in one direction, so the case was not reached");
   endtask
 
   // Issue a second burst of one group at every offset around the first burst's last landing, reads and writes
@@ -795,6 +875,18 @@ class mar_tests;
     return count;
   endfunction
 
+  // Fail a reset step that found nothing in flight, as its case needs traffic under way
+  function void require_open(int open, string what);
+    env.progress($sformatf("%s with %0d transactions accepted and not answered", what, open));
+    if (open == 0) mar_log::error($sformatf("%s found no transaction in flight, so the case was not reached", what));
+  endfunction
+
+  function int open_anywhere();
+    int count = 0;
+    for (int tile = 0; tile < nodes; tile++) count += open_at(tile);
+    return count;
+  endfunction
+
   // Count transactions that other tiles have accepted toward a tile and not yet answered
   function int open_toward(int tile);
     mar_axi_manager manager;
@@ -1033,12 +1125,28 @@ class mar_tests;
     bit [39:0] addr = mar_ref_model::tile_address(far, 40'h8_0040);
     mar_axi_txn read_txn;
     mar_axi_txn write_txn;
+    mar_axi_txn others[$];
+    int in_flight;
     for (int round = 0; round < 4; round++) begin
-      for (int index = 0; index < 6; index++)
-        env.managers[0].submit(make(0, 8'(index + 1), mar_ref_model::tile_address(far, 40'h8_1000 + 40'(index * 256)), 15, 4));
+      others.delete();
+      for (int index = 0; index < 6; index++) begin
+        others.push_back(make(0, 8'(index + 1), mar_ref_model::tile_address(far, 40'h8_1000 + 40'(index * 256)), 15, 4));
+        env.managers[0].submit(others[index]);
+      end
       read_txn = make(0, 8'h12, addr + 40'(round * 64), 1, 4);
       read_txn.lock = 1;
       transfer(0, read_txn);
+
+      // Check that other reads were outstanding when the exclusive read was accepted
+      in_flight = 0;
+      foreach (others[index])
+        if (others[index].issued && others[index].issue_time < read_txn.issue_time &&
+            (!others[index].done || others[index].done_time > read_txn.issue_time))
+          in_flight++;
+      env.progress($sformatf("round %0d: exclusive read accepted with %0d other reads outstanding", round, in_flight));
+      if (in_flight == 0)
+        mar_log::error($sformatf("round %0d: no other read was in flight when the exclusive read was accepted, so the case was not reached",
+                                 round));
       if (read_txn.rresp.size() > 0 && read_txn.rresp[0] != `MAR_RESP_EXOKAY)
         mar_log::error($sformatf("exclusive read answered %0d", read_txn.rresp[0]));
       write_txn = make(1, 8'h12, addr + 40'(round * 64), 1, 4);
@@ -1248,6 +1356,11 @@ class mar_tests;
     bit [31:0] control;
     int modes[2] = '{`MAR_MODE_OE, `MAR_MODE_DP};
     int straddled[2] = '{0, 0};
+
+    // Every requester stays in dual-path mode, so every response must land with MODE 2 whatever the target's mode
+    mode_under_test = `MAR_MODE_DP;
+    mar_probe::clear_head_log();
+    mar_probe::head_log_on = 1;
     for (int attempt = 1; attempt <= reach_attempts && (straddled[0] == 0 || straddled[1] == 0); attempt++) begin
       group.delete();
       for (int index = 0; index < 16; index++) begin
@@ -1523,6 +1636,7 @@ class mar_tests;
       env.mesh_cycles(250);
       env.progress($sformatf("mesh reset of %0d cycles", pulse));
       mesh_before = mar_cover::count("reset_mesh_alone_first_cycle_access");
+      require_open(open_anywhere(), $sformatf("the %0d-cycle mesh reset", pulse));
       env.reset_mesh(pulse);
       foreach (env.managers[tile]) begin
         env.managers[tile].submit(make(0, 8'h20, mar_ref_model::tile_address((tile + 1) % nodes, 40'h1_A000 + 40'(pulse * 256)), 3, 4));
@@ -1537,6 +1651,7 @@ class mar_tests;
       // The tile input is asynchronous to the tile clock, so it must span two tile clock edges
       env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse + 1));
       tile_before = mar_cover::count("reset_tile_alone_first_cycle_access");
+      require_open(open_at(target) + open_toward(target), $sformatf("the %0d-cycle reset of tile %0d", pulse + 1, target));
       env.reset_tile(target, pulse + 1);
       env.managers[target].submit(make(0, 8'h22, mar_ref_model::tile_address(0, 40'h1_C000 + 40'(pulse * 256)), 3, 4));
       env.managers[target].submit(make(1, 8'h23, mar_ref_model::tile_address(0, 40'h1_D000 + 40'(pulse * 256)), 3, 4));
@@ -2261,6 +2376,7 @@ class mar_tests;
     mar_axi_txn first;
     mar_axi_txn second;
     mar_axi_txn check;
+    int overlapped = 0;
     for (int round = 0; round < 6; round++) begin
       for (int tile = 1; tile < nodes - 1; tile++)
         for (int index = 0; index < 3; index++)
@@ -2270,6 +2386,7 @@ class mar_tests;
       env.managers[0].submit(first);
       env.managers[0].submit(second);
       wait_done(second);
+      if (second.issued && first.done && second.issue_time < first.done_time) overlapped++;
       check = make(0, 8'h1, addr + 40'(round * 64), 3, 4);
       transfer(0, check);
       foreach (check.rdata[beat])
@@ -2277,6 +2394,9 @@ class mar_tests;
           mar_log::error($sformatf("read after both Bs beat %0d: 0x%032h, expected the second write 0x%032h", beat,
                                    check.rdata[beat], second.wdata[beat]));
     end
+    env.progress($sformatf("the second write was accepted before the first B in %0d of 6 rounds", overlapped));
+    if (overlapped == 0)
+      mar_log::error("the two writes of one ID were never in flight together, so the case was not reached");
   endtask
 
   // Write one address with two IDs in flight together, with one path or the other congested,
@@ -3638,7 +3758,7 @@ class mar_tests;
     // A tile reset alone keeps the tile's registers
     random_traffic(`MAR_MODE_DP, 8, 10);
     env.mesh_cycles(300);
-    env.progress($sformatf("tile %0d reset alone in mid traffic", target));
+    require_open(open_at(target) + open_toward(target), $sformatf("the reset of tile %0d alone", target));
     env.reset_tile(target, 40);
     env.wait_isolation_end(target);
     env.progress($sformatf("tile %0d keeps its registers", target));
@@ -3665,6 +3785,7 @@ class mar_tests;
         env.apbs[1 % nodes].write(`MAR_REG_THRESH, 32'h1, ignored);
       end
     join_none
+    require_open(open_anywhere(), "the mesh reset alone");
     env.reset_mesh(40);
     feeding = 0;
     foreach (env.managers[tile]) env.managers[tile].cancel_unissued();
@@ -3687,7 +3808,7 @@ class mar_tests;
       end
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(300);
-      env.progress($sformatf("mesh and every tile reset together in mid traffic, %s", reset_orders[order]));
+      require_open(open_anywhere(), $sformatf("the reset of both domains, %s,", reset_orders[order]));
       for (int tile = 0; tile < nodes; tile++) env.assert_tile_reset(tile);
       env.resets.mesh_rst_n <= 1'b0;
       mar_probe::forget_all();
