@@ -1336,17 +1336,39 @@ class mar_tests;
   task own_write_then_decerr();
     mar_axi_txn first;
     mar_axi_txn second;
+    int waiting = 0;
+    bit open;
     env.memories[0].latency = 200;
     for (int round = 0; round < 4; round++) begin
       first = make(1, 8'h4, mar_ref_model::tile_address(0, 40'hE_0000 + 40'(round * 64)), 3, 4);
       second = make(1, 8'h4, 40'h20_0000_0000 + 40'(round * 64), 3, 4);
       env.managers[0].submit(first);
       env.managers[0].submit(second);
+      offered_while_open(second, first, open);
+      if (open) waiting++;
       wait_done(second);
       if (first.bresp != `MAR_RESP_OKAY || second.bresp != `MAR_RESP_DECERR)
         mar_log::error($sformatf("Bs were %0d then %0d, expected OKAY then DECERR", first.bresp, second.bresp));
     end
+    require_waiting(waiting, "unmapped write", "own-aperture write");
   endtask
+
+  // Wait until a request is offered on s_axi, and tell whether an earlier one still had no response then
+  task offered_while_open(mar_axi_txn later, mar_axi_txn earlier, output bit open);
+    int cycles = 0;
+    while (!later.presented && cycles < 5000) begin
+      env.mesh_cycles(1);
+      cycles++;
+    end
+    open = later.presented && !earlier.done;
+  endtask
+
+  function void require_waiting(int rounds, string later, string earlier);
+    env.progress($sformatf("the %s was offered before the %s's B in %0d of 4 rounds", later, earlier, rounds));
+    if (rounds == 0)
+      mar_log::error($sformatf("the %s was never offered while the %s was outstanding, so the case was not reached",
+                               later, earlier));
+  endfunction
 
   // Change the target's mode between responses of one group
   task target_mode_change();
@@ -1995,6 +2017,8 @@ class mar_tests;
         env.progress($sformatf("round %0d: reset tile %0d for %s (%0.2f tile cycles)", round, target, pulse,
                                real'(length) / real'(tile_period)));
         first_before = mar_cover::count("reset_tile_alone_first_cycle_access");
+        if (feed_mask != 0)
+          require_open(open_at(target) + open_toward(target), $sformatf("round %0d: the reset of %s", round, pulse));
         env.reset_tile_for(target, length);
 
         // Offer a read and a write in the target's first cycle after its reset
@@ -2439,15 +2463,20 @@ class mar_tests;
   task decerr_then_own_write();
     mar_axi_txn first;
     mar_axi_txn second;
+    int waiting = 0;
+    bit open;
     for (int round = 0; round < 4; round++) begin
       first = make(1, 8'h1, 40'h20_0000_00F0 + 40'(round * 4096), 3, 4);
       second = make(1, 8'h1, mar_ref_model::tile_address(0, 40'h3_9000 + 40'(round * 64)), 0, 4);
       env.managers[0].submit(first);
       env.managers[0].submit(second);
+      offered_while_open(second, first, open);
+      if (open) waiting++;
       wait_done(second);
       if (first.bresp != `MAR_RESP_DECERR || second.bresp != `MAR_RESP_OKAY)
         mar_log::error($sformatf("Bs were %0d then %0d, expected DECERR then OKAY", first.bresp, second.bresp));
     end
+    require_waiting(waiting, "own-tile write", "unmapped write");
   endtask
 
   // Spread 4 KB granules over four tiles through the interleaved window
