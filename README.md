@@ -21,40 +21,40 @@ Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerat
 
 | feature | state |
 | --- | --- |
-| 6x6 mesh top level (`mar_mesh`), with MESH_X and MESH_Y parameters and the node coordinates as ports | built |
+| 6x6 mesh top level (`mar_mesh`) with MESH_X and MESH_Y parameters and the node coordinates as router and interface ports | built |
 | Router with eight-flit VC buffers, lookahead routing from the router fields in the strobe field, the odd-even admissible set and XY, strict and loose selection with fallback at every hop when the preferred output's free credits fall below `THRESH`, age-ranked VC and switch allocation, two stages plus one link cycle per hop | built, own testbench passes |
-| Request side with the address map, an ID remap of 32 entries per direction, 32 + 32 outstanding entries with their records in register files, same-ID stall, a PATH that alternates between groups started toward one destination, burst split, 128-to-256-bit packing and the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
-| Reorder buffer of 4 KB in two RAM banks, taking read responses with or without a head flit at one flit per cycle, with slots reserved at issue, packet descriptors and slot lists in register files, release in order within each of 32 groups per direction, and merging of split bursts and Bs | built, own testbench passes |
-| Target side with a 4 KB write data store, read responses sent without a head flit when they carry two or more data flits, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level |
+| Request side with the address map, an ID remap of 32 entries per direction, 32 + 32 outstanding entries with their records in register files, same-ID stall, a PATH that alternates between groups started toward one destination, burst split with one B per split write, 128-to-256-bit packing and the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
+| Reorder buffer of 4 KB in two RAM banks, taking read responses with or without a head flit at one flit per cycle, with slots reserved at issue, packet descriptors and slot lists in register files, release in order within each of 32 read groups, so that a split burst's R data leaves as one burst | built, own testbench passes |
+| Target side with a 4 KB write data store, read responses sent without a head flit when they carry two or more data flits, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level, and the write table's own test fails (see known issues) |
 | Clock crossings with ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake and tile isolation | built, own testbenches pass |
 | Registers (APB4) and QoS regulators | built, tested at the top level |
 | Ordering protocol models in Murphi (`make model`) | both pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | every unit meets every check, `mar_ni_req` as its read and write halves, see known issues |
+| Layout of each unit (`make pnr`) | every unit meets every check, with `mar_ni_req` laid out as its read and write halves only (see known issues) |
 
 ## Using the repository
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus and lcov must be on the path. The layout flow also needs OpenROAD with its ASAP7 platform.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the yices, bitwuzla and boolector solvers, eqy, Icarus, lcov and Python 3 must be on the path. `make synth`, `make gates` and `make pnr` also need OpenSTA and the OpenROAD flow with its ASAP7 platform, which `FLOW_HOME` names.
 
 | command | what it does |
 | --- | --- |
 | `make lint` | Runs Verilator `-Wall` and slang on each shipped file list (`rtl/mesh.f`, `rtl/router.f`, `rtl/ni.f`), with the waivers and their reasons in `rtl/lint/waivers.vlt`. |
 | `make elab` | Reads the whole mesh (2x2) in Yosys and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make test` | Runs the unit testbenches, the 3x3 top-level set, one 6x6 random run and the three targets on a short window at 6x6. |
-| `make perf` | Runs the performance measurements at 6x6. |
+| `make test` | Runs the unit testbenches, the 3x3 top-level set, one 6x6 random run and the three targets at 6x6, the two throughput targets on a short window. |
+| `make perf` | Runs the performance measurements at 6x6, and one uniform-write run at 3x3. |
 | `make coverage` | Runs the tests on coverage builds, then checks line and branch coverage of the RTL (at least 90% each), the cover properties and the tests' cover points. |
 | `make formal` | Runs the SymbiYosys proofs. |
 | `make mutants` | Runs the mutant table, one-line deliberate test bugs each applied to a copy of the RTL and run against the test that must catch it. |
 | `make model` | Runs the Murphi models (needs the `rumur` package) and the transpose flow model (Python 3 with numpy). |
 | `make synth` | Synthesizes the router and the interface, times each against its own SDC, and times the 6x6 mesh from Liberty models of the two blocks. |
 | `make gates` | Runs `burst_kinds` on a 2x2 mesh of the router and interface netlists in Verilator, and starts one gate-level node from X in Icarus. |
-| `make pnr` | Lays out each unit in `PNR_UNITS` with the OpenROAD flow, one at a time, at full width from `syn/pnr/config.mk`, and checks each with `syn/pnr/check.sh`. |
+| `make pnr` | Lays out each unit in `PNR_UNITS` with the OpenROAD flow, one at a time, at full width from `syn/pnr/config.mk` and the SDC of its block, and checks each with `syn/pnr/check.sh`. |
 | `make ci` | Runs what CI runs, which is lint, test on coverage builds, coverage and mutants in turn, with elab and then formal beside them. |
 
 ## Results
 
-Every figure below names the make target that measured it, and rows that name no commit come from the CI run on commit ff5a04b. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
+Every figure below names the make target that measured it, and rows that name no commit come from the CI run on commit 12739c5, whose `rtl/`, `syn/` and `dv/` trees are those of commit 7dce52f. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
@@ -66,33 +66,32 @@ Every figure below names the make target that measured it, and rows that name no
 | Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
 | Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 54d08e4) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
 | Unit testbenches and the top-level set (3x3 and 6x6) | | units 269 passed and 1 known failure (router 88, reorder buffer and loopback 41, clock crossing 140, and the target write table's `write_responses_in_memory_order`). Top level 83 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
-| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 100.0% of lines (2,022 of 2,022), 99.1% of branches (5,212 of 5,257), all 83 cover properties and cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 100.0% of lines (2,022 of 2,022), 99.1% of branches (5,212 of 5,257), all 12 cover properties and 69 cover points hit | `make coverage` |
 | SymbiYosys proofs | | 12 passed, among them the cycle bounds of a waiting strict head (see known issues) | `make formal` |
 | Murphi models (commit 455ad07, the models unchanged since) | | both pass: ordering 2,806,379 states, request pipeline 100,811 states | `make model` |
 | Mutant table | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI on eight cores | aiming at 30 minutes | passed in 15.4 minutes, 86 CPU-minutes. Lint 123 s, elab 21 s, test 638 s, coverage 5 s, mutants 155 s, formal 714 s beside them | `.ci/run` |
-| CI on two cores (commit dcb9abe) | aiming at 30 minutes | passed in 45.7 minutes, 89 CPU-minutes, so the aim is missed on two cores. Lint 174 s, elab 32 s, test 2,126 s, coverage 5 s, mutants 433 s, formal 1,097 s beside them | `.ci/run` |
+| CI on eight cores | aiming at 30 minutes | passed in 14.7 minutes, 84 CPU-minutes. Lint 136 s, elab 23 s, test 572 s, coverage 6 s, mutants 164 s, formal 667 s beside them | `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
 | 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
-| Gate-level 2x2 mesh of the router netlist and a 2x2 interface netlist, both synthesized from commit 7dce52f | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. In Icarus every control output of node (1,1) was known on all 393 clock edges after reset. In Verilator `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image | `make gates` |
+| Gate-level 2x2 mesh of the router netlist and a 2x2 interface netlist, both synthesized from commit 7dce52f | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | `make gates` |
 
-`make pnr PNR_UNITS=<unit>` lays out each unit alone from `syn/pnr/config.mk`. Setup slack is taken at the slow corner and hold slack at the fast corner, and cells are counted after layout. `mar_ni_req` is laid out as its read and write halves (see known issues).
+Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of commit 7dce52f, except `mar_cdc` (commit 627422f) and `mar_qos` (commit d15b358), whose RTL has not changed since.
 
-| unit | RTL of commit | cells | setup | hold | DRC | result |
-| --- | --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 7dce52f | 10,624 | +100 ps | +18 ps | 0 | met |
-| `mar_rt_route` | 7dce52f | 6,942 | +58 ps | +56 ps | 0 | met |
-| `mar_rt_vca` | 7dce52f | 7,302 | +119 ps | +20 ps | 0 | met |
-| `mar_rt_swa` | 7dce52f | 10,634 | +35 ps | +30 ps | 0 | met |
-| `mar_ni_req_rd` | 7dce52f | 17,016 | +69 ps | +5 ps | 0 | met |
-| `mar_ni_req_wr` | 7dce52f | 33,220 | +315 ps | +5 ps | 0 | met |
-| `mar_ni_rob` | 7dce52f | 47,328 | +114 ps | +22 ps | 0 | met |
-| `mar_ni_tgt` | 7dce52f | 52,272 | +228 ps | +39 ps | 0 | met |
-| `mar_ni_port` | 7dce52f | 3,623 | +98 ps | +24 ps | 0 | met |
-| `mar_regs` | 7dce52f | 3,937 | +141 ps | +33 ps | 0 | met |
-| `mar_cdc` | 627422f, unchanged since | 44,585 | +146 ps | +27 ps | 0 | met |
-| `mar_qos` | d15b358, unchanged since | 1,582 | +957 ps | +32 ps | 0 | met |
+| unit | cells after layout | setup, slow corner | hold, fast corner | DRC | result |
+| --- | --- | --- | --- | --- | --- |
+| `mar_rt_in` | 10,624 | +100 ps | +18 ps | 0 | met |
+| `mar_rt_route` | 6,942 | +58 ps | +56 ps | 0 | met |
+| `mar_rt_vca` | 7,302 | +119 ps | +20 ps | 0 | met |
+| `mar_rt_swa` | 10,634 | +35 ps | +30 ps | 0 | met |
+| `mar_ni_req_rd` | 17,016 | +69 ps | +5 ps | 0 | met |
+| `mar_ni_req_wr` | 33,220 | +315 ps | +5 ps | 0 | met |
+| `mar_ni_rob` | 47,328 | +114 ps | +22 ps | 0 | met |
+| `mar_ni_tgt` | 52,272 | +228 ps | +39 ps | 0 | met |
+| `mar_ni_port` | 3,623 | +98 ps | +24 ps | 0 | met |
+| `mar_regs` | 3,937 | +141 ps | +33 ps | 0 | met |
+| `mar_cdc` | 44,585 | +146 ps | +27 ps | 0 | met |
+| `mar_qos` | 1,582 | +957 ps | +32 ps | 0 | met |
 
 ## Known issues
 
@@ -100,16 +99,17 @@ Every figure below names the make target that measured it, and rows that name no
 | --- | --- |
 | Transpose target missed | The lowest tile reaches 0.147 of 0.22 in dual-path mode and 0.209 in XY mode (`make perf`). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
 | Uniform random write target missed | The mean reaches 0.338 of 0.40 in dual-path mode over 32 IDs and over 16, and 0.407 in XY mode (`make perf`). W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
-| Interface is about 1.8 times its planned cell count | It synthesizes to 175,056 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
+| Interface is about 1.8 times its planned cell count of about 95,000 | It synthesizes to 175,056 cells (`make synth`), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
-| `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit, 8,666 of its 49,197 cells (lane choice, route sets and injection multiplexer), is in neither layout. Both whole-unit attempts, on earlier RTL, stopped before the end of the flow, the later one in detailed routing at a peak of 20.6 GB (implementation guide, section Layout runs). |
+| `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit, 8,666 of its 49,197 cells (lane choice, route sets and injection multiplexer), is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
 | A packet's age can wrap in a slow-tile reset test | `tile_reset_lengths_slow` kept one packet 3,971 cycles in the network, close to the 4,096 at which the 12-bit age wraps, and a wrapped age only makes a packet rank as young (verification guide, section Read responses without a head flit, and design review R13-1). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | Write responses of different IDs can leave a target's response lane out of memory order | The target releases answered writes by a round-robin arbiter among IDs, so a B the memory returned later can pass an earlier one of another ID. Order per ID holds, so `s_axi` sees correct order, but the specification's rule of memory order within a lane is not met (known failure `write_responses_in_memory_order`, design review R14-1). |
-| The mutant table has 19 control rows and 11 data rows | The requirement asks for half in control logic. Rows whose lines disappeared were replaced by later draws, which came out control-heavy, and the table only takes added rows (Mutants guide). |
-| The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 groups per direction it has 15,061 cells and keeps +159 ps flop to flop before placement (`make synth`). |
+| The mutant table has 19 control rows and 11 data rows | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
+| The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 read groups it has 15,061 cells and keeps +159 ps flop to flop before placement (`make synth`). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles (Formal proofs, section Wait bounds). A loose head, or one that older packets keep outranking, has no proved bound. |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
+| CI misses its 30-minute aim on two cores | The two-core run on commit dcb9abe passed in 45.7 minutes (`make ci`, verification guide, section CI runs). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it, and the design does not detect a shorter pulse than the specification's minimum. |
