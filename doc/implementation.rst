@@ -6,27 +6,42 @@ The mesh is built from two blocks, the router (``mar_router``) and the
 network interface (``mar_ni``), one of each per node. Both are synthesized
 for the ASAP7 PDK at 425 MHz (2.353 ns) in the mesh clock, and the tile side
 of the interface is timed at the same frequency in its own clock. The flit
-buffers of the router sit in register-file macros and the large RAMs of the
-interface in fakeram macros, each behind a wrapper (``mar_ram_tp`` and
-``mar_ram_sp``).
+buffers of the router sit in register-file macros, and the tables and data
+stores of the interface in register-file and fakeram macros, each behind a
+wrapper (``mar_ram_tp`` and ``mar_ram_sp``).
+
+``make synth``, ``make gates`` and ``make pnr`` run outside CI. They take the
+ASAP7 platform from the OpenROAD flow, so ``FLOW_HOME`` must name the flow
+directory that holds ``platforms/asap7`` for all three. Every output goes
+under ``BUILD`` (``build`` by default).
+
+The RTL, the constraints and the scripts under ``syn/`` of the release are
+those of commit 7dce52f, on which the figures of the release were measured.
+Figures of earlier commits are kept where they explain a setting or a
+change.
 
 Synthesis
 =========
 
 ``make synth`` synthesizes the router and the interface with their units
 kept, and times each block against its own SDC (``syn/mar_router.sdc`` and
-``syn/mar_ni.sdc``). It then times the 6x6 mesh from Liberty models of the
-two blocks.
+``syn/mar_ni.sdc``) at the slow corner before placement. It then times the
+6x6 mesh from Liberty models of the two blocks. Each block leaves its
+netlist, cell counts (``cells.txt``), timing report (``timing.txt``), timing
+model and the commit it was built from (``commit.txt``) in
+``build/syn/mar_router`` and ``build/syn/mar_ni``, and the mesh its report
+in ``build/syn/mar_mesh``.
 
-The mesh timing models each block by its ports only, so the internal paths
-of a block are timed in that block's own run. A 500 ps wire is charged on
-every path between blocks. The mesh timing leaves out placement, clock trees
-and skew, reset paths, block-internal hold and the fast corner.
+Reset paths are left out before placement, because every reset reaches its
+flops through one unbuffered net until the layout flow builds its tree. The
+mesh timing models each block by its ports only, so the internal paths of a
+block are timed in that block's own run. A 500 ps wire is charged on every
+path between blocks. The mesh timing leaves out placement, clock trees and
+skew, reset paths, block-internal hold and the fast corner.
 
 You can also synthesize one unit alone with the block's file list and SDC.
-For ``mar_ni_req`` this takes about two minutes, synthesis and timing
-together. The unit's own ports then get a quarter of the cycle outside the
-unit on either side.
+The unit's own ports then get a quarter of the cycle outside the unit on
+either side.
 
 .. code-block:: sh
 
@@ -35,8 +50,8 @@ unit on either side.
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
 The results table of the README gives the worst slack and the cell count of
-each run. The ``make synth`` run on commit 7dce52f, at the slow ASAP7 corner
-before placement, also gave these paths:
+each block and the slack of the mesh. ``make synth`` on commit 7dce52f also
+gave these paths:
 
 =================================  =============================================
 Run                                Further results
@@ -53,14 +68,13 @@ Interface, mesh clock              +159 ps flop to flop (inside the reorder
 The worst path of the router runs from a flop to a link output, with the
 link budget, and the worst path of the interface from a configuration
 register to its output toward the router (``cfg_threshold``). The interface
-outputs leave straight from flops into the 250 ps send budget. PSLVERR
-leaves from a flop, because the register block judges each transfer in its
-setup phase. Decoded in the access phase, it kept +125 ps in the whole
-interface and missed by 6 ps in the layout of ``mar_regs``, whose APB path
-from PWDATA to PSLVERR had only the fifth of the cycle that the APB budget
-leaves. Commit 86586dc,
-before the tables moved into register files, gave +250 ps flop to flop in
-the interface with 44,925 flop bits.
+outputs leave straight from flops into the 250 ps send budget.
+
+PSLVERR also leaves from a flop, because the register block judges each
+transfer in its setup phase. With PSLVERR decoded in the access phase,
+``make synth`` on commit f7cd834 gave +125 ps from PADDR to PSLVERR in the
+whole interface, and the layout of ``mar_regs`` missed setup by 6 ps (see
+`Layout runs`_).
 
 Cells per unit
 --------------
@@ -68,7 +82,7 @@ Cells per unit
 The cells of each unit below come from ``make synth`` on commit 7dce52f (slow
 ASAP7 corner, before placement), with VCs of eight flits, read responses
 without a head flit and 32 remap groups per direction. A unit's cells
-include its submodules.
+include its submodules and leave out its macros.
 
 ================  ======  ===========  ===========  ======  ==================================================
 Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
@@ -103,34 +117,27 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 ``mar_qos``       1       821          94           0       Priority mapping and token buckets
 ================  ======  ===========  ===========  ======  ==================================================
 
-The router has 45,374 cells. The measurement copy with VCs of eight flits
-and the old packet format had 50,133 (verification guide, section VC depth).
-Moving the router fields into the strobe field shortened the fields kept
-for the front copies, because TIME fell from 16 to 12 bits.
+The router has 45,374 cells and is within its plan, since its flit buffers
+moved onto register-file macros. The measurement copy with VCs of eight
+flits and the old packet format had 50,133 (verification guide, section VC
+depth). Moving the router fields into the strobe field shortened the fields
+kept for the front copies, because TIME fell from 16 to 12 bits.
 
-The interface is about 1.8 times its planned cell count (175,056 cells with
-``make synth`` on commit 7dce52f, 174,397 on commit 94c6a7d, 173,940 on commit 48e3ffa, 185,089 on
-commit b932389 and 254,215
-on commit 86586dc before the tables moved into register files). The
-request side's packing stage doubled when the two request lanes were
-interleaved. Its write strobes have since moved from flops into two 32x46
-register files, one beside each write data bank, which took the packing
-stage from 26,847 to 16,861 cells and the request side from 54,004 to 44,155
-when the unit is synthesized alone (commit f29be2e, with the command above).
-Its slack at 2.353 ns stayed at +143 ps worst (from a flop to
-``m_flit_valid``), and flop to flop went from +741 ps to +733 ps. In the
-whole interface on commit 48e3ffa the request side was 43,966 cells, the
-target 42,695 and the reorder buffer 41,949. The router is within its plan,
-since its flit buffers moved onto register-file macros.
+The interface has 175,056 cells, about 1.8 times its planned cell count. It
+had 254,215 on commit 86586dc, before its tables moved into register files,
+and 185,089 on commit b932389. The request side's packing stage doubled when
+the two request lanes were interleaved. Its write strobes have since moved
+from flops into two 32x46 register files, one beside each write data bank.
+With the unit synthesized alone by the command above on commit f29be2e, this
+took the packing stage from 26,847 to 16,861 cells and the request side from
+54,004 to 44,155. The worst slack of the unit stayed at +143 ps (from a flop
+to ``m_flit_valid``), and flop to flop went from +741 ps to +733 ps.
 
 The remap table has since grown from 16 to 32 groups per direction. The
-request side synthesized alone with the command above (commit eff1d60) then
-has 49,218 cells, 8,356 flop bits and six macros, of which the two group
-tables take 8,938 cells. Its worst slack at 2.353 ns is +162 ps, from
-``s_axi_arlen`` into the staged first piece, and +330 ps flop to flop, into
-the read side's group table. The unit is now larger than the 46,641 cells
-of its last layout attempt (see `Layout runs`_), so its layout will need
-at least the memory that attempt used.
+request side synthesized alone on commit eff1d60 then had 49,218 cells, 8,356
+flop bits and six macros, of which the two group tables took 8,938 cells.
+Its worst slack was +162 ps, from ``s_axi_arlen`` into the staged first
+piece, and +330 ps flop to flop, into the read side's group table.
 
 Target read slots
 -----------------
@@ -160,11 +167,10 @@ with the square of the slot count. Verilator lint (``-Wall``) and slang pass
 at 2, 4, 8 and 16 slots. The specification's limits give 4 packets, so you
 must change them with the default.
 
-The target synthesized alone with the command under `Synthesis`_ (commit
-6a4e33b, slow corner, before placement) gives these results. The eight-slot
-run took a copy of ``mar_ni_tgt.v`` with the default changed. Both have one
-macro fewer than in `Cells per unit`_, because the read head file now keeps
-76 bits per row instead of 113.
+The target synthesized alone with the command under `Synthesis`_ on commit
+6a4e33b, whose target RTL is that of the release, gives these results (slow
+corner, before placement). The eight-slot run took a copy of
+``mar_ni_tgt.v`` with the default changed.
 
 ================  ======  =========  ======  ===========  ============
 ``READ_PACKETS``  Cells   Flop bits  Macros  Worst slack  Read table
@@ -174,9 +180,9 @@ macro fewer than in `Cells per unit`_, because the read head file now keeps
 ================  ======  =========  ======  ===========  ============
 
 At 8 slots the worst path is inside the read table, flop to flop. The
-layout of the four-slot target already peaked at 23.2 GB (see `Layout
-runs`_), so an eight-slot target may need more memory than a 24 GB machine
-has.
+eight-slot target has not been laid out. The four-slot target already peaked
+at 20.3 GB in its layout (see `Layout runs`_), so an eight-slot target may
+need more memory than a 24 GB machine has.
 
 A response of two or more data flits leaves without a head flit. Its head
 record is read from the head file when its slot is released, and the
@@ -190,15 +196,27 @@ Layout
 ======
 
 Both blocks exceed 40,000 cells, so ``make pnr`` lays out their units one by
-one. It runs the stock OpenROAD flow on each unit named in ``PNR_UNITS``, one
-at a time, at full width from ``syn/pnr/config.mk``, and
-``syn/pnr/check.sh`` checks each result. A layout fails when a metric, a
-report section or the final netlist or constraints are missing, or when a
-data port lacks its minimum or its maximum delay.
+one and never a whole block. It runs the stock OpenROAD flow on each unit
+named in ``PNR_UNITS`` (every unit by default, with ``mar_ni_req`` as its two
+halves), one at a time, at full width from ``syn/pnr/config.mk``, on
+``PNR_CORES`` threads (2 by default). The flow log of each unit goes to
+``build/pnr/<unit>.log``.
 
 .. code-block:: sh
 
    make pnr PNR_UNITS=mar_rt_vca
+
+``syn/pnr/check.sh`` then checks each result. A layout fails when a net is
+left unrouted, detailed routing leaves a DRC violation, or setup or hold
+slack is negative at either corner. It also fails when a metric, a report
+section or the final netlist or constraints are missing, or when a data port
+lacks its minimum or its maximum delay. The check prints one line per unit
+with its cells, area, DRC count and the worst setup and hold slack with
+their corners.
+
+The settings that differ from the defaults of ``syn/pnr/config.mk`` (2 um
+macro halo, 40% core utilization, 0.60 placement density, pins two tracks
+apart) are set per unit in that file, each with its reason.
 
 Port constraints
 ----------------
@@ -221,20 +239,26 @@ tells the cases apart by ``DESIGN_NAME``, which the layout flow and
 ``syn/synth.sh`` set to the unit. Without this, the first layout of
 ``mar_ni_rob`` met -591 ps at ``s_credit_lane`` after clock tree synthesis.
 
+The APB ports of ``mar_regs`` keep the APB budget of 40% of the cycle
+outside the interface on either side, so a path from an APB input to an APB
+output has a fifth of the cycle in the unit.
+
 The skew between the clock trees of two blocks is not modelled in a unit
 layout, which assumes that the mesh clock tree balances the blocks.
 
 Layout runs
 -----------
 
-Every unit below was laid out from the RTL of commit 7dce52f, on a copy of
-the tree that still held one unused define in the shared header. Up to four
-layouts ran at once on 8 cores and 24 GB, with a 16 GB swap file beside the
-memory, and each row gives its own threads, wall time and peak memory. Every
-unit that met the checks had every net routed, no DRC violation, and a
-minimum and a maximum delay on every port. Setup slack is taken at the slow
-corner and hold slack at the fast corner, and cells are counted after
-layout.
+Every unit in the table below was laid out with ``make pnr`` from the RTL
+and ``syn/`` files of commit 7dce52f. The runs used a copy of the tree
+that still held one define in the shared header (``MAR_MESH_MAX``) that no
+file uses. Up to four layouts ran at once on 8 cores and 24 GB, with a 16 GB
+swap file beside the memory, and each row gives its own threads
+(``PNR_CORES``), wall time and peak memory. Every unit that met the checks
+had every net routed, no DRC violation, and a minimum and a maximum delay on
+every port. Setup slack is taken at the slow corner and hold slack at the
+fast corner, and cells are counted after layout. The README gives the cells
+and slack of each unit in its results table.
 
 .. list-table::
    :header-rows: 1
@@ -245,118 +269,129 @@ layout.
      - Run
    * - ``mar_rt_in``
      - 5 um macro halo, 30% core utilization, 20 ps hold margin
-     - Met every check at 10,624 cells, +100 ps and +18 ps. Detailed routing
-       left 1,669 violations after its first pass and none at its end, and
-       hold repair added 1,027 buffers. 22 minutes on 2 threads at 3.7 GB.
-       The first run without the hold margin (32 minutes, 4.4 GB) ended at
-       -2 ps hold at the fast corner on four paths that met hold at the slow
-       corner, at which the flow repairs, by 2 ps.
+     - Detailed routing left 1,669 violations after its first pass and none
+       at its end, and hold repair added 1,027 buffers. 22 minutes on 2
+       threads at 3.7 GB. The first run without the hold margin (32 minutes,
+       4.4 GB) ended at -2 ps hold at the fast corner, on four paths that met
+       hold by 2 ps at the slow corner, at which the flow repairs.
    * - ``mar_rt_route``
      - Default
-     - Met every check at 6,942 cells, +58 ps and +56 ps. Detailed routing
-       left 1,240 violations after its first pass and none at its end. 10
-       minutes on 2 threads at 2.4 GB.
+     - Detailed routing left 1,240 violations after its first pass and none
+       at its end. 10 minutes on 2 threads at 2.4 GB.
    * - ``mar_rt_vca``
      - Default
-     - Met every check at 7,302 cells, +119 ps and +20 ps. Detailed routing
-       left 3,650 violations after its first pass and none at its end. 22
-       minutes on 2 threads at 3.9 GB.
+     - Detailed routing left 3,650 violations after its first pass and none
+       at its end. 22 minutes on 2 threads at 3.9 GB.
    * - ``mar_rt_swa``
      - 20% core utilization, pins one track apart
-     - Met every check at 10,634 cells, +35 ps and +30 ps. Detailed routing
-       left 5,715 violations after its first pass and none at its end. 52
-       minutes on 2 threads at 5.2 GB.
+     - Detailed routing left 5,715 violations after its first pass and none
+       at its end. 52 minutes on 2 threads at 5.2 GB.
    * - ``mar_ni_req_rd``
      - Default
-     - Met every check at 17,016 cells, +69 ps and +5 ps. Setup slack was
-       +78 ps after clock tree synthesis and +10 ps after global routing.
-       Detailed routing left 4,209 violations after its first pass and none
-       at its end. 38 minutes on 2 threads at 5.3 GB.
+     - Setup slack was +78 ps after clock tree synthesis and +10 ps after
+       global routing, and hold repair added 21 buffers. Detailed routing
+       left 4,209 violations after its first pass and none at its end. 38
+       minutes on 2 threads at 5.3 GB.
    * - ``mar_ni_req_wr``
      - Default
-     - Met every check at 33,220 cells, +315 ps and +5 ps. Setup slack was +324 ps after clock tree synthesis and +282 ps after global routing, and hold repair added 132 buffers. Detailed routing left 7,763 violations after its first pass and none at its end. 83 minutes on 2 threads at a peak of 10.6 GB, partly in swap.
+     - Setup slack was +324 ps after clock tree synthesis and +282 ps after
+       global routing, and hold repair added 132 buffers. Detailed routing
+       left 7,763 violations after its first pass and none at its end. 83
+       minutes on 2 threads at a peak of 10.6 GB, partly in swap.
    * - ``mar_ni_rob``
      - 5 um macro halo, 30% core utilization and 0.55 placement density
-     - Met every check at 47,328 cells, +114 ps and +22 ps. Setup slack was +200 ps after clock tree synthesis and +97 ps after global routing, and hold repair added 1,382 buffers. Detailed routing left 11,192 violations after its first pass and none at its end. 81 minutes on 3 threads at a peak of 17.4 GB, partly in swap.
+     - Setup slack was +200 ps after clock tree synthesis and +97 ps after
+       global routing, and hold repair added 1,382 buffers. Detailed routing
+       left 11,192 violations after its first pass and none at its end. 81
+       minutes on 3 threads at a peak of 17.4 GB, partly in swap.
    * - ``mar_ni_tgt``
      - 5 um macro halo, 30% core utilization and 0.55 placement density
-     - Met every check at 52,272 cells, +228 ps and +39 ps. Setup slack was
-       +248 ps after clock tree synthesis and +195 ps after global routing.
-       Detailed routing left 10,575 violations after its first pass and none
-       at its end, and hold repair added 619 buffers. 101 minutes on 3
-       threads at a peak of 20.3 GB, with about 8 GB of other layouts in
-       swap during its detailed routing.
+     - Setup slack was +248 ps after clock tree synthesis and +195 ps after
+       global routing, and hold repair added 619 buffers. Detailed routing
+       left 10,575 violations after its first pass and none at its end. 101
+       minutes on 3 threads at a peak of 20.3 GB, partly in swap.
    * - ``mar_ni_port``
      - Pins one track apart
-     - Met every check at 3,623 cells, +98 ps and +24 ps. Detailed routing
-       left 627 violations after its first pass and none at its end. 12
-       minutes on 2 threads at 1.9 GB.
+     - Detailed routing left 627 violations after its first pass and none at
+       its end. 12 minutes on 2 threads at 1.9 GB.
    * - ``mar_regs``
      - Default
-     - Met every check at 3,937 cells, +141 ps and +33 ps, on 1 thread in
-       22 minutes at 3.5 GB. The first run, with PSLVERR decoded in the
-       access phase, missed setup by 6 ps from PWDATA to PSLVERR (eight
-       cells, every one already upsized by the flow's repair), and a second
-       run with ABC mapping for a 400 ps period gave the same netlist, since
-       the flow's speed script maps for delay whatever the period. The
-       register block now judges a transfer in its setup phase (see
-       `Synthesis`_).
+     - Detailed routing left 1,251 violations after its first pass and none
+       at its end. 22 minutes on 1 thread at 3.5 GB. The first run, on the
+       RTL of commit f7cd834 with PSLVERR decoded in the access phase, missed
+       setup by 6 ps from PWDATA through seven gates to PSLVERR. A second run
+       with ABC mapping for a 400 ps period gave the same netlist, since the
+       flow's speed script maps for delay whatever the period.
 
-The RTL of ``mar_cdc`` and ``mar_qos`` has not changed since their layouts,
-which met every check: ``mar_cdc`` on commit 627422f at 44,585 cells, +146 ps
-and +27 ps, with 28% core utilization and 0.50 placement density, after two
-attempts that stopped in detailed routing, and ``mar_qos`` on commit d15b358
-at 1,582 cells, +957 ps and +32 ps.
+``mar_cdc`` and ``mar_qos`` were not laid out again for the release. Their
+RTL, the defines they use and their settings in ``syn/pnr/config.mk`` have not
+changed since their layouts, which met every check. ``mar_cdc`` was laid out
+on commit 627422f with 28% core utilization and 0.50 placement density,
+after two attempts at the default die that stopped in detailed routing, and
+``mar_qos`` on commit d15b358 with the default settings.
+
+Request side
+~~~~~~~~~~~~
 
 ``mar_ni_req`` is laid out as its read half (``mar_ni_req_rd``) and its write
 half (``mar_ni_req_wr``). Each half holds its AR or AW stage, its burst split,
 its outstanding table and its remap groups, and the write half also holds the
-packing stage. The top of the unit, 8,666 of its 49,197 cells (the lane
-choice, the route sets and the injection multiplexer), is in neither layout.
-The whole unit was laid out twice on earlier RTL and did not finish:
+packing stage. The top of the unit is in neither layout. It holds the lane
+choice and send decision, the route sets, the packet and group counters per
+destination and the injection multiplexer, and it has been timed only inside
+the whole interface by ``make synth``. ``make synth`` keeps neither half
+apart, so it gives no cell count for the top alone. The layout flow
+synthesized the halves to 16,386 and 30,972 cells, against 49,197 for the
+whole unit in ``make synth``, so the top is about 1,800 cells. This is
+only an estimate, because the two counts come from different synthesis
+scripts.
 
-* Commit 4c36e39, staged read piece, 5 um macro halo, 28% core utilization
-  and 0.50 placement density: 46,641 cells after synthesis. Setup slack was
-  +151 ps after placement, +148 ps after clock tree synthesis and +75 ps
-  after global routing, which left no overflow. Detailed routing left
-  12,775 violations after its first pass (26 minutes) and 1,715 after its
-  second, at a peak of 20.6 GB, and was stopped in its third pass 68 minutes
-  in.
-* The first attempt, at 61,286 cells after synthesis, met -313 ps worst
-  setup slack after clock tree synthesis, and global routing stopped with 55
-  overflows (GRT-0116) after 46 minutes.
+No layout of the whole unit has finished. The attempts, all on earlier RTL
+and at full width, went as follows.
 
-The request side's late paths were first in the burst split (depth 44 to
-49, from the AR stage's head pointer through the wrap mask and the first
-piece). They now take the next piece address from the burst type and the
-wrap mask from acceptance, and its write strobes moved into register files
-(see `Cells per unit`_). A layout of that RTL, at 28% core utilization and
-0.50 placement density with a 5 um macro halo, gave -160 ps after placement
-and -129 ps after clock tree synthesis, and was stopped in global routing.
-The detailed routing of a unit of this size needs 18 to 23 GB, so only one
-such layout fits on a 24 GB machine, with nothing else of size beside it.
+#. The first attempt, at the default die, had 61,286 cells after synthesis.
+   It met -313 ps worst setup slack after clock tree synthesis, and global
+   routing stopped with 55 overflows (GRT-0116) after 46 minutes. The late
+   paths ran through the burst split (depth 44 to 49, from the AR stage's
+   head pointer through the wrap mask and the first piece).
+#. The split then took the next piece address from the burst type and the
+   wrap mask from acceptance, and the write strobes moved into register
+   files (see `Cells per unit`_). A layout at 28% core utilization and 0.50
+   placement density with a 5 um macro halo gave -160 ps after placement and
+   -129 ps after clock tree synthesis, and was stopped in global routing.
+   Its worst paths ran from the link credits through the send decision into
+   the registers of the read piece at the head, because the first piece of
+   a read was cut from the staged AR in the cycle of its admission.
+#. The AR stage then cut the first piece when it accepted the AR and staged
+   it beside the request, and the read and write heads were numbered and
+   routed apart. On commit 4c36e39, with the same settings, the unit had
+   46,641 cells after synthesis. Setup slack was +151 ps after placement,
+   +148 ps after clock tree synthesis and +75 ps after global routing, which
+   left no overflow. Detailed routing left 12,775 violations after its first
+   pass (26 minutes) and 1,715 after its second, at a peak of 20.6 GB, and
+   was stopped in its third pass 68 minutes in.
 
-Placement of ``mar_ni_req`` then left its worst paths between the send
-decision and the registers of the read piece at the head (-160 ps from the
-link credits with ideal clocks, -129 ps after clock tree synthesis). The
-first piece of a read was cut from the staged AR in the cycle of its
-admission, and the admission that selects it waits for the send decision.
-The AR stage now cuts the first piece when it accepts the AR and stages it
-beside the request, and the read and write heads are numbered and routed
-apart. The read head's values are then formed from registers, while the
-write head's record still follows the write lane choice, which sees the
-credits. Every output of ``mar_ni_req`` was compared cycle by cycle between
-the two versions in the loopback testbench at four seeds (about 25,000
-cycles each, through a temporary bind that is not kept), and the traces
-were identical. The split now starts at the AR inputs of the unit, which
-get a quarter of the cycle outside it when the unit is laid out alone.
+Since the third attempt the remap table has grown to 32 groups per
+direction, which makes the unit larger than the 46,641 cells of that
+attempt. The detailed routing of a unit of 45,000 to 55,000 cells peaked at
+17.4 to 20.6 GB here, so only one such layout fits on a 24 GB machine, with
+nothing else of size beside it.
+
+After the third change, the read head's values are formed from registers,
+while the write head's record still follows the write lane choice, which
+sees the credits. Every output of ``mar_ni_req`` was compared cycle by cycle
+between the versions before and after that change in the loopback testbench
+at four seeds (about 25,000 cycles each, through a temporary bind that is
+not kept), and the traces were identical. The split now starts at the AR
+inputs of the unit, which get a quarter of the cycle outside it when the
+unit is laid out alone.
 
 Gate-level checks
 =================
 
-``make gates`` runs outside CI. It synthesizes the router and a 2x2
-interface when their RTL changed, runs ``burst_kinds`` on a 2x2 mesh of the
-two netlists in Verilator, and starts one gate-level node from X in Icarus
+``make gates`` synthesizes the router and a 2x2 interface when their RTL
+changed, runs ``burst_kinds`` on a 2x2 mesh of the two netlists in
+Verilator, and starts one gate-level node from X in Icarus
 (``dv/gates/run.sh``).
 
 Building the gate-level mesh
@@ -397,7 +432,9 @@ beats from one read, so its RAM wrapper (``mar_ram_sp``) keeps the last word
 read in a register of its own (``HOLD``). The other RAM users take the read
 word in the cycle after the read. The RTL model of the wrapper
 (``mar_ram_sp_model``) behaves like the macro, so the RTL tests exercise the
-same hold register.
+same hold register. Before the wrapper kept its read word (commit 819cf89),
+``burst_kinds`` on the gate-level mesh failed with 219 read data errors on
+later beats of INCR and WRAP reads.
 
 For Verilator, Yosys reads each netlist with the Liberty files of its cells
 and flattens it into plain gates and flops, so the mesh test checks the cell
@@ -423,63 +460,69 @@ Power-on from X
 ---------------
 
 The Icarus test (``dv/gates/mar_node_x_tb.v``) reads the netlists as
-synthesized, with the PDK cell models unchanged. It holds both resets of one
-gate-level node for 16 tile cycles with every flop and RAM word starting at
-X. It then checks on every mesh and tile clock edge that the AXI valid and
-ready outputs, ``pready``, ``pslverr``, ``irq`` and the valid and credit
-outputs of every link, the local link included, are 0 or 1, and it reads the
-``ID`` and ``NODE`` registers.
+synthesized, with the PDK cell models unchanged. It holds both resets of
+node (1,1) for 16 tile cycles with every flop and RAM word starting at X. It
+then checks on every mesh and tile clock edge for 200 idle mesh cycles that
+its 25 control outputs are 0 or 1. These are the AXI valid and ready
+outputs, ``pready``, ``pslverr``, ``irq`` and the valid and credit outputs
+of every link, the local link included. Last, it reads the ``ID`` and
+``NODE`` registers and compares them with their expected values.
 
 Results
 -------
 
-The results table of the README gives the checks on netlists of commit
-7dce52f. The 2x2 interface netlist flattens to 678,256 cells and 30,611
-flops for Verilator, its gate library took 267 s at a peak of 3.5 GB, and
-the whole run took 11 minutes. On commit 4c36e39 the gate-level checks used the router netlist of
-``make synth`` on commit ba13a03, whose RTL differs only in comments (45,718
-cells, 35 register files of 32x46), and the 2x2 interface netlist (with 16
-register files of 32x46, three of 128x64, eight fakeram macros of 64x256 and
-two of 256x32). ``burst_kinds`` on the 2x2 mesh passed: no read data error,
-and no AXI protocol, route or link checker fired over 13,898 handshakes and
-2,304 heads, and the memory image (10,894 bytes) matched the model. The
-Icarus test saw 25 control outputs known on all 393 clock edges of 200 idle
-mesh cycles and two register reads after a 16-cycle power-on reset, and read
-``ID`` and ``NODE`` correctly. The interface's gate library took 197 s at a
-peak of 3.4 GB, beside a layout's detailed routing, and the run took 5
-minutes with the flat netlists of an earlier, stopped run.
+``make gates JOBS=2`` on commit 7dce52f passed both checks. It used the
+router netlist of ``make synth`` (45,374 cells, 259,089 once flattened, with
+6,939 flops) and a 2x2 interface netlist of 172,248 cells (678,256 once
+flattened, with 30,611 flops). The README gives the checks in its results
+table.
 
-On commit 7024f11 (RTL as commit 6171b96) the Icarus test passed in the
-same way on a 2x2 interface netlist of 171,967 cells, and ``burst_kinds``
-was not run, because memory was held by two layouts.
+* ``burst_kinds`` on the 2x2 mesh (seed 22406) matched 10,894 bytes of
+  memory image and 384 ``m_axi`` requests with their ``s_axi`` bursts, and
+  no AXI protocol, route or link checker fired over 13,898 handshakes and
+  2,304 heads. The longest of its 768 packets spent 179 cycles in the
+  network.
+* The Icarus test saw every control output known on all 393 clock edges
+  after reset and read ``ID`` and ``NODE`` correctly.
 
-On commit 86586dc, before the interface's tables moved into register files,
-``burst_kinds`` on the 2x2 mesh (router 246,686 cells and interface
-1,000,712 once flattened) saw no read data error, and no AXI protocol, route
-or link checker fired over 13,898 handshakes and 2,304 heads. The memory
-image (10,879 bytes) matched the model. The run before the reorder buffer's
-RAM wrapper kept its read word (commit 819cf89) failed with 219 read data
-errors on later beats of INCR and WRAP reads.
+The steps below come from these runs on commit 7dce52f, each on the shared
+8-core machine beside layouts, one heavy job at a time. The whole runs were
+timed with ``/usr/bin/time -v``, the steps of ``make synth`` and the 2x2
+synthesis from the times of their output files, the flattening from the
+Yosys log, and the rest from the script's own output. The peaks of the Yosys
+steps are the ones Yosys reports. The ``make gates`` run found the 2x2
+interface netlist and the flat router netlist already built by an earlier
+run on the same netlists, so its whole time leaves both out.
 
-The steps below were measured with ``make synth`` on commit 7de2a50 and
-``make gates JOBS=3`` on commit 7024f11, which differ only in the README,
-under ``/usr/bin/time -v``, one heavy job at a time on the shared 8-core
-machine beside two layouts. The peaks of the Yosys steps are the ones
-Yosys reports.
+==============================================  =====  ===============
+Step                                            Time   Peak memory
+==============================================  =====  ===============
+``make synth``, whole                           451 s  1.0 GB
+Synthesis and timing of the router              101 s  0.2 GB in Yosys
+Synthesis and timing of the interface           327 s  0.4 GB in Yosys
+Mesh timing from the block models               23 s
+Synthesis and timing of the 2x2 interface       275 s  0.4 GB in Yosys
+Flattening of the router                        25 s   1.2 GB
+Flattening of the interface                     87 s   4.5 GB
+Library of the router                           94 s   1.4 GB
+Library of the interface                        267 s  3.5 GB
+Build of the 2x2 gate-level mesh testbench      97 s
+``burst_kinds`` on the 2x2 gate-level mesh      24 s
+Icarus power-on test with build                 60 s
+``make gates``, whole, without the two above    637 s  4.6 GB
+==============================================  =====  ===============
 
-============================================  =====  ===============
-Step                                          Time   Peak memory
-============================================  =====  ===============
-``make synth``, whole                         427 s  1.0 GB
-Synthesis and timing of the router            99 s
-Synthesis and timing of the interface         302 s
-Mesh timing from the block models             26 s
-Synthesis and timing of the 2x2 interface     334 s  0.4 GB in Yosys
-Flattening of the router                      25 s   1.2 GB
-Flattening of the interface                   119 s  4.4 GB
-Library of the router                         147 s  1.3 GB
-Icarus power-on test with build               72 s
-``make gates``, whole, without the mesh test  708 s  4.5 GB
-============================================  =====  ===============
+Runs not made
+=============
 
-The interface flattens to 661,796 cells, of which 31,166 are flops.
+These runs have not been made on the release RTL:
+
+* A layout of either whole block, or of the top of ``mar_ni_req``, or of
+  ``mar_ni_req`` whole (see `Request side`_).
+* New layouts of ``mar_cdc`` and ``mar_qos``, whose RTL and settings are
+  unchanged since their layouts on commits 627422f and d15b358.
+* A layout of the target with eight read slots.
+* Timing of the mesh after placement, with clock trees, skew, reset paths or
+  the fast corner.
+* A gate-level test of the 6x6 mesh, or of any test other than
+  ``burst_kinds``, and any gate-level simulation with timing.
