@@ -1,6 +1,6 @@
 # Marostica-NoC
 
-Version 0.9.
+Version 1.0.
 
 Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerator. Every node holds one router and one network interface. A tile reaches the fabric through a 128-bit AXI4 subordinate port, the fabric reaches the tile's memory through a 128-bit AXI4 manager port, and software configures each node through an APB4 port. Packets travel as 288-bit flits (256 data bits and 32 byte strobes) in two message classes of two virtual channels each, routed by dual-path odd-even adaptive routing, and the interfaces restore AXI per-ID order. The design is hand-written Verilog-2005. The interface specification, the verification guide, the implementation guide and the design review are in `doc/`, and software uses the register header `sw/mar_regs.h`.
 
@@ -58,19 +58,20 @@ Every figure below names the make target that measured it, and rows that name no
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
-| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 54d08e4 as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks in dual-path, odd-even and XY mode, data flits per cycle (commit 54d08e4) | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.241 mean, missed. Odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
+| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 5bca11d as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
+| Transpose reads of 256-byte blocks in dual-path, odd-even and XY mode, data flits per cycle (commit 5bca11d) | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.241 mean, missed. Odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
 | Transpose in dual-path mode on the short window of `make test` | at least 0.22 | 0.145 lowest (tile 15), 0.240 mean, missed | `make test` (`target_transpose_6x6`) |
-| Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node (commit 54d08e4) | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
-| Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 54d08e4) | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
+| Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node (commit 5bca11d) | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
+| Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 5bca11d) | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
 | Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
-| Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 54d08e4) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
+| Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 5bca11d) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
 | Unit testbenches and the top-level set (3x3 and 6x6) | | units 269 passed and 1 known failure (router 88, reorder buffer and loopback 41, clock crossing 140, and the target write table's `write_responses_in_memory_order`). Top level 83 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
 | Line and branch coverage of the RTL, cover properties and cover points | 90% each | 100.0% of lines (2,022 of 2,022), 99.1% of branches (5,212 of 5,257), all 12 cover properties and 69 cover points hit | `make coverage` |
 | SymbiYosys proofs | | 12 passed, among them the cycle bounds of a waiting strict head (see known issues) | `make formal` |
 | Murphi models (commit 455ad07, the models unchanged since) | | both pass: ordering 2,806,379 states, request pipeline 100,811 states | `make model` |
 | Mutant table | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI on eight cores | aiming at 30 minutes | passed in 14.7 minutes, 84 CPU-minutes. Lint 136 s, elab 23 s, test 572 s, coverage 6 s, mutants 164 s, formal 667 s beside them | `make ci` (from `.ci/run`) |
+| CI on two cores (commit dcb9abe) | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes | `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
 | 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
@@ -101,7 +102,7 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | Uniform random write target missed | The mean reaches 0.338 of 0.40 in dual-path mode over 32 IDs and over 16, and 0.407 in XY mode (`make perf`). W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
 | Interface is about 1.8 times its planned cell count of about 95,000 | It synthesizes to 175,056 cells (`make synth`), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
-| `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit, 8,666 of its 49,197 cells (lane choice, route sets and injection multiplexer), is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
+| `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
 | A packet's age can wrap in a slow-tile reset test | `tile_reset_lengths_slow` kept one packet 3,971 cycles in the network, close to the 4,096 at which the 12-bit age wraps, and a wrapped age only makes a packet rank as young (verification guide, section Read responses without a head flit, and design review R13-1). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | Write responses of different IDs can leave a target's response lane out of memory order | The target releases answered writes by a round-robin arbiter among IDs, so a B the memory returned later can pass an earlier one of another ID. Order per ID holds, so `s_axi` sees correct order, but the specification's rule of memory order within a lane is not met (known failure `write_responses_in_memory_order`, design review R14-1). |
@@ -109,7 +110,7 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 read groups it has 15,061 cells and keeps +159 ps flop to flop before placement (`make synth`). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles (Formal proofs, section Wait bounds). A loose head, or one that older packets keep outranking, has no proved bound. |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
-| CI misses its 30-minute aim on two cores | The two-core run on commit dcb9abe passed in 45.7 minutes (`make ci`, verification guide, section CI runs). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
+| A router's congestion measure can read low | The held flits of an output count every flit of an input VC allocated to it, including flits of a later packet queued behind the allocated packet's tail, where the specification subtracts only the allocated packet's flits. Only the loose choice and the report to the neighbour are affected, and no test yet sets the case up (design review R15-1). |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it, and the design does not detect a shorter pulse than the specification's minimum. |
