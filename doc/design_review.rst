@@ -13,7 +13,8 @@ review of the specification and shared definitions written for that change.
 Row R14-1 was found by a read of the interface RTL before release.
 A test name refers to the top-level testbench unless the router, reorder
 buffer, request-side loopback, target write table or clock-crossing
-testbench is named.
+testbench is named. A router test is named by its test task, which runs at
+two or more nodes.
 
 .. list-table::
    :header-rows: 1
@@ -109,8 +110,10 @@ testbench is named.
      - High
      - A pending change stops only the acceptance of new AW and AR.
        Accepted requests finish.
-     - Top-level ``mode_change_mid_burst``, which fails when the change
-       never applies but does not check that it was written mid-burst
+     - Top-level ``mode_change_mid_burst``, which fails unless the CTRL
+       write completes while a 4 KB write has taken some of its W beats and
+       not all and a 4 KB read has not returned RLAST, and fails when the
+       change never applies
    * - DR-11
      - The requester tile resets during the W beats of a write's second
        packet. The partial packet is never injected and its entry never
@@ -118,8 +121,9 @@ testbench is named.
      - High
      - On isolation the request side drops everything not yet injected
        and counts those packets as answered.
-     - Top-level ``tile_reset_mid_write``, which does not check that the
-       reset fell inside the W beats
+     - Top-level ``tile_reset_mid_write``, which resets the tile only while
+       an accepted burst has taken some of its 64 W beats and not all, and
+       writes in the first cycle after the reset
    * - DR-12
      - After a mesh reset the memory still waits for 12 W beats of an old
        AW, and an old R with a reused ID is taken as new data.
@@ -130,8 +134,9 @@ testbench is named.
        through WLAST.
      - Clock crossing ``cdc.mesh_reset_w_owed``,
        ``cdc.mesh_reset_r_absorbed`` and ``cdc.mesh_reset_s_w_dropped``,
-       top-level ``mesh_reset_mid_burst``, which does not check that the
-       reset fell inside the bursts
+       top-level ``mesh_reset_mid_burst``, which resets the mesh only while
+       W bursts are part-way on ``s_axi`` and ``m_axi`` and a read is
+       outstanding
    * - DR-13
      - One side of an asynchronous FIFO clears its Gray pointer, so two
        bits change at once. The other side samples a torn value and pops
@@ -159,8 +164,11 @@ testbench is named.
      - Medium
      - The requester's mode travels in the request and is copied into the
        response.
-     - Top-level ``target_mode_change``, which checks the order of every
-       response but not that two Bs of one group straddle the change
+     - Top-level ``target_mode_change``, which writes each change while a
+       group of tile 0 has had a response and still waits for an older
+       transaction, and checks the order of every response. That group can be
+       a read group, so the test does not require two Bs of one group on
+       either side of a change
    * - R2-1
      - A mesh reset comes while the tile memory has taken a write's W
        beats but not its AW. AWVALID drops without a handshake, and the
@@ -354,7 +362,7 @@ testbench is named.
        output is 2, so X measures 2 and the packet stays on the congested
        column-2 link, although it turns north at (3,1) and never uses that
        east output.
-     - Performance
+     - Medium
      - A report counts toward the measure of an output only when the
        packet has two or more hops left on that output's axis, and the
        local measure alone counts otherwise. The route unit registers the
@@ -370,7 +378,7 @@ testbench is named.
        below a threshold. The Selection section described the measure as a
        combination of local and neighbor counts, and did not say that both
        are free credits downstream or why two buffers are counted.
-     - Documentation
+     - Low
      - The Selection section states that the measure counts free credits in
        the next router's input buffer and in the one after it, because a
        link two hops on saturates before the next buffer fills.
@@ -382,7 +390,7 @@ testbench is named.
        of the link that leaves through o, driven by the neighbor at the far
        end of o. The Link signals section also said that a link at the mesh
        edge has no sender.
-     - Documentation
+     - Medium
      - Both sections corrected. An output at the mesh edge has no neighbor
        and reads its report as 12, and the report a router sends for its
        own edge output is always 12. At the depth of R12-4 both read 16.
@@ -394,7 +402,7 @@ testbench is named.
        ``{s_flit_* m_credit_*}`` and ``{m_flit_* s_credit_*}``, so
        ``m_congestion`` got the unit budget instead of the link budget and
        ``s_congestion`` was not held to the send budget.
-     - Timing constraints
+     - Medium
      - ``m_congestion*`` and ``s_congestion*`` added to the link globs of
        the router constraints.
      - Router synthesis (``syn/synth.sh mar_router rtl/router.f
@@ -403,7 +411,7 @@ testbench is named.
      - Every class-0 packet (requests and write responses) is strict, so
        the class-0 half of the 8-bit report never affected a choice and
        cost four wires and four flops per link.
-     - Area
+     - Low
      - The ``congestion`` wire carries the class-1 local measure only, in
        4 bits (5 bits at the depth of R12-4). Class-0 selection uses the
        local measure.
@@ -416,7 +424,7 @@ testbench is named.
        synthesis rule left out the macro define, so it mapped the
        behavioural model to 46,080 flops. The Icarus start from X could no
        longer run on the shipped router.
-     - Sign-off check
+     - Medium
      - The gate-level rule synthesizes the router as ``make synth`` does,
        and the gate-level script builds a corrected copy of the macro's
        model (stored word under its mask, unknown read data without a read
@@ -428,7 +436,7 @@ testbench is named.
        data in such a cycle today (the crossbar selects it only after a
        grant), but a later reader relying on the hold would pass in
        simulation and fail in silicon.
-     - Documentation
+     - Low
      - The model drives its read data unknown after a cycle without a
        read.
      - Router testbench and the 3x3 top-level set, which run with unknown
@@ -495,7 +503,7 @@ testbench is named.
        never reach the memory and are answered with SLVERR, so a model
        written from it expects SLVERR for this write and reports the OKAY
        as an error.
-     - Documentation
+     - Medium
      - The specification states under Isolated tiles, to which Tile reset
        alone points, that the target decides when it takes a request head
        from the ejection buffer. A head taken while the tile is isolated is
@@ -514,7 +522,7 @@ testbench is named.
        is owed to the memory. The tests that measure the end of the
        isolation under load were known failures at the time, so their
        failure did not fail CI.
-     - Verification
+     - Medium
      - The target checker's ``a_memory_clear_rises`` asserts the converse.
        The flag must be set within two cycles after one in which the tile
        is isolated and the read and write tables, the AR and AW queues and
@@ -599,7 +607,7 @@ testbench is named.
        own outputs reaches 0.22 at every tile, one hop of flags from the
        neighbor reaches about 0.22 with no margin, and congestion along
        the whole remaining route reaches 0.240.
-     - ``model/transpose_flow.py``, ``make perf`` cut-link table
+     - ``model/transpose_flow.py``, the link load table of ``make perf``
    * - R9-1
      - A first build of the R8-2 rule computed the busy test inside stage 1.
        ``make synth`` of the router at 2.353 ns gave -247 ps with 1,030
@@ -620,7 +628,7 @@ testbench is named.
        Limits table gave 1 KB per tile.
      - Medium
      - The Limits table gives 1 KB per request lane.
-     - Documentation
+     - None, the fix is in the specification
    * - R9-3
      - Interleaving doubles the request side's strobe flops, look-ahead
        registers and packet queues. ``mar_ni_req_pack`` grows from 14,213 to
@@ -657,17 +665,17 @@ testbench is named.
      - The Path and lane section still said that LANE alternates between
        group starts, while the RTL takes the lane with the shorter queue and
        its turn changes at every group start, whichever rule chose it.
-     - Documentation
+     - Low
      - The section states both rules as the RTL keeps them.
      - Top-level ``group_lane_reopen``
    * - R9-6
      - Several documents still described the old fallback rule (a measure
        floored at 0 and compared with ``THRESH``), and the design review had
        no rows for R8-1 to R8-5.
-     - Documentation
+     - Low
      - Rows R3-4 and R5-2 point to R8-4, the rows above are added, and the
        guides describe the trigger on free credits.
-     - Documentation
+     - None, the fix is in the documents
    * - R10-1
      - Tile 0 offers 40 single-beat reads over two IDs with RREADY held low.
        The specification allowed 32 outstanding reads, with a transaction in
@@ -694,7 +702,7 @@ testbench is named.
        crossing and groups that end one cycle late, because it timed the
        second burst by its head at the router, 3 to 6 cycles after the
        entry.
-     - Documentation
+     - Medium
      - The specification now states the entry as the start. The test times
        each burst by its entry, through the crossing probe, and fails on all
        five bugs (verification guide, section Planted group faults).
@@ -744,7 +752,8 @@ testbench is named.
      - Every output's counters reset to the depth of the buffer behind it,
        and the interface's ejection buffers take the router's depth from
        one shared definition.
-     - Link and local-port credit checkers at depth 8, top-level
+     - Link and local-port credit checkers (``mar_link_checker`` and
+       ``mar_ni_port_checker``) at depth 8, top-level
        ``target_store_full_ejection``
    * - R12-4
      - At depth 8 a link that is busy every cycle keeps 11 of its 16 class
@@ -782,7 +791,8 @@ testbench is named.
      - Low
      - With 12-bit ages the largest age key is 23, and 25 with PRIO. The
        section is corrected.
-     - Documentation
+     - Router ``age_key_table``, which checks the key of every 12-bit age
+       with and without PRIO
    * - R13-3
      - With 32 remap entries, 50 single-beat reads on 50 ARIDs with RREADY
        held low inject 41 transactions, but the Limits table still gave 25
@@ -803,7 +813,8 @@ testbench is named.
      - Low
      - The register table states that bits 31:5 are ignored and that a
        field value above 16 stores 16.
-     - Documentation
+     - Top-level ``registers`` (writes of 0x1F and 17 against the model).
+       No test writes bits above bit 4
    * - R13-6
      - With one group count per destination shared by reads and writes, a
        copy loop within tile 7 that starts a read group and then a write

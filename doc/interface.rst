@@ -173,7 +173,7 @@ APB port and interrupt
 ----------------------
 
 ``s_apb`` is an APB4 subordinate per tile in the mesh clock. The register map
-is given under `Registers`_.
+is given under `Registers`_. The widths are per tile.
 
 ==================  =========  =====  ============================================
 Signal              Direction  Width  Note
@@ -230,8 +230,8 @@ credit loop with one to spare. The buffers hold eight, so that a whole
 router, and because eight flits gave the higher uniform-write rate when both
 depths were measured (verification guide, section VC depth). The depth is
 one definition of the design, shared by the router inputs and the
-interface's ejection buffers. The reset value of ``THRESH`` (12) is set for
-this depth.
+interface's ejection buffers. The reset value of ``THRESH`` is set for this
+depth.
 
 On a mesh link, the receiving router drives ``congestion`` with the
 class-1 local measure, floored at 0, of its output straight ahead, in the
@@ -336,7 +336,7 @@ flit. Bits 255:113 of a header are zero.
 =========  =======  ===================================================
 Field      Bits     Meaning
 =========  =======  ===================================================
-FLITS      3:0      Data flits of the packet, or of the response for a read request
+FLITS      3:0      Data flits of a write request, or of a read's response without error
 RESP       5:4      AXI response of the packet
 TAG        17:6     Tag chosen by the requester, opaque to the other units
 RID        22:18    Remapped ID at the requester
@@ -364,7 +364,8 @@ request, and a read response also copies FLITS. Its DST is the request's
 source and its source is the target node. RESP is 0 in a request, except in
 a decode-error request (see `Errors`_). In a response, RESP is the AXI
 response of the packet. For a read the most severe response of its beats is
-used, which is the largest encoding (DECERR above SLVERR above OKAY). A read
+used, which is the largest encoding (DECERR above SLVERR above EXOKAY above
+OKAY), and every R beat of the packet returns that RESP on ``s_axi``. A read
 response without a head flit carries FLITS, RESP, TAG, RID, TYPE and PKT_NUM
 only, in its second flit.
 
@@ -994,9 +995,8 @@ Memory errors
 
 SLVERR from the memory passes back to the requester. A read response packet
 whose beats include SLVERR or DECERR carries no data, and each beat of that
-packet returns the packet's RESP with zero data. The other packets of the
-burst return normally. A write returns the most severe response of its
-packets.
+packet returns zero data. The other packets of the burst return normally. A
+write returns the most severe response of its packets.
 
 Isolated tiles
 --------------
@@ -1209,11 +1209,12 @@ Each tile has one APB4 register block in the mesh clock. Addresses are byte
 offsets, and all registers are 32 bits wide and word aligned. PREADY is
 always 1. The register block judges each transfer in its setup phase, so
 PADDR, PWRITE, PWDATA and PSTRB must hold their setup-phase values through
-the access phase, as APB requires. PSLVERR is 1 for an access to an unmapped offset (a write is
-ignored and a read returns 0), for a write to a read-only register (it is
-ignored) and for the invalid values listed below (the write is ignored).
-Reserved bits read 0. A read of the write-only ``CNT_CTRL`` returns 0
-without an error.
+the access phase, as APB requires. PSLVERR is 1 for an access to an
+unmapped offset (a write is ignored and a read returns 0), for a write to a
+read-only register (it is ignored) and for the invalid values listed below
+(the write is ignored). Bits outside the fields of a register read 0, and a
+write ignores them. A read of the write-only ``CNT_CTRL`` returns 0 without
+an error.
 
 Register map
 ------------
@@ -1274,12 +1275,13 @@ STATUS            2        ISOLATED         \-           The tile is isolated (s
 THRESH            4:0      THRESH           12           Congestion threshold. Bits 31:5 of a write are ignored, and a field value above 16 stores 16.
 TILE_BASE_LO      31:0     BASE             0            Tile window base, address bits 31:0
 TILE_BASE_HI      7:0      BASE             0            Tile window base, address bits 39:32
-TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. Any other
-                                                         value is ignored with PSLVERR.
+TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. A write of
+                                                         any other SHIFT is ignored with PSLVERR.
 ILV_BASE_LO       31:0     BASE             0            Interleaved window base, address bits 31:0
 ILV_BASE_HI       7:0      BASE             0x80         Interleaved window base, address bits 39:32
 ILV_SHIFT         5:0      SHIFT            32           Log2 of the interleaved window size, 14 to 39.
-                                                         Any other value is ignored with PSLVERR.
+                                                         A write of any other SHIFT is ignored with
+                                                         PSLVERR.
 ILV_TILES         5:0      TILE0            0            Tile index of granule 0
 ILV_TILES         13:8     TILE1            5            Tile index of granule 1
 ILV_TILES         21:16    TILE2            30           Tile index of granule 2
