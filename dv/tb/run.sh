@@ -53,6 +53,7 @@ quick_tests=(
   "isolation_edge 3 isolation_edge +TILE_RATIO=1.7"
   "tile_reset_lengths 3 tile_reset_lengths"
   "tile_reset_lengths_slow 3 tile_reset_lengths +TILE_RATIO=1.7"
+  "slow_target_network_time 3 tile_reset_lengths +TILE_RATIO=1.7"
   "tile_reset_lengths_fast 3 tile_reset_lengths +TILE_RATIO=0.6"
   "slow_target_writes 3 slow_target_writes"
   "single_beat_rate 3 single_beat_rate"
@@ -150,6 +151,7 @@ declare -A fixed_seeds=(
   [split_read_rready_low]=47246
   [same_id_same_address]=22776
   [decerr_then_own_write]=60876
+  [slow_target_network_time]=41273
 )
 
 
