@@ -10,7 +10,9 @@ changes, numbered by review. Rows R7-1 and R10-1 were found by top-level
 tests. Rows R12-1 to R12-5 come from the review of the change to the packet
 format, the VC depth and the remap table, and rows R13-1 to R13-7 from the
 review of the specification and shared definitions written for that change.
-Row R14-1 was found by a read of the interface RTL before release.
+Row R14-1 was found by a read of the interface RTL before release, and
+rows R15-1 to R15-3 by a read of the router RTL, a seed sweep of the
+top-level tests and a check of the specification against the RTL.
 A test name refers to the top-level testbench unless the router, reorder
 buffer, request-side loopback, target write table or clock-crossing
 testbench is named. A router test is named by its test task, which runs at
@@ -848,3 +850,33 @@ two or more nodes.
        issues.
      - Target write table testbench ``write_responses_in_memory_order``
        (a known failure)
+   * - R15-1
+     - An input VC holds the tail of packet A, allocated to output north,
+       and behind it the six flits of packet B for another output. The
+       held flits of north count all eight flits, where the specification
+       subtracts only A's two, so the measure of north and the report sent
+       to the neighbor read 6 lower than they should.
+     - Low
+     - None yet. Only the choice of a loose head and the report are
+       affected, and every choice stays in the admissible set. It is listed
+       in the README's known issues.
+     - None yet
+   * - R15-2
+     - With the tile clock 1.7 times the mesh period, every tile loads
+       node (1,1), whose memory is 30% not ready, while node (1,1) takes
+       the reset pulses of ``tile_reset_lengths``. In 3 of 10 seeds some
+       packets stay 4,312 to 8,826 cycles in the network, so their age
+       wraps.
+     - Medium
+     - None yet. Every packet is delivered and every response is correct,
+       as row R13-1 allows, but the wait is long. It is listed in the
+       README's known issues.
+     - Top-level ``slow_target_network_time`` (a known failure)
+   * - R15-3
+     - A write to ``TILE_SHIFT`` or ``ILV_SHIFT`` with SHIFT in range and
+       a bit of 31:6 set is refused with PSLVERR by the register block,
+       while the specification said that bits outside a field are ignored.
+     - Low
+     - The specification now states that such a write is refused, and the
+       testbench model predicts it.
+     - None yet. No test writes those bits.

@@ -1213,7 +1213,8 @@ the access phase, as APB requires. PSLVERR is 1 for an access to an
 unmapped offset (a write is ignored and a read returns 0), for a write to a
 read-only register (it is ignored) and for the invalid values listed below
 (the write is ignored). Bits outside the fields of a register read 0, and a
-write ignores them. A read of the write-only ``CNT_CTRL`` returns 0 without
+write ignores them, except in ``TILE_SHIFT`` and ``ILV_SHIFT``, where a
+write that sets any of bits 31:6 is refused like an invalid SHIFT. A read of the write-only ``CNT_CTRL`` returns 0 without
 an error.
 
 Register map
@@ -1275,13 +1276,12 @@ STATUS            2        ISOLATED         \-           The tile is isolated (s
 THRESH            4:0      THRESH           12           Congestion threshold. Bits 31:5 of a write are ignored, and a field value above 16 stores 16.
 TILE_BASE_LO      31:0     BASE             0            Tile window base, address bits 31:0
 TILE_BASE_HI      7:0      BASE             0            Tile window base, address bits 39:32
-TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. A write of
-                                                         any other SHIFT is ignored with PSLVERR.
+TILE_SHIFT        5:0      SHIFT            28           Log2 of one tile's aperture, 12 to 33. Any other
+                                                         value is ignored with PSLVERR.
 ILV_BASE_LO       31:0     BASE             0            Interleaved window base, address bits 31:0
 ILV_BASE_HI       7:0      BASE             0x80         Interleaved window base, address bits 39:32
 ILV_SHIFT         5:0      SHIFT            32           Log2 of the interleaved window size, 14 to 39.
-                                                         A write of any other SHIFT is ignored with
-                                                         PSLVERR.
+                                                         Any other value is ignored with PSLVERR.
 ILV_TILES         5:0      TILE0            0            Tile index of granule 0
 ILV_TILES         13:8     TILE1            5            Tile index of granule 1
 ILV_TILES         21:16    TILE2            30           Tile index of granule 2

@@ -103,7 +103,7 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | Interface is about 1.8 times its planned cell count of about 95,000 | It synthesizes to 175,056 cells (`make synth`), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
-| A packet's age can wrap in a slow-tile reset test | `tile_reset_lengths_slow` kept one packet 3,971 cycles in the network, close to the 4,096 at which the 12-bit age wraps, and a wrapped age only makes a packet rank as young (verification guide, section Read responses without a head flit, and design review R13-1). |
+| A packet's age can wrap under a slow, busy target | `tile_reset_lengths_slow` keeps packets up to 3,971 cycles in the network, and with other seeds 3 of 10 runs go past the 4,096 cycles at which the 12-bit age wraps (known failure `slow_target_network_time`, up to 6,482 cycles). Every packet is still delivered, but a wrapped age ranks it as young (design review R13-1 and R15-2). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | Write responses of different IDs can leave a target's response lane out of memory order | The target releases answered writes by a round-robin arbiter among IDs, so a B the memory returned later can pass an earlier one of another ID. Order per ID holds, so `s_axi` sees correct order, but the specification's rule of memory order within a lane is not met (known failure `write_responses_in_memory_order`, design review R14-1). |
 | The mutant table has 19 control rows and 11 data rows | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
