@@ -4,10 +4,10 @@ Verification guide
 
 The design is verified against the interface specification, which the
 reference model and the tests are written from. Every unit runs in the
-top-level testbench, and the router, the reorder buffer with the request
-side, and the clock crossing also have testbenches of their own. Proofs in
-SymbiYosys cover what simulation reaches least easily, and two Murphi models
-check the ordering protocol.
+top-level testbench. The router, the reorder buffer with the request side,
+the clock crossing and the target's write table also have testbenches of
+their own. Proofs in SymbiYosys cover what simulation reaches least easily,
+and two Murphi models check the ordering protocol.
 
 ==========================  ==================================================
 Check                       Guide
@@ -16,11 +16,12 @@ Top-level tests             Mesh testbench
 Router tests                Router testbench
 Reorder buffer tests        Reorder buffer and request side
 Clock-crossing tests        Clock-crossing testbenches
+Target write table tests    Target write table
 Coverage                    Coverage
 Proofs                      Formal proofs
 Mutant table                Mutants
 Ordering models             Ordering models, Ordering model findings
-Gate-level checks           Implementation guide, section Gate-level checks
+Gate-level checks           Gate-level checks, Implementation guide
 ==========================  ==================================================
 
 Continuous integration
@@ -61,16 +62,62 @@ stage only reads the data of that run. These settings keep the builds short:
   slot probe and the router's allocation probe are left out of a library
   build, and ``make perf`` builds the mesh flat (``TB_LIBRARIES=0``).
 
+A test that fails and is listed in ``dv/known_failures.txt`` is reported as
+a known failure and does not fail its stage. The list gives the reason for
+each.
+
+Release run
+-----------
+
+The release commit 12739c5 ran ``.ci/run`` on an 8-core machine
+(``make ci JOBS=8``), and every stage passed. Other load on the machine
+during the run was not recorded. The table gives what each stage ran, its
+wall time and its CPU time (user plus system). The README results table
+gives the pass counts, the coverage figures and the mutant tally of this
+run. Commit ff5a04b, whose tree differs only in documents and a Makefile
+comment, gave the same counts.
+
+==========  ==================================================  ========  =========
+Stage       What it ran                                         Wall      CPU
+==========  ==================================================  ========  =========
+lint        Verilator ``-Wall`` and slang on the mesh, router   136 s     140 s
+            and interface file lists
+elab        Yosys on a 2x2 ``mar_mesh``                         23 s      29 s
+test        Router 88 runs, reorder buffer 23 and loopback 18,  572 s     3,368 s
+            clock crossing 140, target write table 1, and 85
+            top-level runs (81 at 3x3, ``random_full_6x6`` and
+            the three 6x6 targets)
+coverage    Line and branch report, cover properties and cover  6 s       6 s
+            points from the data of the test stage
+mutants     30 rows in four suite copies, eight tasks at a      164 s     871 s
+            time
+formal      12 proofs, one at a time beside the other stages    667 s     616 s
+Whole run                                                       14.7 min  83.8 min
+==========  ==================================================  ========  =========
+
+The test stage reported three known failures: ``target_transpose_6x6`` and
+``target_uniform_6x6``, which miss their targets, and the target write
+table's ``write_responses_in_memory_order``. It built the 3x3 testbench in
+82 s and the 6x6 testbench in 199 s. The 85 top-level runs took 2,135 s of
+simulation, the longest ``tile_reset_lengths_slow`` (215 s),
+``tile_reset_lengths`` (188 s), ``tile_reset_lengths_fast`` (184 s) and the
+two 6x6 targets (159 s and 167 s).
+
+The release commit was not run on two cores. ``make perf``, ``make gates``,
+``make synth``, ``make pnr`` and ``make model`` run outside CI, and the
+README and the implementation guide name the commit of each of their
+figures.
+
 Where the CPU time goes
 -----------------------
 
-The mesh testbench builds of ``dv/tb/run.sh`` below were measured under
-``/usr/bin/time`` on an 8-core machine at a load average of about 21, beside
-a layout and other builds, so the CPU times (user and sys) are the figures
-to compare.
+The mesh testbench builds of ``dv/tb/run.sh`` below were measured on commit
+96a2f40 under ``/usr/bin/time`` on an 8-core machine at a load average of
+about 21, beside a layout and other builds, so the CPU times (user and sys)
+are the figures to compare.
 
 =====================================  ======================  ======================
-Build                                  Flat (before)           Libraries (now)
+Build                                  Flat                    Libraries
 =====================================  ======================  ======================
 3x3 with coverage, 3 jobs              837 s CPU, 1.22 GB      500 s CPU, 0.42 GB
 6x6 without coverage, 2 jobs           2,420 s CPU, 2.40 GB    1,014 s CPU, 1.03 GB
@@ -78,7 +125,7 @@ Build                                  Flat (before)           Libraries (now)
 
 The 3x3 library build splits into 86 s for the router library, 32 s for the
 reorder buffer, 36 s for the clock crossing and 346 s for the mesh. A
-``make ci JOBS=8`` of the same tree, in a fresh clone with an empty HOME,
+``make ci JOBS=8`` of the same commit, in a fresh clone with an empty HOME,
 used 101 CPU-minutes: lint 193 s, elab 36 s, test 4,173 s (of which the 55
 top-level runs took 1,954 s of simulation, the largest the 6x6 transpose and
 uniform targets at about 260 s each and the three ``tile_reset_lengths`` runs
@@ -120,13 +167,6 @@ detailed routing. It passed in 14.7 minutes wall and 67 CPU-minutes, at a
 2.5 GB peak: lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s
 and formal 613 s beside them.
 
-Commit ff5a04b, the release RTL with the router, top-level and target write
-table tests added in its last round, ran ``.ci/run`` on all eight cores from
-a fresh clone with an empty HOME and compiler cache, for its first 10 minutes
-beside a gate-level run. It passed in 15.4 minutes wall and 86 CPU-minutes:
-lint 123 s, elab 21 s, test 638 s, coverage 5 s, mutants 155 s and formal
-714 s beside them. It was not run on two cores.
-
 Commit dcb9abe, with the new packet format, eight-flit VCs and 32 remap
 groups, ran ``.ci/run`` on all eight cores from a fresh clone with an empty
 HOME and compiler cache, with nothing else running. It passed in 16.3
@@ -144,26 +184,24 @@ failures.
 Test results
 ============
 
-The 140 clock-crossing tests are 86 of the FIFO, 37 of the crossing, 16
-power-on runs from random state at eight seeds and one power-on from X in
-Icarus. They apply backpressure on every output, one- and two-cycle resets
-and sweeps of the reset window. The top-level set runs with the AXI protocol
-checkers and every bound checker on. The results table of the README gives
-the count of each suite.
+The 140 clock-crossing tests are 86 of the FIFO, 37 of the crossing, the
+power-on and ``cdc.basic`` again from random state at seeds 2 to 9 (16), and
+one power-on from X in Icarus. They apply backpressure on every output,
+one- and two-cycle resets and sweeps of the reset window. The top-level set
+runs with the AXI protocol checkers and every bound checker on. The results
+table of the README gives the count of each suite.
 
 Read responses without a head flit
 ----------------------------------
 
 The route checker, the link checker, the cover monitor and the probes read
 the router fields in the strobe field of every head flit, and take the
-reorder fields of a read response without a head flit from its second flit
-(see the Mesh testbench guide, section Routes and links). Each packet is
-timed from its head on the injection link to its tail on the ejection link,
-and a test fails when one spends 4,096 cycles or more in the network.
+reorder fields of a read response without a head flit from its second flit.
+The Mesh testbench guide, section Routes and links, gives these checks and
+the limit on a packet's time in the network.
 
-On commit 2d89947, where the four unit branches were first merged, the 3x3
-set (``JOBS=2 bash dv/tb/run.sh quick``, 73 tests) passed. The table gives
-what the new tests saw.
+The table gives what the tests of this packet format saw in the release CI
+run (``make test`` on commit 12739c5).
 
 =============================  ================================================
 Test                           Result
@@ -179,7 +217,7 @@ reset_headless_half_ejected    Each reset met a half-ejected packet at its first
 target_store_full_ejection     16 write packets held, 9 request flits ejected
                                while they were
 remap_full_table               The 33rd ID and the second request of ID 0
-                               injected 6 to 12 cycles after the first landing
+                               injected 10 to 15 cycles after the first landing
 path_split                     22 of 22 groups took the other PATH from the
                                group of their direction before them
 zero_load_latency_3x3          3h + 4 cycles for 0 to 4 hops
@@ -187,29 +225,32 @@ zero_load_latency_3x3          3h + 4 cycles for 0 to 4 hops
 
 The longest time in the network was 3,971 cycles, in
 ``tile_reset_lengths_slow``, where requests wait at a target while its tile is
-isolated. That is close to the 4,096 at which the age wraps. The 6x6
-measurements were not run on that commit, and section Packet format without
-head flits gives them on commit 54d08e4.
+isolated. That is close to the 4,096 at which the age wraps. Section Packet
+format without head flits gives the ``make perf`` figures of this format.
 
 Coverage
 --------
 
-Line and branch coverage is taken over the unit suites, the 3x3 set on a
-coverage build and the 6x6 tests, and no file is excluded. The results table
-of the README gives the line, branch and cover figures. In the CI run on
-commit 86586dc the corner-case points were hit as follows.
+Line and branch coverage is taken over the router, reorder buffer and
+clock-crossing suites and the 81 runs of the 3x3 set, all on coverage
+builds, and no file is excluded. The 6x6 runs are built without coverage,
+and the data of the target write table testbench is not collected, so
+neither adds to the line and branch figures. The cover points are counted over every
+top-level run, 6x6 included. The results table of the README gives the line,
+branch and cover figures. In the release CI run (commit 12739c5) the
+corner-case points were hit as follows.
 
 ====================================  ======
 Point                                 Hits
 ====================================  ======
-``cc_column_no_split``                9,024
-``cc_split_last_first``               6
-``cc_group_flip_at_landing``          14
-``cc_tile_reset_reads``               395
-``cc_narrow_sparse_write``            4,489
-``cc_narrow_unaligned_read``          5,279
-``fallback_taken``                    513
-``fallback_refused``                  19,293
+``cc_column_no_split``                11,605
+``cc_split_last_first``               23
+``cc_group_flip_at_landing``          21
+``cc_tile_reset_reads``               405
+``cc_narrow_sparse_write``            4,574
+``cc_narrow_unaligned_read``          5,549
+``fallback_taken``                    7,311
+``fallback_refused``                  24,118
 ``rresp_exokay_beat_at_isolation``    1
 ====================================  ======
 
@@ -238,16 +279,21 @@ at two tests at a time hit every corner-case point.
 Mutant table
 ------------
 
-Rows 12, 18 and 28 are proved equivalent and row 7 is waived. The Mutants
-guide gives the outcome of each row that is not killed.
+Every row of the mutant table is a deliberate test bug, a one-line RTL
+fault applied to a copy of the repository and never to the product. The
+Mutants guide, section Results, gives the outcome of every row in the
+release CI run, and section Equivalence proofs the proof of each row that is
+not killed.
 
 Row 31 (a group's record written when no group opens) survived once the
 remap table grew to 32 entries. The fault overwrites a group in flight only
 while every group is taken, which with 32 entries happens only while the
 outstanding table is full too, and the loopback tests then saw no response
-out of order. The group checker's ``a_group_record_stable`` assertion now
-fails on it in the loopback test ``remap_groups_full``, as it must, since a
-group in flight must keep its AXI ID, destination, PATH and LANE.
+out of order. The group checker's ``a_group_record_stable`` assertion, which
+holds a group's AXI ID, destination, PATH and LANE fixed while the group is
+in flight, fired on it in the loopback test ``remap_groups_full`` when it was
+added, and the release CI run kills the row in the loopback testbench
+(``mar_ni_reqrob_tb``).
 
 Planted group faults
 --------------------
@@ -374,9 +420,9 @@ Reach checks
 
 The eleven directed tests listed in the Mesh testbench guide, section
 Tests, check that their case was reached. Each check was shown to fail
-against a deliberate test bug, applied to a plain copy of the testbench and
-never to the product, that moves the case away. Each bug was run alone at
-the test's fixed seed, and the copy with no bug passed. The first-cycle
+against a deliberate test bug, applied to a plain copy of the testbench of
+commit 1ebcb1f and never to the product, that moves the case away. Each bug
+was run alone at the test's fixed seed, and the copy with no bug passed. The first-cycle
 checks after a reset were run against a bug that offers the access late.
 
 =========================  ===================================  ==============================================
@@ -417,14 +463,16 @@ at the fixed seed. ``mesh_reset_mid_burst`` reset the mesh 120 cycles after
 the write started, before the target's memory had taken a W beat of it, and
 ``target_mode_change`` wrote both mode changes before tile 0 had received any
 response. Both now wait for their case, as the Mesh testbench guide
-describes. Every one of the eleven passes with its check at the fixed seed
-and at seed offsets 1 and 2 (``SEED_OFFSET=n bash dv/tb/run.sh name``).
+describes. On commit 1ebcb1f every one of the eleven passed with its check
+at the fixed seed and at seed offsets 1 and 2
+(``SEED_OFFSET=n bash dv/tb/run.sh name``), and the release CI run passes
+them at the fixed seed.
 
 The AXI rule tests ``same_id_two_targets``, ``exclusive_shapes``,
 ``split_boundary_sweep`` and ``crossing_read_bursts`` check their case in the
 same way. Each was run at its fixed seed against one deliberate test bug, with
-the four bugs in one copy of the testbench, and the testbench with no bug
-passed.
+the four bugs in one copy of the testbench of commit a99ade5, and the
+testbench with no bug passed.
 
 =======================  =====================================  ===============================================
 Test                     Deliberate test bug                    Result
@@ -543,8 +591,8 @@ also changed that share.
 Threshold sweep
 ~~~~~~~~~~~~~~~
 
-The ``perf_thresh_*`` runs of ``make perf`` write ``THRESH`` on every node
-and measure 5,000 cycles after 2,000 of warm-up in dual-path mode. The table
+The ``perf_thresh_*`` runs of ``make perf`` (Mesh testbench guide, section
+Tests) sweep ``THRESH`` in dual-path mode. The table
 gives commit 7de2a50.
 
 =============  ============  =====  ========================  ============
