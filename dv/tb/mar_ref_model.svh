@@ -148,7 +148,7 @@ class mar_ref_model;
 
     // Refuse the values the map ignores
     if (offset == `MAR_REG_CTRL && new_value[1:0] == 2'd3) return 1;
-    if ((offset == `MAR_REG_TILE_SHIFT || offset == `MAR_REG_ILV_SHIFT) && (data & lanes & ~32'h3F) != 0) return 1;
+    if ((offset == `MAR_REG_TILE_SHIFT || offset == `MAR_REG_ILV_SHIFT) && (data & lanes & ~writable_mask(offset)) != 0) return 1;
     if (offset == `MAR_REG_TILE_SHIFT && (new_value < 12 || new_value > 33)) return 1;
     if (offset == `MAR_REG_ILV_SHIFT && (new_value < 14 || new_value > 39)) return 1;
     if (offset == `MAR_REG_ILV_TILES && new_value[31:30] == 2'd3) return 1;

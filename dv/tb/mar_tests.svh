@@ -881,6 +881,10 @@ class mar_tests;
     if (open == 0) mar_log::error($sformatf("%s found no transaction in flight, so the case was not reached", what));
   endfunction
 
+  function int open_around(int tile);
+    return open_at(tile) + open_toward(tile);
+  endfunction
+
   function int open_anywhere();
     int count = 0;
     for (int tile = 0; tile < nodes; tile++) count += open_at(tile);
@@ -1673,7 +1677,7 @@ class mar_tests;
       // The tile input is asynchronous to the tile clock, so it must span two tile clock edges
       env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse + 1));
       tile_before = mar_cover::count("reset_tile_alone_first_cycle_access");
-      require_open(open_at(target) + open_toward(target), $sformatf("the %0d-cycle reset of tile %0d", pulse + 1, target));
+      require_open(open_around(target), $sformatf("the %0d-cycle reset of tile %0d", pulse + 1, target));
       env.reset_tile(target, pulse + 1);
       env.managers[target].submit(make(0, 8'h22, mar_ref_model::tile_address(0, 40'h1_C000 + 40'(pulse * 256)), 3, 4));
       env.managers[target].submit(make(1, 8'h23, mar_ref_model::tile_address(0, 40'h1_D000 + 40'(pulse * 256)), 3, 4));
@@ -2018,7 +2022,7 @@ class mar_tests;
                                real'(length) / real'(tile_period)));
         first_before = mar_cover::count("reset_tile_alone_first_cycle_access");
         if (feed_mask != 0)
-          require_open(open_at(target) + open_toward(target), $sformatf("round %0d: the reset of %s", round, pulse));
+          require_open(open_around(target), $sformatf("round %0d: the reset of %s", round, pulse));
         env.reset_tile_for(target, length);
 
         // Offer a read and a write in the target's first cycle after its reset
@@ -3787,7 +3791,7 @@ class mar_tests;
     // A tile reset alone keeps the tile's registers
     random_traffic(`MAR_MODE_DP, 8, 10);
     env.mesh_cycles(300);
-    require_open(open_at(target) + open_toward(target), $sformatf("the reset of tile %0d alone", target));
+    require_open(open_around(target), $sformatf("the reset of tile %0d alone", target));
     env.reset_tile(target, 40);
     env.wait_isolation_end(target);
     env.progress($sformatf("tile %0d keeps its registers", target));
