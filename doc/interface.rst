@@ -216,6 +216,10 @@ congestion    5      Reverse wire, class-1 report of the receiver (mesh links
                      only)
 ============  =====  ==========================================================
 
+On a mesh link these fields are carried in protected words, as given under
+`Link protection`_, and the injection and ejection links carry them as
+listed.
+
 Each receiver of a link, whether a router input or the interface, has four
 VCs of eight flits. The sender holds one credit counter per VC. The counter is
 reset to 8, is decremented when a flit is sent on that VC, and is incremented
@@ -419,6 +423,342 @@ WRAP, 4 beats at 0x030                 2        0x030, 0 and        1 and 2
                                                 0x000, 2
 WRAP, 4 beats at 0x000                 1        0x000, 3            2
 =====================================  =======  ==================  =============
+
+Link protection
+===============
+
+Every mesh link between two routers is protected in each direction by
+extended Hamming codes and a go-back-N retry. A single-bit error in a word
+is corrected, a word with an uncorrectable error is sent again, and with no
+errors a protected link behaves exactly like an unprotected one. The
+injection and ejection links between a router and its own interface are not
+protected, and neither are the VC buffers, the replay buffers and the
+register files.
+
+On a mesh link the fields of `Link signals`_ travel in a forward word that
+the sender drives in every cycle, idle cycles included. The credits and the
+congestion report travel back in a reverse word that the receiver drives in
+every cycle. The route checker and the link checkers read the decoded
+fields. A flit can cross a mesh link more than once, so a checker that
+counts flits on a mesh link must count the flits that the receiver accepts.
+
+Forward word
+------------
+
+The forward word is 314 bits wide and carries the 288-bit flit payload
+unchanged at its bottom.
+
+======  =======  ====================================================
+Field   Bits     Meaning
+======  =======  ====================================================
+DATA    255:0    Data field of the payload
+STRB    287:256  Strobe field of the payload
+VALID   288      A flit is in the word
+VC      290:289  {class, lane}
+HEAD    291      First flit of a packet
+TAIL    292      Last flit of a packet
+SEQ     296:293  Sequence number
+CCHK    303:297  Check bits of the control code
+DCHK    313:304  Check bits of the data code
+======  =======  ====================================================
+
+SEQ counts the flits sent on the link, all VCs together, modulo 16. A
+replayed flit keeps its number. In an idle word VALID, VC, HEAD, TAIL and
+the payload are 0, and SEQ holds the number that the sender will give its
+next new flit.
+
+Codes
+-----
+
+Each code is an extended Hamming code: r Hamming check bits and one parity
+bit over k data bits.
+
+=======  =======  ====  =======  ======  =======  ======
+Code     Word     k     Data     r       Hamming  Parity
+=======  =======  ====  =======  ======  =======  ======
+Control  Forward  41    296:256  6       302:297  303
+Data     Forward  256   255:0    9       312:304  313
+Reverse  Reverse  27    26:0     6       32:27    33
+=======  =======  ====  =======  ======  =======  ======
+
+Data bit j of a code is the word bit j places above the low end of its data
+range, so data bit j of the control code is forward bit 256 + j, and
+Hamming check bit i is the word bit i places above the low end of its
+check range. The control code therefore covers the strobe field, VALID, VC,
+HEAD, TAIL and SEQ, and the data code covers the data field.
+
+The check matrix follows one rule for all three codes. The k + r bits of
+the codeword are numbered 1 to k + r. The Hamming check bits take the
+positions that are powers of two, and the data bits take the other
+positions in order, so data bits 0, 1, 2 and 3 take positions 3, 5, 6 and
+7. Hamming check bit i is the XOR of the data bits whose position has bit i
+set. The parity bit is the XOR of all data bits and Hamming check bits.
+
+A word of zeros is therefore a valid codeword. For example, the idle word
+with SEQ 1 has only control data bit 37 set, at position 44, so its CCHK is
+0x2C (Hamming check bits 2, 3 and 5 set, parity 0).
+
+The receiver of a code computes the syndrome, which is the XOR of the
+received Hamming check bits with the check bits recomputed from the received
+data bits, and the parity of all k + r + 1 received bits.
+
+==================================  =======  ==============================
+Syndrome                            Parity   Result
+==================================  =======  ==============================
+0                                   Even     Clean
+0                                   Odd      Corrected (the parity bit)
+A position from 1 to k + r          Odd      Corrected (the bit at that
+                                             position is inverted)
+Above k + r                         Odd      Uncorrectable
+Not 0                               Even     Uncorrectable
+==================================  =======  ==============================
+
+A forward word is good when both of its codes are clean or corrected, and
+uncorrectable when either code is uncorrectable. A good word in which
+either code corrected a bit is a corrected word. An accepted flit carries
+its corrected fields. The control fields must be corrected before the flit
+is written into its VC buffer, because a flit written with a wrong VC or
+sequence number is lost or lands in another VC. The data field can be
+corrected later, on the buffer read, as long as the flit that leaves the
+router is the same.
+
+Receiver
+--------
+
+Each mesh input holds this state.
+
+=====================  =====  ===========================================
+State                  Reset  Meaning
+=====================  =====  ===========================================
+E                      0      Expected sequence number, 4 bits
+Waiting                0      Replay wait
+RQ                     0      Replay request number, 2 bits
+Timer                  0      Cycles since the last replay request
+Requests for E         0      Replay requests since the last wait ended,
+                              4 bits, saturating at 15
+=====================  =====  ===========================================
+
+The receiver sorts every good word by d = (SEQ - E) mod 16. For a valid
+flit, d = 0 is the expected flit, d from 1 to 7 means that a flit is
+missing, and d from 8 to 15 is a duplicate from a replay. For an idle word,
+d = 0 means that nothing is missing and d from 1 to 8 means that a flit is
+missing. An idle word with d from 9 to 15 cannot follow from errors that
+the codes handle, and it is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Word
+     - Not waiting
+     - Waiting
+   * - Uncorrectable
+     - Dropped. Enter the wait.
+     - Dropped.
+   * - Good flit, d = 0
+     - Accepted.
+     - Accepted. End the wait.
+   * - Good flit, d from 1 to 7
+     - Dropped. Enter the wait.
+     - Dropped.
+   * - Good flit, d from 8 to 15
+     - Dropped.
+     - Dropped.
+   * - Good idle word, d = 0
+     - No action.
+     - End the wait.
+   * - Good idle word, d from 1 to 8
+     - Enter the wait.
+     - No action.
+   * - Good idle word, d from 9 to 15
+     - No action.
+     - No action.
+
+An accepted flit is written into its VC buffer, and E advances by one. It
+does not matter whether the flit decoded clean or corrected, so a stuck
+wire that the code masks does not hold up a replay.
+
+Entering the wait sets the wait flag and raises a replay request. Each
+replay request advances RQ by one, adds one to the input's replay-request
+count in the register block and to the requests for E, and restarts the
+timer. A request raised at the word of cycle t is raised again at cycle
+t + 16 if the receiver is still waiting after the word of that cycle, and
+every 16 cycles after that. This covers a lost reverse word and a replayed
+flit that is corrupted again. An uncorrectable word during a wait raises no
+request and does not restart the timer.
+
+Ending the wait clears the wait flag and the requests for E. A wait that a
+good idle word ends is not counted toward a link failure, so errors on a
+quiet link never report one.
+
+A flit lost to a miscorrected word, for example one whose VALID was
+cleared by a three-bit error, is found by the next good word: a later flit
+or an idle word, both numbered ahead of E. The receiver then waits and the
+sender resends it.
+
+Link failure
+------------
+
+When a replay request brings the requests for E to ``LINK_CTRL.FAIL_THRESH``
+or above, and ``LINK_STATUS.FAILED`` of that input is 0, the bit is set and
+a link failure is logged (see `Error log and interrupt`_). Later requests of
+the same wait log nothing more. The link keeps replaying. ``FAILED`` clears
+in the cycle the wait ends, and the log entry and the interrupt stay until
+you clear the log. With the reset threshold of 8, a link whose every word
+is uncorrectable reports a failure at its eighth request, 112 cycles after
+its first bad word.
+
+Traffic routed over a failed link waits until the link recovers.
+
+Sender
+------
+
+Each mesh output holds its next sequence number (reset 0), a replay buffer
+of R = 8 flits (reset empty) and the last replay request number it served
+(reset 0).
+
+Every flit sent for the first time is written into the replay buffer with
+its VC, HEAD, TAIL and payload, and its sequence number is given by its
+slot. The ACK field of the reverse word is the receiver's E, and every flit
+numbered before ACK is freed. The buffer holds the flits sent and not yet
+acknowledged, at most 8, and 16 sequence numbers then tell a duplicate from
+a gap.
+
+The switch allocator treats the output as having no credit on any VC while
+the replay buffer's flits, together with the flits already granted to the
+output and on their way to its output register, number 8.
+
+When a good reverse word carries an RQ that differs from the last one
+served, the sender records the new RQ and resends from the flit numbered
+ACK of that word, one flit per cycle, through the newest flit in the buffer.
+Flits granted during the replay are written into the buffer behind the
+others and are sent in turn, and no new flit goes on the link ahead of
+them. A new request during a replay restarts it from the ACK of the word
+that carries it. A replayed flit is bit for bit the flit first sent and
+takes no credit, because its first sending took one. When nothing is left
+to send, the output drives idle words.
+
+During a replay the buffer is written and read in the same cycle, and a
+read of the slot written in the cycle before must return the new flit. A
+one-port buffer, or a read that misses the previous write, resends a stale
+flit that the receiver drops as a duplicate, and the flit behind it is
+never sent.
+
+Reverse word
+------------
+
+The reverse word is 34 bits wide.
+
+======  =======  ===========================================================
+Field   Bits     Meaning
+======  =======  ===========================================================
+CREDIT  15:0     Credits returned per VC, modulo 16, for VC v in bits
+                 4v+3:4v
+ACK     19:16    E of the receiver
+RQ      21:20    Replay request number of the receiver
+CONG    26:22    Congestion report, as on the ``congestion`` wire
+RCHK    33:27    Check bits of the reverse code
+======  =======  ===========================================================
+
+Each CREDIT field counts the credits returned on its VC since the mesh
+reset, and it advances by one for each buffer slot freed, at most once per
+cycle, in the cycle the unprotected wire would carry the credit. The sender
+keeps the last good value of every field. At the end of the cycle in which
+a good reverse word arrives, it adds (CREDIT - last CREDIT) mod 16 of each
+VC to that VC's credit counter. A reverse word that decodes uncorrectable is
+dropped, and every field keeps its last good value. The next good word
+carries all of the information, so credits and acknowledgements are late
+but never lost or counted twice. A router still reads the report of an
+output at the mesh edge as 16.
+
+Timing
+------
+
+With no errors the zero-load latency stays exactly 3h + 4 cycles and a
+mesh link carries one flit per cycle. At that rate the replay buffer and
+the flits on their way to it hold at most four flits, or five with a
+six-cycle credit loop, so the buffer never stalls an error-free link.
+
+The credit loop of a mesh link is five cycles when the reverse word is
+encoded and decoded within the credit wire cycle, and six cycles otherwise.
+The VC depth of 8 covers both. Synthesis decides which one applies, and
+the implementation guide records it.
+
+A replay request raised at the word of cycle t is on the reverse word in
+cycle t + 1, and the first replayed flit, numbered E, is on the link in
+cycle t + 3 at the latest (t + 4 with a six-cycle credit loop). The replay
+round trip is therefore at most four cycles, or five, counting both ends,
+well inside the 16-cycle timeout.
+
+Credit invariant
+----------------
+
+For each VC of a mesh link, in every cycle, the sum of these terms is 8:
+
+* the sender's credit count,
+* the credits returned that the sender has not yet added,
+* the flits that took a credit and have not been accepted, whether they
+  are granted, in the output register, on the link or in the replay buffer,
+* the flits in the receiver's VC buffer.
+
+A dropped or replayed copy of a flit changes none of them.
+
+Go-back-N keeps the flit order of each link, so the order within each VC
+and along every strict lane is unchanged. The retry uses only the state of
+the link itself, so it adds no dependency between channels.
+
+Error injection
+---------------
+
+``LINK_INJECT`` flips one or two bits of one forward word on one mesh output
+of the node, so that you can exercise the whole path from software. DIR
+picks the output (0 north, 1 east, 2 south, 3 west), BIT_A and BIT_B are
+bit indices into the forward word (0 to 313), and EN_A and EN_B enable the
+two flips. A write with ARM set in its access phase at cycle t flips the
+word that the output drives in cycle t + 2, idle or not. ARM reads 1 in
+cycles t + 1 and t + 2 and 0 from cycle t + 3, and exactly one word is
+flipped per write. A write with ARM clear only stores the fields.
+
+==========================================  ================================
+Flips                                       Outcome at the neighbor's input
+==========================================  ================================
+One bit                                     One corrected word
+Two bits in one code                        One uncorrectable word and a
+                                            replay
+One bit in each forward code                One corrected word
+The same bit with both enabled, or neither  No change
+==========================================  ================================
+
+On an output at the mesh edge the word reaches no receiver, and ARM clears
+as usual.
+
+Mesh reset
+----------
+
+A mesh reset clears both ends of every mesh link together: E, the wait, RQ,
+the timers and the requests for E in the receivers, and the next sequence
+numbers, the replay buffers, the last served request numbers and the last
+CREDIT values in the senders. The credit counters return to 8, and the link
+registers return to their reset values. An input at the mesh edge is tied
+to zero, which decodes as a good idle word with SEQ 0, so it never waits.
+
+Limits of the protection
+------------------------
+
+A code that takes three or more bit errors in one word can decode them as
+clean, miscorrect them, or report them as uncorrectable. Only the last of
+these is handled. When such a word decodes good, its wrong fields are taken
+as sent, and the design does not detect it. Wrong data or strobes are
+delivered, a wrong VC or a set VALID writes a flit into a VC whose credits
+do not cover it, a wrong router field sends a head off its route, and a
+wrong SEQ can drop a flit or accept a stale one. A cleared VALID is the
+exception, because the next good word shows the gap. Three or more errors
+in a reverse word can likewise return wrong credits, acknowledgements or
+request numbers. The outcome of any of these is not defined.
+
+A fault that corrupts every reverse word of a link stops its traffic. It is
+logged as uncorrectable reverse words but raises no link failure.
+Rerouting around a failed link is not provided.
 
 Address map
 ===========
@@ -624,8 +964,9 @@ across the whole 6x6 mesh (h = 10) takes 34.
 
 The credit for a buffer slot is registered at the end of the switch grant
 cycle, is on the credit wire in the next cycle, and is added to the upstream
-counter at the end of that cycle. The credit loop is five cycles, so one VC
-can stream one flit per cycle through a hop.
+counter at the end of that cycle. The credit loop is five cycles, or six on
+a mesh link whose reverse word takes a cycle of its own (see `Timing`_), so
+one VC can stream one flit per cycle through a hop.
 
 Switch arbitration
 ------------------
@@ -1026,8 +1367,26 @@ logged transaction is captured in ``ERR_STATUS``, ``ERR_ADDR_LO``,
 address. Later ones only increment ``ERR_STATUS.COUNT``, which saturates at
 0xFFFF. Writing 1 to ``ERR_STATUS.VALID`` clears the log and the count. An
 error in the same cycle as the clearing write can be captured or lost.
+
+Link errors go to the same log, with the direction in ``ERR_INFO.DIR``.
+Every uncorrectable forward word at a mesh input is logged with TYPE 1,
+whether it is a flit or an idle word and whether the input is waiting or
+not. A link failure (see `Link failure`_) is logged with TYPE 2. Every
+uncorrectable reverse word at a mesh output is logged with TYPE 3. For a
+link entry RESP, WRITE, ``ERR_ADDR_LO``, ``ERR_ADDR_HI``, AXI_ID and TILE
+read 0, and for an AXI entry DIR reads 0.
+
+When several errors arrive in one cycle, each counts once. If the log is
+empty, it captures one of them in this order: an AXI response, a link
+failure, an uncorrectable forward word, an uncorrectable reverse word, and
+within a type north, east, south, west. COUNT advances by the number of the
+others. ``ERR_STATUS.LINK_FAIL`` is set by every link failure, captured or
+counted, and is cleared with the log.
+
 ``irq`` is asserted while ``ERR_STATUS.VALID`` and ``IRQ_ENABLE.ERR`` are
-both 1.
+both 1, or while ``ERR_STATUS.LINK_FAIL`` and ``IRQ_ENABLE.LINK`` are both
+1. With only LINK enabled, you are told of link failures whatever entry the
+log captured first.
 
 Resets
 ======
@@ -1252,6 +1611,13 @@ Offset  Name              Access  Reset                  Takes effect
 0x094   INJ_PKTS_RSP      RO      0x0000_0000
 0x098   EJ_PKTS_REQ       RO      0x0000_0000
 0x09C   EJ_PKTS_RSP       RO      0x0000_0000
+0x0A0   LINK_CNT_NORTH    RO      0x0000_0000
+0x0A4   LINK_CNT_EAST     RO      0x0000_0000
+0x0A8   LINK_CNT_SOUTH    RO      0x0000_0000
+0x0AC   LINK_CNT_WEST     RO      0x0000_0000
+0x0B0   LINK_STATUS       RO      Live
+0x0B4   LINK_CTRL         RW      0x0000_0008            Next cycle
+0x0B8   LINK_INJECT       RW      0x0000_0000            Next cycle
 ======  ================  ======  =====================  ===========
 
 Register fields
@@ -1298,14 +1664,20 @@ WR_REGULATOR      27:16    DEPTH            64           Bucket size in flits
 ERR_STATUS        0        VALID            0            An error is captured. Write 1 to clear.
 ERR_STATUS        2:1      RESP             0            2 SLVERR, 3 DECERR
 ERR_STATUS        3        WRITE            0            1 for a write, 0 for a read
+ERR_STATUS        5:4      TYPE             0            0 AXI response, 1 uncorrectable forward word,
+                                                         2 link failure, 3 uncorrectable reverse word
+ERR_STATUS        6        LINK_FAIL        0            A link failure was logged since the last clear
 ERR_STATUS        31:16    COUNT            0            Errors after the first, saturating
 ERR_ADDR_LO       31:0     ADDR             0            Address bits 31:0 of the first error
 ERR_ADDR_HI       7:0      ADDR             0            Address bits 39:32 of the first error
 ERR_INFO          7:0      AXI_ID           0            AXI ID of the first error
 ERR_INFO          13:8     TILE             0            Destination tile index, or the requester's index for a
                                                          decode error
+ERR_INFO          17:16    DIR              0            Direction of a link error: 0 north, 1 east, 2 south,
+                                                         3 west
 IRQ_ENABLE        0        ERR              0            Enables ``irq`` on a captured error
-CNT_CTRL          0        CLEAR            \-           Write 1 to clear all eight counters
+IRQ_ENABLE        1        LINK             0            Enables ``irq`` on a link failure
+CNT_CTRL          0        CLEAR            \-           Write 1 to clear the flit, packet and link counts
 INJ_FLITS_REQ     31:0     COUNT            0            Flits of class 0 on the injection link
 INJ_FLITS_RSP     31:0     COUNT            0            Flits of class 1 on the injection link
 EJ_FLITS_REQ      31:0     COUNT            0            Flits of class 0 on the ejection link
@@ -1314,10 +1686,41 @@ INJ_PKTS_REQ      31:0     COUNT            0            Packets of class 0 on t
 INJ_PKTS_RSP      31:0     COUNT            0            Packets of class 1 on the injection link (flits with ``flit_head`` set)
 EJ_PKTS_REQ       31:0     COUNT            0            Packets of class 0 on the ejection link (flits with ``flit_head`` set)
 EJ_PKTS_RSP       31:0     COUNT            0            Packets of class 1 on the ejection link (flits with ``flit_head`` set)
+LINK_CNT_NORTH    15:0     CORRECTED        0            Corrected forward words at the north input
+LINK_CNT_NORTH    31:16    REQUESTS         0            Replay requests of the north input
+LINK_CNT_EAST     15:0     CORRECTED        0            As LINK_CNT_NORTH, for the east input
+LINK_CNT_EAST     31:16    REQUESTS         0            As LINK_CNT_NORTH, for the east input
+LINK_CNT_SOUTH    15:0     CORRECTED        0            As LINK_CNT_NORTH, for the south input
+LINK_CNT_SOUTH    31:16    REQUESTS         0            As LINK_CNT_NORTH, for the south input
+LINK_CNT_WEST     15:0     CORRECTED        0            As LINK_CNT_NORTH, for the west input
+LINK_CNT_WEST     31:16    REQUESTS         0            As LINK_CNT_NORTH, for the west input
+LINK_STATUS       3:0      FAILED           0            Link failure of each mesh input, bit n for
+                                                         direction n
+LINK_CTRL         3:0      FAIL_THRESH      8            Replay requests for one sequence number that
+                                                         report a failure, 1 to 15. A write of 0 is
+                                                         ignored with PSLVERR.
+LINK_INJECT       0        ARM              0            Write 1 to flip the next word, clears itself (see
+                                                         `Error injection`_)
+LINK_INJECT       1        EN_A             0            Flip bit BIT_A
+LINK_INJECT       2        EN_B             0            Flip bit BIT_B
+LINK_INJECT       5:4      DIR              0            Mesh output: 0 north, 1 east, 2 south, 3 west
+LINK_INJECT       16:8     BIT_A            0            First bit index in the forward word
+LINK_INJECT       28:20    BIT_B            0            Second bit index in the forward word
 ================  =======  ===============  ===========  =================================================
 
 The flit counters count head and data flits, and the eight counters wrap at
 2^32. A flit in the same cycle as a clearing write can be counted or not.
+
+A CORRECTED count counts every corrected forward word at its input, flit or
+idle, whether the receiver accepts it or drops it. A REQUESTS count counts
+every replay request of its input, including those repeated after a
+timeout. Both saturate at 0xFFFF, and ``CNT_CTRL.CLEAR`` clears them with the
+other counters. An uncorrectable word is not counted there but logged (see
+`Error log and interrupt`_). The link counts and ``LINK_STATUS`` include
+the word that a mesh input takes in cycle t from cycle t + 2 onward.
+
+A write to ``LINK_INJECT`` is ignored with PSLVERR while ARM reads 1, and
+when it would store a BIT_A or BIT_B above 313.
 
 Pending changes
 ---------------
