@@ -13,9 +13,11 @@ review of the specification and shared definitions written for that change.
 Row R14-1 was found by a read of the interface RTL before release, and
 rows R15-1 to R15-3 by a read of the router RTL, a seed sweep of the
 top-level tests and a check of the specification against the RTL.
+Rows R16-1 onward come from the review of the corrections after release
+1.0 and of link-level ECC with retry.
 A test name refers to the top-level testbench unless the router, reorder
-buffer, request-side loopback, target write table or clock-crossing
-testbench is named. A router test is named by its test task, which runs at
+buffer, request-side loopback, target write table, clock-crossing or
+link-pair testbench is named. A router test is named by its test task, which runs at
 two or more nodes.
 
 .. list-table::
@@ -880,3 +882,51 @@ two or more nodes.
      - The specification now states that such a write is refused, and the
        testbench model predicts it.
      - None yet. No test writes those bits.
+   * - R16-1
+     - VC2 of a mesh input is full. Data flit 4 of a write on VC0, with
+       sequence number 9, arrives with one VC bit flipped, so it reads VC2.
+       If the correction waits for the buffer read, the flit is written
+       into full VC2 by its raw VC. The packet on VC0 loses a flit and a
+       credit for good, and VC2 gains a ninth flit and a corrupted
+       response. A flipped sequence bit likewise starts a needless replay
+       or drops the flit as a duplicate.
+     - High
+     - VALID, VC, HEAD, TAIL, SEQ and the strobe field, which holds the
+       router fields that stage 1 reads, have a code of their own and are
+       corrected in the link cycle, before the buffer write. Only the data
+       field may be corrected on the buffer read.
+     - Link-pair ``control_bit_errors_full_vcs`` with the credit checker
+       (planned)
+   * - R16-2
+     - An idle link takes a double-bit error from ``LINK_INJECT`` or at
+       random. The receiver waits for a replay, the sender has nothing
+       unacknowledged to resend, and every timeout raises another request
+       until the link is reported failed. Likewise, a three-bit error
+       miscorrected into a word with VALID cleared loses the last flit sent
+       on a link, no later flit shows the gap, and its packet hangs.
+     - Medium
+     - An idle word carries the number of the sender's next flit. A good
+       idle word with the expected number ends the wait without counting
+       toward a failure, and one with a later number starts a wait.
+     - Link-pair ``idle_double_error`` and ``last_flit_valid_cleared``
+       (planned)
+   * - R16-3
+     - Flits 20 to 23 are unacknowledged and flit 20 arrives uncorrectable.
+       The sender replays 20 to 23 while flit 24 is granted and written
+       into the replay buffer. A one-port buffer loses either the write or
+       the read. A buffer whose read misses the write of the cycle before
+       resends flit 16, the old content of that slot, which the receiver
+       drops as a duplicate, so flit 24 is never sent.
+     - Medium
+     - The replay buffer is a 1R1W register file or flops, and a read of
+       the slot written in the cycle before returns the new flit.
+     - Link-pair ``replay_with_new_grant`` (planned)
+   * - R16-4
+     - A data wire is stuck at 0, and the data code corrects every word
+       that needs a 1 there. A transient second error starts a replay of a
+       flit with that bit set, and every copy of it arrives corrected,
+       never clean. A wait that ends only on a clean copy never ends, and
+       the link is reported failed although the code masks the fault.
+     - Medium
+     - A wait ends when the expected flit decodes clean or corrected.
+     - Link-pair ``stuck_bit_with_transient`` (planned)

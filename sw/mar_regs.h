@@ -33,6 +33,13 @@
 #define MAR_REG_INJ_PKTS_RSP                 0x094u
 #define MAR_REG_EJ_PKTS_REQ                  0x098u
 #define MAR_REG_EJ_PKTS_RSP                  0x09Cu
+#define MAR_REG_LINK_CNT_NORTH               0x0A0u
+#define MAR_REG_LINK_CNT_EAST                0x0A4u
+#define MAR_REG_LINK_CNT_SOUTH               0x0A8u
+#define MAR_REG_LINK_CNT_WEST                0x0ACu
+#define MAR_REG_LINK_STATUS                  0x0B0u
+#define MAR_REG_LINK_CTRL                    0x0B4u
+#define MAR_REG_LINK_INJECT                  0x0B8u
 
 /* Mesh geometry */
 #define MAR_MESH_X                           6u
@@ -134,9 +141,19 @@
 #define MAR_ERR_STATUS_RESP_MASK             0x00000006u
 #define MAR_ERR_STATUS_WRITE_SHIFT           3u
 #define MAR_ERR_STATUS_WRITE_MASK            0x00000008u
+#define MAR_ERR_STATUS_TYPE_SHIFT            4u
+#define MAR_ERR_STATUS_TYPE_MASK             0x00000030u
+#define MAR_ERR_STATUS_LINK_FAIL_SHIFT       6u
+#define MAR_ERR_STATUS_LINK_FAIL_MASK        0x00000040u
 #define MAR_ERR_STATUS_COUNT_SHIFT           16u
 #define MAR_ERR_STATUS_COUNT_MASK            0xFFFF0000u
 #define MAR_ERR_STATUS_RESET                 0x00000000u
+
+/* Error types in ERR_STATUS.TYPE */
+#define MAR_ERR_TYPE_AXI                     0u
+#define MAR_ERR_TYPE_FWD_WORD                1u
+#define MAR_ERR_TYPE_LINK_FAIL               2u
+#define MAR_ERR_TYPE_REV_WORD                3u
 
 /* AXI responses in ERR_STATUS.RESP */
 #define MAR_RESP_SLVERR                      2u
@@ -149,6 +166,8 @@
 #define MAR_ERR_INFO_AXI_ID_MASK             0x000000FFu
 #define MAR_ERR_INFO_TILE_SHIFT              8u
 #define MAR_ERR_INFO_TILE_MASK               0x00003F00u
+#define MAR_ERR_INFO_DIR_SHIFT               16u
+#define MAR_ERR_INFO_DIR_MASK                0x00030000u
 #define MAR_ERR_ADDR_LO_RESET                0x00000000u
 #define MAR_ERR_ADDR_HI_RESET                0x00000000u
 #define MAR_ERR_INFO_RESET                   0x00000000u
@@ -156,6 +175,8 @@
 /* IRQ_ENABLE */
 #define MAR_IRQ_ENABLE_ERR_SHIFT             0u
 #define MAR_IRQ_ENABLE_ERR_MASK              0x00000001u
+#define MAR_IRQ_ENABLE_LINK_SHIFT            1u
+#define MAR_IRQ_ENABLE_LINK_MASK             0x00000002u
 #define MAR_IRQ_ENABLE_RESET                 0x00000000u
 
 /* CNT_CTRL */
@@ -165,5 +186,55 @@
 /* Flit and packet counters */
 #define MAR_COUNTERS                         8u
 #define MAR_COUNTER_RESET                    0x00000000u
+
+/* Mesh link directions in ERR_INFO.DIR, LINK_STATUS and LINK_INJECT.DIR */
+#define MAR_DIR_NORTH                        0u
+#define MAR_DIR_EAST                         1u
+#define MAR_DIR_SOUTH                        2u
+#define MAR_DIR_WEST                         3u
+
+/* LINK_CNT_NORTH to LINK_CNT_WEST */
+#define MAR_LINK_CNT_CORRECTED_SHIFT         0u
+#define MAR_LINK_CNT_CORRECTED_MASK          0x0000FFFFu
+#define MAR_LINK_CNT_REQUESTS_SHIFT          16u
+#define MAR_LINK_CNT_REQUESTS_MASK           0xFFFF0000u
+#define MAR_LINK_CNT_MAX                     0xFFFFu
+#define MAR_LINK_CNT_RESET                   0x00000000u
+
+/* LINK_STATUS, bit n for direction n */
+#define MAR_LINK_STATUS_FAILED_SHIFT         0u
+#define MAR_LINK_STATUS_FAILED_MASK          0x0000000Fu
+
+/* LINK_CTRL */
+#define MAR_LINK_CTRL_FAIL_THRESH_SHIFT      0u
+#define MAR_LINK_CTRL_FAIL_THRESH_MASK       0x0000000Fu
+#define MAR_LINK_CTRL_FAIL_THRESH_MIN        1u
+#define MAR_LINK_CTRL_FAIL_THRESH_MAX        15u
+#define MAR_LINK_CTRL_RESET                  0x00000008u
+
+/* LINK_INJECT */
+#define MAR_LINK_INJECT_ARM_SHIFT            0u
+#define MAR_LINK_INJECT_ARM_MASK             0x00000001u
+#define MAR_LINK_INJECT_EN_A_SHIFT           1u
+#define MAR_LINK_INJECT_EN_A_MASK            0x00000002u
+#define MAR_LINK_INJECT_EN_B_SHIFT           2u
+#define MAR_LINK_INJECT_EN_B_MASK            0x00000004u
+#define MAR_LINK_INJECT_DIR_SHIFT            4u
+#define MAR_LINK_INJECT_DIR_MASK             0x00000030u
+#define MAR_LINK_INJECT_BIT_A_SHIFT          8u
+#define MAR_LINK_INJECT_BIT_A_MASK           0x0001FF00u
+#define MAR_LINK_INJECT_BIT_B_SHIFT          20u
+#define MAR_LINK_INJECT_BIT_B_MASK           0x1FF00000u
+#define MAR_LINK_INJECT_RESET                0x00000000u
+
+/* Forward word of a mesh link */
+#define MAR_LINK_FWD_BITS                    314u
+#define MAR_LINK_FWD_VALID_BIT               288u
+#define MAR_LINK_FWD_VC_LSB                  289u
+#define MAR_LINK_FWD_HEAD_BIT                291u
+#define MAR_LINK_FWD_TAIL_BIT                292u
+#define MAR_LINK_FWD_SEQ_LSB                 293u
+#define MAR_LINK_FWD_CCHK_LSB                297u
+#define MAR_LINK_FWD_DCHK_LSB                304u
 
 #endif

@@ -111,6 +111,55 @@
 `define MAR_PKT_RD_RSP 3'd4
 `define MAR_PKT_WR_RSP 3'd5
 
+// Mesh link protection
+`define MAR_LINK_SEQ_W 4
+`define MAR_LINK_REPLAY 8
+`define MAR_LINK_REPLAY_W 3
+`define MAR_LINK_RQ_W 2
+`define MAR_LINK_TIMEOUT 16
+`define MAR_LINK_COUNT_W 16
+`define MAR_LINK_FAIL_W 4
+`define MAR_LINK_FAIL_RESET 4'd8
+
+// Forward word of a mesh link, flit payload at the bottom
+`define MAR_FWD_W 314
+`define MAR_FWD_PAYLOAD 287:0
+`define MAR_FWD_DATA 255:0
+`define MAR_FWD_STRB 287:256
+`define MAR_FWD_VALID 288
+`define MAR_FWD_VC 290:289
+`define MAR_FWD_HEAD 291
+`define MAR_FWD_TAIL 292
+`define MAR_FWD_SEQ 296:293
+`define MAR_FWD_CCHK 303:297
+`define MAR_FWD_DCHK 313:304
+`define MAR_FWD_BIT_W 9
+
+// Extended Hamming codes: k data bits, r Hamming check bits, then the parity bit
+`define MAR_CCODE_K 41
+`define MAR_CCODE_R 6
+`define MAR_CCODE_DATA 296:256
+`define MAR_CCODE_HAMMING 302:297
+`define MAR_CCODE_PARITY 303
+`define MAR_DCODE_K 256
+`define MAR_DCODE_R 9
+`define MAR_DCODE_DATA 255:0
+`define MAR_DCODE_HAMMING 312:304
+`define MAR_DCODE_PARITY 313
+`define MAR_RCODE_K 27
+`define MAR_RCODE_R 6
+`define MAR_RCODE_DATA 26:0
+`define MAR_RCODE_HAMMING 32:27
+`define MAR_RCODE_PARITY 33
+
+// Reverse word of a mesh link, CREDIT of VC v in bits 4v+3:4v
+`define MAR_REV_W 34
+`define MAR_REV_CREDIT 15:0
+`define MAR_REV_ACK 19:16
+`define MAR_REV_RQ 21:20
+`define MAR_REV_CONG 26:22
+`define MAR_REV_RCHK 33:27
+
 // Routing modes
 `define MAR_MODE_W 2
 `define MAR_MODE_XY 2'd0
@@ -191,6 +240,20 @@
 `define MAR_REG_INJ_PKTS_RSP 12'h094
 `define MAR_REG_EJ_PKTS_REQ 12'h098
 `define MAR_REG_EJ_PKTS_RSP 12'h09C
+`define MAR_REG_LINK_CNT_NORTH 12'h0A0
+`define MAR_REG_LINK_CNT_EAST 12'h0A4
+`define MAR_REG_LINK_CNT_SOUTH 12'h0A8
+`define MAR_REG_LINK_CNT_WEST 12'h0AC
+`define MAR_REG_LINK_STATUS 12'h0B0
+`define MAR_REG_LINK_CTRL 12'h0B4
+`define MAR_REG_LINK_INJECT 12'h0B8
+
+// Error log types
+`define MAR_ERR_TYPE_W 2
+`define MAR_ERR_TYPE_AXI 2'd0
+`define MAR_ERR_TYPE_FWD_WORD 2'd1
+`define MAR_ERR_TYPE_LINK_FAIL 2'd2
+`define MAR_ERR_TYPE_REV_WORD 2'd3
 
 `define MAR_ID_VALUE 32'h4D41_0100
 
