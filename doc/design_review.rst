@@ -14,11 +14,10 @@ Row R14-1 was found by a read of the interface RTL before release, and
 rows R15-1 to R15-3 by a read of the router RTL, a seed sweep of the
 top-level tests and a check of the specification against the RTL.
 Rows R16-1 onward come from the review of the corrections after release
-1.0 and of link-level ECC with retry.
-A test name refers to the top-level testbench unless the router, reorder
-buffer, request-side loopback, target write table, clock-crossing or
-link-pair testbench is named. A router test is named by its test task, which runs at
-two or more nodes.
+1.0 and of link-level ECC with retry. A test name refers to the top-level
+testbench unless the router, reorder buffer, request-side loopback, target
+write table, clock-crossing or link-pair testbench is named. A router test
+is named by its test task, which runs at two or more nodes.
 
 .. list-table::
    :header-rows: 1
