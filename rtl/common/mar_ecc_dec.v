@@ -123,6 +123,6 @@ module mar_ecc_dec #(
   endgenerate
 
   // A lone parity error leaves the syndrome at zero, which names the parity bit
-  assign corrected_check[HAMMING_W] = check[HAMMING_W] ^ (parity_error && (error_position == {HAMMING_W{1'b0}}));
+  assign corrected_check[HAMMING_W] = check[HAMMING_W] ^ (parity_error && !(|error_position));
 
 endmodule
