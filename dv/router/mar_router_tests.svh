@@ -1313,6 +1313,170 @@ class mar_router_tests;
     parked_case("waiting on Y", descriptor, 0, 8, 6, 4, y_port, 2, 3, 1);
   endtask
 
+  // Class-1 measure of an output by the selection rules: the local room, or the smaller of it
+  // and the report with two or more hops left on the output's axis
+  function int spec_measure(int local_measure, int report, int hops);
+    if (hops >= 2 && report < local_measure) return report;
+    return local_measure;
+  endfunction
+
+  // Dual-path choice of a loose head by the selection rules, 1 for the Y output
+  function bit spec_takes_y(bit path, int threshold, int free_y, int free_x, int measure_y,
+                            int measure_x);
+    if (path == 0) return !(free_y < threshold && measure_x > measure_y);
+    return free_x < threshold && measure_y > measure_x;
+  endfunction
+
+  // Check the report of an output on the input opposite it
+  function void check_report(int out_port, int expected, string what);
+    int seen;
+    seen = int'(env.vif.s_congestion[mar_route_model::opposite(out_port)]);
+    mar_log::info($sformatf("%s: report of port %0d is %0d, expected %0d", what, out_port, seen,
+                            expected));
+    if (seen != expected)
+      mar_log::error($sformatf("%s: report of port %0d on input %0d is %0d, expected %0d", what,
+                               out_port, mar_route_model::opposite(out_port), seen, expected));
+  endfunction
+
+  // Find a mesh input with strict lane-0 routes to one output and to another one
+  function bit tail_and_behind(int out_port, output int in_port, output int behind_port);
+    for (int p = 1; p < `MAR_PORTS; p++) begin
+      if (p == out_port || route_between(p, out_port, `MAR_CLASS_RSP, 0, 1) == null) continue;
+      for (int o = 0; o < `MAR_PORTS; o++)
+        if (o != out_port && o != p && route_between(p, o, `MAR_CLASS_RSP, 0, 5) != null) begin
+          in_port = p;
+          behind_port = o;
+          return 1;
+        end
+    end
+    return 0;
+  endfunction
+
+  // One case of packet A (2 flits) allocated to Y with no credit on lane 0, and packet B
+  // (6 flits) for another output queued behind A's tail in the same input VC. A loose PATH 1
+  // head then picks between X, with free_x free credits, and Y.
+  task behind_tail_case(int descriptor, int threshold, int free_x, int in_port, int behind_port);
+    mar_packet probe;
+    mar_packet allocated;
+    mar_packet behind;
+    mar_packet filler;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int x_port;
+    int filler_port;
+    int free_y;
+    int held_y;
+    int dx;
+    int dy;
+    int measure_y;
+    int measure_x;
+    int expected_report;
+    bit expect_y;
+
+    probe = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 1,
+                          $urandom_range(`MAR_PKT_FLITS), $urandom_range(1));
+    probe.path = 1'b1;
+    probe.build(env.node_x, env.node_y);
+    set = mar_route_model::admissible(probe.mode, env.node_x, env.node_y, probe.src_x,
+                                      probe.dst_x, probe.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    x_port = mar_route_model::preferred(set, 1);
+    allocated = route_between(in_port, y_port, `MAR_CLASS_RSP, 0, 1);
+    behind = route_between(in_port, behind_port, `MAR_CLASS_RSP, 0, 5);
+    filler_port = input_toward(y_port, -1);
+
+    // Withhold credits at X, then use up every credit of lane 0 at Y
+    env.set_threshold(threshold);
+    hold_credits(x_port, FULL - free_x);
+    for (int k = 0; k < `MAR_VC_DEPTH; k++) begin
+      filler = route_between(filler_port, y_port, `MAR_CLASS_RSP, 0, 0);
+      env.send(filler);
+    end
+    env.sinks[y_port].hold_class(`MAR_CLASS_RSP, 1'b1);
+    env.wait_done("held_flits_behind_tail");
+    free_y = `MAR_VC_DEPTH;
+
+    // Park A, allocated to Y, and check the report with A alone
+    env.send(allocated);
+    env.run(20);
+    if (allocated.flits_sent != 2 || allocated.flits_seen != 0)
+      mar_log::error($sformatf("held_flits_behind_tail: A has %0d flits in, %0d out",
+                               allocated.flits_sent, allocated.flits_seen));
+    held_y = allocated.flits_sent - allocated.flits_seen;
+    expected_report = (free_y > held_y) ? free_y - held_y : 0;
+    check_report(y_port, expected_report, "A alone");
+
+    // Queue B behind A's tail. It waits for no allocation, so Y holds A's flits only.
+    env.send(behind);
+    env.run(20);
+    if (behind.flits_sent != 6 || behind.flits_seen != 0)
+      mar_log::error($sformatf("held_flits_behind_tail: B has %0d flits in, %0d out",
+                               behind.flits_sent, behind.flits_seen));
+    check_report(y_port, expected_report, "B behind A");
+
+    // Send the loose head and expect the choice of the selection rules
+    dx = (probe.dst_x > env.node_x) ? probe.dst_x - env.node_x : env.node_x - probe.dst_x;
+    dy = (probe.dst_y > env.node_y) ? probe.dst_y - env.node_y : env.node_y - probe.dst_y;
+    measure_y = spec_measure(free_y - held_y, env.sinks[y_port].report, dy);
+    measure_x = spec_measure(free_x, env.sinks[x_port].report, dx);
+    expect_y = spec_takes_y(1'b1, threshold, free_y, free_x, measure_y, measure_x);
+    probe.expect_port = expect_y ? y_port : x_port;
+    env.send(probe);
+    env.wait_flits(probe, 1, "held_flits_behind_tail");
+    mar_log::info($sformatf("held_flits_behind_tail: threshold %0d, measure %0d on Y and %0d on X, took %0s, expected %0s",
+                            threshold, measure_y, measure_x,
+                            (probe.out_port == y_port) ? "Y" : "X", expect_y ? "Y" : "X"));
+    release_all();
+    env.drain("held_flits_behind_tail");
+    env.run(10);
+  endtask
+
+  // Flits of a packet queued behind an allocated tail count against no output
+  task held_flits_behind_tail();
+    localparam int FREE_X = 4;
+    int descriptor;
+    int in_port;
+    int behind_port;
+    int flip;
+    mar_packet probe;
+    bit [`MAR_SET_W-1:0] set;
+    int y_port;
+    int measure_y;
+
+    descriptor = two_way(KIND_DP_LOOSE);
+    if (descriptor < 0) begin
+      mar_log::error("held_flits_behind_tail: no two-way route from this node");
+      return;
+    end
+    probe = env.packet_of(`MAR_PORT_LOCAL, KIND_DP_LOOSE, descriptor, `MAR_CLASS_RSP, 1, 0, 0);
+    set = mar_route_model::admissible(probe.mode, env.node_x, env.node_y, probe.src_x,
+                                      probe.dst_x, probe.dst_y);
+    y_port = mar_route_model::preferred(set, 0);
+    if (!tail_and_behind(y_port, in_port, behind_port) || input_toward(y_port, -1) < 0) begin
+      mar_log::error($sformatf("held_flits_behind_tail: no input reaches port %0d and another",
+                               y_port));
+      return;
+    end
+    mar_log::info($sformatf("held_flits_behind_tail: A from port %0d to Y port %0d, B to port %0d",
+                            in_port, y_port, behind_port));
+
+    // Find the threshold where the choice flips, with Y at 8 free credits less A's 2 flits
+    measure_y = `MAR_VC_DEPTH - 2;
+    flip = -1;
+    for (int t = 1; t <= `MAR_THRESH_MAX && flip < 0; t++)
+      if (spec_takes_y(1'b1, t, `MAR_VC_DEPTH, FREE_X, measure_y, FREE_X) !=
+          spec_takes_y(1'b1, t - 1, `MAR_VC_DEPTH, FREE_X, measure_y, FREE_X))
+        flip = t;
+    if (flip < 0) begin
+      mar_log::error("held_flits_behind_tail: the choice flips at no threshold");
+      return;
+    end
+
+    // Run one threshold each side of the flip
+    behind_tail_case(descriptor, flip - 1, FREE_X, in_port, behind_port);
+    behind_tail_case(descriptor, flip, FREE_X, in_port, behind_port);
+  endtask
+
   // Odd-even loose: more room wins, Y on a tie
   task fallback_oe();
     int descriptor;
@@ -2015,6 +2179,7 @@ class mar_router_tests;
       "vca_oldest_first": vca_oldest_first();
       "fallback_parked": fallback_parked();
       "fallback_parked_other": fallback_parked_other();
+      "held_flits_behind_tail": held_flits_behind_tail();
       "same_column": same_column();
       "route_table": route_table();
       "age_key_table": age_key_table();

@@ -73,6 +73,8 @@ run fallback_parked_odd +TEST=fallback_parked +X=3 +Y=2 +SEED=20 +verilator+seed
 run fallback_parked_even +TEST=fallback_parked +X=2 +Y=1 +SEED=21 +verilator+seed+21
 run fallback_parked_other_odd +TEST=fallback_parked_other +X=3 +Y=2 +SEED=23 +verilator+seed+23
 run fallback_parked_other_even +TEST=fallback_parked_other +X=2 +Y=3 +SEED=24 +verilator+seed+24
+run held_flits_behind_tail +TEST=held_flits_behind_tail +X=2 +Y=1 +SEED=62 +verilator+seed+62
+run held_flits_behind_tail_odd +TEST=held_flits_behind_tail +X=3 +Y=2 +SEED=63 +verilator+seed+63
 run fallback_oe_even +TEST=fallback_oe +X=2 +Y=4 +SEED=8 +verilator+seed+8
 run fallback_oe_odd +TEST=fallback_oe +X=1 +Y=1 +SEED=9 +verilator+seed+9
 run fallback_remote_even +TEST=fallback_remote +X=2 +Y=1 +SEED=33 +verilator+seed+33

@@ -37,11 +37,14 @@ module mar_router_checker (
     input logic [                          `MAR_PORTS-1:0] xbar_valid,
     input logic [                `MAR_PORTS*`MAR_VC_W-1:0] xbar_vc,
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_busy,
-    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_allocated
+    input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] vca_allocated,
+
+    input logic [`MAR_DIRS*2*$clog2(`MAR_PORTS*`MAR_LANES*`MAR_VC_DEPTH+1)-1:0] route_held
 );
 
   localparam int VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam int DEPTH = `MAR_VC_DEPTH;
+  localparam int HELD_W = $clog2(`MAR_PORTS * `MAR_LANES * `MAR_VC_DEPTH + 1);
 
   // Shadow counts kept from the ports alone
   int   link_credit[VCS];
@@ -164,8 +167,42 @@ module mar_router_checker (
     end
   end
 
+  // Recount the flits each output holds, from the shadow buffers: every flit of an
+  // allocated packet up to its tail, and none of a packet queued behind that tail
+  int held_recount[`MAR_PORTS][2];
+
+  function automatic int shadow_front(int j);
+    for (int position = shadow_read[j]; position < shadow_write[j]; position++) begin
+      if (shadow_tail[j][position%SHADOW]) return position - shadow_read[j] + 1;
+    end
+    return shadow_write[j] - shadow_read[j];
+  endfunction
+
+  always_comb begin
+    for (int o = 0; o < `MAR_PORTS; o++) begin
+      held_recount[o][0] = 0;
+      held_recount[o][1] = 0;
+    end
+    for (int j = 0; j < VCS; j++) begin
+      for (int o = 0; o < `MAR_PORTS; o++) begin
+        if (vc_active[j] && vc_out_port[j*`MAR_PORTS+o]) begin
+          held_recount[o][(j>>1)&1] += shadow_front(j);
+        end
+      end
+    end
+  end
+
   genvar g;
   generate
+    // Check the held count of every mesh output and class
+    for (g = 1; g < `MAR_PORTS; g = g + 1) begin : g_held
+      for (genvar c = 0; c < 2; c = c + 1) begin : g_class
+        a_held_recount :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          int'(route_held[((g-1)*2+c)*HELD_W+:HELD_W]) == held_recount[g][c]);
+      end
+    end
+
     for (g = 0; g < VCS; g = g + 1) begin : g_vc
       localparam int PORT = g / `MAR_NUM_VC;
       localparam int VC = g % `MAR_NUM_VC;
@@ -302,5 +339,15 @@ bind mar_router mar_router_checker u_router_checker (
     .xbar_valid(u_swa.xbar_valid_reg),
     .xbar_vc(u_swa.xbar_vc_reg),
     .vca_busy(u_vca.busy_reg),
-    .vca_allocated(u_vca.allocated)
+    .vca_allocated(u_vca.allocated),
+    .route_held({
+      u_route.g_out[4].g_class[1].held,
+      u_route.g_out[4].g_class[0].held,
+      u_route.g_out[3].g_class[1].held,
+      u_route.g_out[3].g_class[0].held,
+      u_route.g_out[2].g_class[1].held,
+      u_route.g_out[2].g_class[0].held,
+      u_route.g_out[1].g_class[1].held,
+      u_route.g_out[1].g_class[0].held
+    })
 );

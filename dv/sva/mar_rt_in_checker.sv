@@ -10,6 +10,7 @@ module mar_rt_in_checker (
     input logic [                `MAR_VC_W-1:0] s_flit_vc,
     input logic [              `MAR_NUM_VC-1:0] sa_grant,
     input logic [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+    input logic [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] front_count,
     input logic                                 grant_any,
     input logic [    `MAR_VC_W+`MAR_SLOT_W-1:0] write_row,
     input logic [    `MAR_VC_W+`MAR_SLOT_W-1:0] read_row,
@@ -30,6 +31,12 @@ module mar_rt_in_checker (
 );
 
   localparam int DEPTH = `MAR_VC_DEPTH;
+
+  // Recount the flits of the front packet, up to its first buffered tail
+  function automatic int front_packet(logic [DEPTH-1:0] tails, int front, int count);
+    for (int d = 0; d < count; d++) if (tails[(front+d)%DEPTH]) return d + 1;
+    return count;
+  endfunction
 
   // Check one read per cycle, never of the row being written
   a_one_read :
@@ -58,6 +65,11 @@ module mar_rt_in_checker (
       a_pointers :
       assert property (@(posedge clk) disable iff (!rst_n)
         count <= DEPTH && read_pointer[v] < DEPTH && write_pointer[v] == (int'(read_pointer[v]) + int'(count)) % DEPTH);
+      a_front_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(front_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W]) == front_packet(
+          tail_bits[v*DEPTH+:DEPTH], int'(front), int'(count)
+      ));
       a_front_flit :
       assert property (@(posedge clk) disable iff (!rst_n)
         count != 0 |-> front_head[v] == head_bits[v*DEPTH+front] && front_tail[v] == tail_bits[v*DEPTH+front]);

@@ -164,6 +164,7 @@ module mar_rt_in_formal (
       .vc_routing(vc_routing),
       .vc_active(vc_active),
       .vc_count(),
+      .front_count(),
       .vc_out_port(),
       .front_set(),
       .front_mode(),

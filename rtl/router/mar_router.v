@@ -36,7 +36,11 @@ module mar_router (
   // Input VC state, indexed port * 4 + vc
   wire [                                VCS-1:0] vc_routing;
   wire [                                VCS-1:0] vc_active;
+  // The occupancy of every input VC is read by the checkers and the proofs only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                  VCS*`MAR_CREDIT_W-1:0] vc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                  VCS*`MAR_CREDIT_W-1:0] front_count;
   wire [                     VCS*`MAR_PORTS-1:0] vc_out_port;
   wire [                     VCS*`MAR_SET_W-1:0] front_set;
   wire [                    VCS*`MAR_MODE_W-1:0] front_mode;
@@ -121,6 +125,7 @@ module mar_router (
           .vc_routing(vc_routing[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
           .vc_active(vc_active[p*`MAR_NUM_VC+:`MAR_NUM_VC]),
           .vc_count(vc_count[p*`MAR_NUM_VC*`MAR_CREDIT_W+:`MAR_NUM_VC*`MAR_CREDIT_W]),
+          .front_count(front_count[p*`MAR_NUM_VC*`MAR_CREDIT_W+:`MAR_NUM_VC*`MAR_CREDIT_W]),
           .vc_out_port(vc_out_port[p*`MAR_NUM_VC*`MAR_PORTS+:`MAR_NUM_VC*`MAR_PORTS]),
           .front_set(front_set[p*`MAR_NUM_VC*`MAR_SET_W+:`MAR_NUM_VC*`MAR_SET_W]),
           .front_mode(front_mode[p*`MAR_NUM_VC*`MAR_MODE_W+:`MAR_NUM_VC*`MAR_MODE_W]),
@@ -180,7 +185,7 @@ module mar_router (
       .report(s_congestion),
       .vc_active(vc_active),
       .vc_out_port(vc_out_port),
-      .vc_count(vc_count),
+      .front_count(front_count),
       .front_set(front_set),
       .front_mode(front_mode),
       .front_strict(front_strict),

@@ -29,6 +29,7 @@ module mar_rt_in #(
     output wire [              `MAR_NUM_VC-1:0] vc_routing,
     output wire [              `MAR_NUM_VC-1:0] vc_active,
     output wire [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+    output wire [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] front_count,
     output wire [   `MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
     output wire [   `MAR_NUM_VC*`MAR_SET_W-1:0] front_set,
     output wire [  `MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
@@ -106,6 +107,7 @@ module mar_rt_in #(
 
   genvar v;
   genvar o;
+  genvar d;
   generate
     for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
       localparam [`MAR_VC_W-1:0] VC_ID = v;
@@ -119,6 +121,15 @@ module mar_rt_in #(
       reg  [  `MAR_SLOT_W-1:0] read_pointer_reg;
       reg  [`MAR_CREDIT_W-1:0] count_reg;
       reg  [`MAR_CREDIT_W-1:0] count_next;
+      reg  [`MAR_CREDIT_W-1:0] front_count_reg;
+      reg                      front_closed_reg;
+      reg  [`MAR_CREDIT_W-1:0] following_count;
+      reg                      following_closed;
+      wire [`MAR_CREDIT_W-1:0] kept_count;
+      wire [`MAR_CREDIT_W-1:0] front_count_next;
+      wire                     front_closed_next;
+      wire                     joins_front;
+      wire [     LAST_INDEX:1] tail_behind;
       reg  [              1:0] state_reg;
       reg  [              1:0] state_next;
       reg  [   `MAR_PORTS-1:0] out_port_reg;
@@ -232,6 +243,49 @@ module mar_rt_in #(
         end
       end
 
+      // Count the flits of the front packet still buffered, up to and including its tail
+      assign joins_front = write && !front_closed_reg;
+      assign kept_count  = front_count_reg + {{(`MAR_CREDIT_W - 1) {1'b0}}, joins_front};
+
+      // Measure the packet behind the front tail from registers and the link, so that only
+      // the final choice follows the grant. A tail among the buffered flits closes it, and
+      // otherwise every buffered flit and the arriving one belong to it.
+      for (d = 1; d < `MAR_VC_DEPTH; d = d + 1) begin : g_behind
+        localparam [`MAR_SLOT_W-1:0] STEP = d;
+        localparam [`MAR_CREDIT_W-1:0] STEP_COUNT = d;
+
+        wire [`MAR_SLOT_W-1:0] slot;
+
+        assign slot = (read_pointer_reg > LAST_SLOT - STEP) ? read_pointer_reg + STEP - LAST_SLOT - 1'b1 : read_pointer_reg + STEP;
+        assign tail_behind[d] = (count_reg > STEP_COUNT) && tail_bits_reg[slot];
+      end
+
+      integer distance;
+
+      always @(*) begin
+        following_count  = count_reg - ONE_FLIT + {{(`MAR_CREDIT_W - 1) {1'b0}}, write};
+        following_closed = write && s_flit_tail;
+        for (distance = LAST_INDEX; distance > 0; distance = distance - 1) begin
+          if (tail_behind[distance]) begin
+            following_count  = distance[`MAR_CREDIT_W-1:0];
+            following_closed = 1'b1;
+          end
+        end
+      end
+
+      assign front_count_next = leaving_tail ? following_count : (read ? kept_count - ONE_FLIT : kept_count);
+      assign front_closed_next = leaving_tail ? following_closed : (front_closed_reg || (write && s_flit_tail));
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          front_count_reg  <= {`MAR_CREDIT_W{1'b0}};
+          front_closed_reg <= 1'b0;
+        end else begin
+          front_count_reg  <= front_count_next;
+          front_closed_reg <= front_closed_next;
+        end
+      end
+
       // Step packet state
       always @(*) begin
         state_next = state_reg;
@@ -333,6 +387,7 @@ module mar_rt_in #(
       assign vc_routing[v] = state_reg == VC_ROUTING;
       assign vc_active[v] = state_reg == VC_ACTIVE;
       assign vc_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W] = count_reg;
+      assign front_count[v*`MAR_CREDIT_W+:`MAR_CREDIT_W] = front_count_reg;
       assign vc_out_port[v*`MAR_PORTS+:`MAR_PORTS] = out_port_reg;
       assign front_set[v*`MAR_SET_W+:`MAR_SET_W] = front_set_reg;
       assign front_mode[v*`MAR_MODE_W+:`MAR_MODE_W] = front_mode_reg;

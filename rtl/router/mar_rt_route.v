@@ -14,7 +14,7 @@ module mar_rt_route (
     output wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report,
     input  wire [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_active,
     input  wire [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
-    input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] vc_count,
+    input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] front_count,
 
     input  wire [ `MAR_PORTS*`MAR_NUM_VC*`MAR_SET_W-1:0] front_set,
     input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_MODE_W-1:0] front_mode,
@@ -97,14 +97,15 @@ module mar_rt_route (
         assign credit_lane1 = credit_count[((o-1)*`MAR_NUM_VC+c*2+1)*`MAR_CREDIT_W+:`MAR_CREDIT_W];
         assign free[o*2+c]  = {1'b0, credit_lane0} + {1'b0, credit_lane1};
 
-        // Count the flits of packets already allocated to this output
+        // Count the flits of packets already allocated to this output, never those queued
+        // behind an allocated tail
         always @(*) begin
           held = {HELD_W{1'b0}};
           for (p = 0; p < `MAR_PORTS; p = p + 1) begin
             for (lane = 0; lane < 2; lane = lane + 1) begin
               index = p * `MAR_NUM_VC + c * 2 + lane;
               if (vc_active[index] && vc_out_port[index*`MAR_PORTS+o]) begin
-                held = held + {{(HELD_W - `MAR_CREDIT_W) {1'b0}}, vc_count[index*`MAR_CREDIT_W+:`MAR_CREDIT_W]};
+                held = held + {{(HELD_W - `MAR_CREDIT_W) {1'b0}}, front_count[index*`MAR_CREDIT_W+:`MAR_CREDIT_W]};
               end
             end
           end
