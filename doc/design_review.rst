@@ -857,10 +857,16 @@ two or more nodes.
        subtracts only A's two, so the measure of north and the report sent
        to the neighbor read 6 lower than they should.
      - Low
-     - None yet. Only the choice of a loose head and the report are
-       affected, and every choice stays in the admissible set. It is listed
-       in the README's known issues.
-     - None yet
+     - Each input VC keeps the number of buffered flits of its front
+       packet, up to and including that packet's tail, and an output sums
+       these counts over the VCs allocated to it. When a tail wins the
+       switch, the count is reloaded with the buffered flits of the next
+       packet, found from the registers and the link ahead of the grant,
+       so the measure keeps its register stage. The specification states
+       the cycles in which a flit counts.
+     - Router ``held_flits_behind_tail``, and the router checker's recount
+       of the held flits of every output and class in every router and
+       top-level test
    * - R15-2
      - With the tile clock 1.7 times the mesh period, every tile loads
        node (1,1), whose memory is 30% not ready, while node (1,1) takes

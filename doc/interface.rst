@@ -535,7 +535,16 @@ congestion measure of o is signed and counts further ahead.
 * The local measure of o is the free credits of o less the class-c flits in
   this router's input buffers whose packet is already allocated to o. It is
   not floored, so an output with more flits waiting than free credits reads
-  below 0.
+  below 0. An input VC counts toward o only while the packet at its front is
+  allocated to o, and then with that packet's buffered flits up to and
+  including its tail. The flits of a later packet queued behind that tail
+  count only once it is allocated in turn.
+* In the count of a cycle, a flit is buffered from the cycle after it
+  arrives through the cycle in which it wins the switch, and a packet is
+  allocated from the cycle after it wins its output VC. A tail therefore
+  still counts in the cycle it wins the switch, and the head behind it
+  counts nowhere in the next cycle. A head that wins its output VC and the
+  switch in the same cycle never counts itself.
 * The report of o is the ``congestion`` wire that returns on the link
   leaving through o, driven by the neighbor at the far end of o. That
   neighbor sends the class-1 local measure, by its own count and floored at
