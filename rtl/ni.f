@@ -32,6 +32,7 @@ rtl/ni/mar_ni_rob.v
 rtl/ni/mar_ni_tgt_fetch.v
 rtl/ni/mar_ni_tgt_eject.v
 rtl/ni/mar_ni_tgt_wstore.v
+rtl/ni/mar_ni_tgt_worder.v
 rtl/ni/mar_ni_tgt_wtab.v
 rtl/ni/mar_ni_tgt_rtab.v
 rtl/ni/mar_ni_tgt.v

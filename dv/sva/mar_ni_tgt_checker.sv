@@ -70,9 +70,6 @@ module mar_ni_tgt_checker #(
     input logic [15:0] wtab_valid,
     input logic [3:0] wtab_reserved0,
     input logic [3:0] wtab_reserved1,
-    input logic wtab_queue_push,
-    input logic wtab_queue_lane,
-    input logic [1:0] wtab_queue_ready,
     input logic [1:0] lane_out_valid,
     input logic [7:0] store_used,
     input logic store_write,
@@ -244,10 +241,6 @@ module mar_ni_tgt_checker #(
   a_write_reserve :
   assert property (@(posedge clk) disable iff (!checking) wtab_reserved0 <= 4'd8 && wtab_reserved1 <= 4'd8)
   else $error("write response space over-reserved");
-
-  a_write_queue :
-  assert property (@(posedge clk) disable iff (!checking) wtab_queue_push |-> wtab_queue_ready[wtab_queue_lane])
-  else $error("write response queue overflow");
 
   a_write_fetch :
   assert property (@(posedge clk) disable iff (!checking) wtab_fetch |-> wtab_fetch_queued)
@@ -667,9 +660,6 @@ bind mar_ni_tgt mar_ni_tgt_checker #(
     .wtab_valid(u_wtab.valid_reg),
     .wtab_reserved0(u_wtab.reserved_reg[0]),
     .wtab_reserved1(u_wtab.reserved_reg[1]),
-    .wtab_queue_push(u_wtab.release_valid),
-    .wtab_queue_lane(u_wtab.release_lane),
-    .wtab_queue_ready(u_wtab.order_ready),
     .lane_out_valid(lane_out_valid),
     .store_used(u_wstore.used_reg),
     .store_write(u_wstore.move_write),

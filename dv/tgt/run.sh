@@ -16,7 +16,8 @@ log="$out/run.log"
 echo "tgt: building $top in $out/$top"
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${TB_VFLAGS:-} \
   +incdir+rtl/include rtl/common/mar_fifo.v rtl/common/mar_rr_arb.v rtl/common/mar_ram_tp_model.v \
-  rtl/common/mar_ram_tp.v rtl/ni/mar_ni_tgt_fetch.v rtl/ni/mar_ni_tgt_wtab.v dv/tgt/$top.sv \
+  rtl/common/mar_ram_tp.v rtl/ni/mar_ni_tgt_fetch.v rtl/ni/mar_ni_tgt_worder.v rtl/ni/mar_ni_tgt_wtab.v \
+  dv/sva/mar_ni_tgt_wtab_checker.sv dv/tgt/$top.sv \
   --top-module $top -Mdir "$out/$top" > "$out/$top.build.log" 2>&1; then
   tail -40 "$out/$top.build.log"
   echo "FAIL $top: build failed, see $out/$top.build.log"

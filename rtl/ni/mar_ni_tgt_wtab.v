@@ -33,6 +33,7 @@ module mar_ni_tgt_wtab (
   localparam ENTRIES = 16;
   localparam SLOT_W = 4;
   localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_PTR_W = 3;
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] RESERVE_LIMIT = QUEUE_DEPTH;
 
@@ -47,6 +48,7 @@ module mar_ni_tgt_wtab (
   reg [ENTRIES-1:0] memory_reg;
   reg [ENTRIES-1:0] done_reg;
   reg [ENTRIES-1:0] queued_reg;
+  reg [ENTRIES-1:0] fresh_reg;
   reg [ENTRIES-1:0] lane_reg;
   reg [`MAR_RESP_W-1:0] resp_reg[0:ENTRIES-1];
   reg [`MAR_M_ID_W-1:0] id_reg[0:ENTRIES-1];
@@ -62,11 +64,20 @@ module mar_ni_tgt_wtab (
   reg [SLOT_W-1:0] alloc_slot;
   reg [ENTRIES-1:0] alloc_match;
   reg [ENTRIES-1:0] hit;
-  wire [ENTRIES-1:0] releasable;
-  wire [ENTRIES-1:0] release_grant;
-  wire [SLOT_W-1:0] release_slot;
-  wire release_valid;
-  wire release_lane;
+  wire [ENTRIES-1:0] unblocked;
+  wire [ENTRIES-1:0] ready;
+  wire [ENTRIES-1:0] fresh_ready;
+  wire [ENTRIES-1:0] waiting_ready;
+  wire [ENTRIES-1:0] record_memory;
+  reg [ENTRIES-1:0] waiting_pick;
+  wire [ENTRIES-1:0] record_generated;
+  wire [ENTRIES-1:0] record;
+  reg [SLOT_W-1:0] memory_slot;
+  reg [SLOT_W-1:0] generated_slot;
+  wire memory_valid;
+  wire generated_valid;
+  wire memory_lane;
+  wire generated_lane;
   wire alloc_lane;
   wire [ENTRIES-1:0] held;
   wire [1:0] queue_pop;
@@ -110,7 +121,7 @@ module mar_ni_tgt_wtab (
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      alloc_match[i] = valid_reg[i] && !release_grant[i] && (id_reg[i] == alloc_id);
+      alloc_match[i] = valid_reg[i] && !record[i] && (id_reg[i] == alloc_id);
     end
   end
 
@@ -141,29 +152,64 @@ module mar_ni_tgt_wtab (
     end
   end
 
-  // Release answered writes in ID order
+  // Find answered entries whose older writes of the same ID are recorded
   genvar slot;
   generate
-    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_release
-      assign releasable[slot] = valid_reg[slot] && done_reg[slot] &&
-          (older_reg[slot] == {ENTRIES{1'b0}});
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_ready
+      assign unblocked[slot] = older_reg[slot] == {ENTRIES{1'b0}};
+      assign ready[slot] = valid_reg[slot] && done_reg[slot] && unblocked[slot];
+      assign record_memory[slot] = hit[slot] && unblocked[slot];
     end
   endgenerate
 
-  mar_rr_arb #(
-      .N(ENTRIES),
-      .INDEX_W(SLOT_W)
-  ) u_release_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(releasable),
-      .advance(1'b1),
-      .grant(release_grant),
-      .grant_index(release_slot)
-  );
+  // Record a memory B in the cycle it is matched, ahead of a generated answer
+  assign memory_valid = |record_memory;
+  assign memory_lane  = lane_reg[memory_slot];
 
-  assign release_valid = |releasable;
-  assign release_lane  = lane_reg[release_slot];
+  always @(*) begin : memory_encode
+    integer i;
+
+    memory_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (record_memory[i]) begin
+        memory_slot = memory_slot | i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Record one generated answer per cycle. A fresh answer, allocated in the
+  // cycle before, always goes first, so its place in the lane is exact. Waiting
+  // entries still drain, because the lane's reservation stops new allocations.
+  assign fresh_ready   = ready & fresh_reg;
+  assign waiting_ready = ready & ~fresh_reg;
+
+  always @(*) begin : waiting_search
+    integer i;
+
+    waiting_pick = {ENTRIES{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (waiting_ready[i]) begin
+        waiting_pick = {ENTRIES{1'b0}};
+        waiting_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  assign record_generated = (|fresh_ready) ? fresh_ready : waiting_pick;
+  assign generated_valid = |record_generated;
+  assign generated_lane = lane_reg[generated_slot];
+  assign record = record_memory | record_generated;
+
+  always @(*) begin : generated_encode
+    integer i;
+
+    generated_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (record_generated[i]) begin
+        generated_slot = generated_slot | i[SLOT_W-1:0];
+      end
+    end
+  end
 
   // Keep the response heads in a register file, read by entry
   wire [1:0] order_valid;
@@ -171,7 +217,6 @@ module mar_ni_tgt_wtab (
   wire [1:0] order_pop;
   // Status outputs of the FIFOs are read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] order_ready;
   wire [COUNT_W-1:0] order_level[0:1];
   wire [1:0] queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -201,20 +246,22 @@ module mar_ni_tgt_wtab (
       .read_data(stored_head)
   );
 
-  // Queue released entries per lane in release order
+  // Queue recorded entries per lane in answer order
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_order
-      mar_fifo #(
+      mar_ni_tgt_worder #(
           .WIDTH  (SLOT_W),
           .DEPTH  (QUEUE_DEPTH),
+          .PTR_W  (QUEUE_PTR_W),
           .COUNT_W(COUNT_W)
       ) u_order (
           .clk(clk),
           .rst_n(rst_n),
-          .s_valid(release_valid && (release_lane == lane)),
-          .s_ready(order_ready[lane]),
-          .s_data(release_slot),
+          .first_valid(memory_valid && (memory_lane == lane)),
+          .first_data(memory_slot),
+          .second_valid(generated_valid && (generated_lane == lane)),
+          .second_data(generated_slot),
           .m_valid(order_valid[lane]),
           .m_ready(order_pop[lane]),
           .m_data(order_slot[lane]),
@@ -292,6 +339,7 @@ module mar_ni_tgt_wtab (
       memory_reg <= {ENTRIES{1'b0}};
       done_reg <= {ENTRIES{1'b0}};
       queued_reg <= {ENTRIES{1'b0}};
+      fresh_reg <= {ENTRIES{1'b0}};
       reserved_reg[0] <= {COUNT_W{1'b0}};
       reserved_reg[1] <= {COUNT_W{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -301,25 +349,20 @@ module mar_ni_tgt_wtab (
     end else begin
       reserved_reg[0] <= reserved_next[0];
       reserved_reg[1] <= reserved_next[1];
+      fresh_reg <= {ENTRIES{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         for (j = 0; j < ENTRIES; j = j + 1) begin
-          if (release_grant[j]) begin
+          if (record[j]) begin
             older_reg[i][j] <= 1'b0;
           end
-        end
-
-        if (release_grant[i]) begin
-          valid_reg[i]  <= 1'b0;
-          done_reg[i]   <= 1'b0;
-          queued_reg[i] <= 1'b1;
         end
 
         if (fetch_issue && (fetch_slot == i[SLOT_W-1:0])) begin
           queued_reg[i] <= 1'b0;
         end
 
-        // Answer transactions left at a reset memory with SLVERR. They still
-        // leave in ID order through the older mask.
+        // Answer transactions left at a reset memory with SLVERR. They wait
+        // as generated answers and still leave in ID order through the older mask.
         if (tile_isolated && valid_reg[i] && memory_reg[i]) begin
           memory_reg[i] <= 1'b0;
           done_reg[i]   <= 1'b1;
@@ -332,12 +375,19 @@ module mar_ni_tgt_wtab (
           resp_reg[i]   <= b_resp_reg;
         end
 
+        if (record[i]) begin
+          valid_reg[i]  <= 1'b0;
+          done_reg[i]   <= 1'b0;
+          queued_reg[i] <= 1'b1;
+        end
+
         if (alloc_valid && alloc_slot == i[SLOT_W-1:0]) begin
           valid_reg[i]  <= 1'b1;
           memory_reg[i] <= alloc_memory;
           done_reg[i]   <= !alloc_memory;
           resp_reg[i]   <= alloc_memory ? `MAR_RESP_OKAY : alloc_resp;
           older_reg[i]  <= alloc_match;
+          fresh_reg[i]  <= !alloc_memory;
         end
       end
     end
