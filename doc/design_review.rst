@@ -843,13 +843,17 @@ two or more nodes.
        slot 3, because done entries are released by a round-robin arbiter
        among IDs rather than in the order the memory answered them.
      - Low
-     - None yet. Order per ``m_axi`` ID holds, which is all that AXI and
-       the requester's reorder buffer need, so no response is lost or
-       misordered at ``s_axi``. The specification's rule of memory order
-       within a lane is not met, and it is listed in the README's known
-       issues.
-     - Target write table testbench ``write_responses_in_memory_order``
-       (a known failure)
+     - The write table records each answered entry in a per-lane queue of
+       slot indices in the cycle it is answered, and the lane reads its
+       heads from that queue. Two entries can be recorded per cycle, a
+       memory B ahead of a generated DECERR or SLVERR. An answer behind an
+       unanswered older write of its ID, or a SLVERR given by a tile reset,
+       waits and is recorded later, at most one per cycle. The
+       specification states the rule for same-cycle and waiting answers.
+       The B place is still reserved at AW issue, and BREADY stays high.
+     - Target write table testbench ``write_responses_in_memory_order``,
+       ``decerr_and_b_same_cycle`` and ``decerr_between_memory_bs``,
+       top-level ``lane_order_decerr_and_memory_b``
    * - R15-1
      - An input VC holds the tail of packet A, allocated to output north,
        and behind it the six flits of packet B for another output. The

@@ -859,8 +859,20 @@ has a place in the response queue of its lane. The target therefore never
 holds RREADY or BREADY low. Each response lane has its own queue, and the
 target injects from whichever lane holds a credit, so a stall on one lane
 never holds the responses of the other. When both lanes have a flit and a
-credit, the target sends from the two lanes in turn, one flit each. Within a
-lane, write responses leave in the order the memory returned them.
+credit, the target sends from the two lanes in turn, one flit each.
+
+Within a lane, write responses leave in the order they are answered. A B
+from the memory is answered in the cycle after its handshake on ``m_axi``,
+and a DECERR or SLVERR that the target generates is answered in the cycle
+after its write packet is taken off the ejection link. When a B and a
+generated answer are answered in the same cycle, the B leaves first. A
+response never passes an older write of its ``m_axi`` ID, so one that is
+answered while an older write of its ID is still unanswered waits. The
+SLVERR answers that a tile reset gives to the writes left at its memory wait
+as well (see `Isolated tiles`_). Waiting responses are placed in the lane at
+most one per cycle for the whole target, each after the older writes of its
+ID, in any order across IDs, and they can leave after responses that were
+answered later.
 
 Ordering rules
 ==============
