@@ -12,9 +12,11 @@ module mar_ni_tgt_wtab_checker #(
     input logic [ENTRIES-1:0] queued,
     input logic [ENTRIES-1:0] entry_lane,
     input logic [ENTRIES-1:0] record_memory,
-    input logic [ENTRIES-1:0] record_generated,
+    input logic [ENTRIES-1:0] record_fresh,
+    input logic [ENTRIES-1:0] record_waiting,
     input logic [1:0] push_first,
     input logic [1:0] push_second,
+    input logic [1:0] push_third,
     input logic [1:0] order_valid,
     input logic [1:0] order_pop,
     input logic [SLOT_W-1:0] order_slot0,
@@ -43,7 +45,7 @@ module mar_ni_tgt_wtab_checker #(
   end
 
   assign checking = rst_n && reset_seen;
-  assign record = record_memory | record_generated;
+  assign record = record_memory | record_fresh | record_waiting;
   assign order_slot[0] = order_slot0;
   assign order_slot[1] = order_slot1;
   assign order_level[0] = order_level0;
@@ -58,17 +60,21 @@ module mar_ni_tgt_wtab_checker #(
     end
   end
 
-  // Record at most one entry per port, never the same one on both
+  // Record at most one entry per port, never the same one on two ports
   a_record_ports :
   assert property (@(posedge clk) disable iff (!checking)
-      $onehot0(record_memory) && $onehot0(record_generated) && (record_memory & record_generated) == '0)
-  else $error("write answers recorded twice in one cycle: memory %h, generated %h", record_memory, record_generated);
+      $onehot0(record_memory) && $onehot0(record_fresh) && $onehot0(record_waiting) &&
+      (record_memory & record_fresh) == '0 && (record_memory & record_waiting) == '0 &&
+      (record_fresh & record_waiting) == '0)
+  else $error("write answers recorded twice in one cycle: memory %h, fresh %h, waiting %h", record_memory,
+              record_fresh, record_waiting);
 
   // Queue checks per lane
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     a_order_room :
     assert property (@(posedge clk) disable iff (!checking)
-        int'(order_level[lane]) + int'(push_first[lane]) + int'(push_second[lane]) <= DEPTH)
+        int'(order_level[lane]) + int'(push_first[lane]) + int'(push_second[lane]) + int'(push_third[lane]) <=
+        DEPTH)
     else $error("answer order queue of lane %0d overflows at level %0d", lane, order_level[lane]);
 
     a_order_pop :
@@ -115,9 +121,11 @@ bind mar_ni_tgt_wtab mar_ni_tgt_wtab_checker u_wtab_checker (
     .queued(queued_reg),
     .entry_lane(lane_reg),
     .record_memory(record_memory),
-    .record_generated(record_generated),
+    .record_fresh(record_fresh),
+    .record_waiting(waiting_pick),
     .push_first({g_order[1].u_order.first_valid, g_order[0].u_order.first_valid}),
     .push_second({g_order[1].u_order.second_valid, g_order[0].u_order.second_valid}),
+    .push_third({g_order[1].u_order.third_valid, g_order[0].u_order.third_valid}),
     .order_valid(order_valid),
     .order_pop(order_pop),
     .order_slot0(order_slot[0]),

@@ -13,6 +13,8 @@ module mar_ni_tgt_worder #(
     input wire [WIDTH-1:0] first_data,
     input wire             second_valid,
     input wire [WIDTH-1:0] second_data,
+    input wire             third_valid,
+    input wire [WIDTH-1:0] third_data,
 
     output wire               m_valid,
     input  wire               m_ready,
@@ -25,6 +27,8 @@ module mar_ni_tgt_worder #(
   reg [PTR_W-1:0] tail_reg;
   reg [COUNT_W-1:0] count_reg;
   wire [PTR_W-1:0] tail_plus_one;
+  wire [PTR_W-1:0] second_tail;
+  wire [PTR_W-1:0] third_tail;
   wire [COUNT_W-1:0] push_count;
   wire pop;
 
@@ -34,7 +38,9 @@ module mar_ni_tgt_worder #(
   assign pop = m_valid && m_ready;
   assign tail_plus_one = tail_reg + 1'b1;
   assign push_count = {{(COUNT_W - 1) {1'b0}}, first_valid} +
-      {{(COUNT_W - 1) {1'b0}}, second_valid};
+      {{(COUNT_W - 1) {1'b0}}, second_valid} + {{(COUNT_W - 1) {1'b0}}, third_valid};
+  assign second_tail = first_valid ? tail_plus_one : tail_reg;
+  assign third_tail = second_valid ? second_tail + 1'b1 : second_tail;
 
   // Advance pointers and count. DEPTH is a power of two, so the pointers wrap
   // on their own. The caller reserves room, so there is no ready output.
@@ -52,13 +58,16 @@ module mar_ni_tgt_worder #(
     end
   end
 
-  // Write the first entry ahead of the second
+  // Write the entries in port order
   always @(posedge clk) begin
     if (first_valid) begin
       store_reg[tail_reg] <= first_data;
     end
     if (second_valid) begin
-      store_reg[first_valid?tail_plus_one : tail_reg] <= second_data;
+      store_reg[second_tail] <= second_data;
+    end
+    if (third_valid) begin
+      store_reg[third_tail] <= third_data;
     end
   end
 

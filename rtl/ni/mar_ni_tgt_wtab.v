@@ -70,14 +70,17 @@ module mar_ni_tgt_wtab (
   wire [ENTRIES-1:0] waiting_ready;
   wire [ENTRIES-1:0] record_memory;
   reg [ENTRIES-1:0] waiting_pick;
-  wire [ENTRIES-1:0] record_generated;
+  wire [ENTRIES-1:0] record_fresh;
   wire [ENTRIES-1:0] record;
   reg [SLOT_W-1:0] memory_slot;
-  reg [SLOT_W-1:0] generated_slot;
+  reg [SLOT_W-1:0] fresh_slot;
+  reg [SLOT_W-1:0] waiting_slot;
   wire memory_valid;
-  wire generated_valid;
+  wire fresh_valid;
+  wire waiting_valid;
   wire memory_lane;
-  wire generated_lane;
+  wire fresh_lane;
+  wire waiting_lane;
   wire alloc_lane;
   wire [ENTRIES-1:0] held;
   wire [1:0] queue_pop;
@@ -162,7 +165,7 @@ module mar_ni_tgt_wtab (
     end
   endgenerate
 
-  // Record a memory B in the cycle it is matched, ahead of a generated answer
+  // Record a memory B in the cycle it is matched, ahead of any other answer
   assign memory_valid = |record_memory;
   assign memory_lane  = lane_reg[memory_slot];
 
@@ -177,39 +180,45 @@ module mar_ni_tgt_wtab (
     end
   end
 
-  // Record one generated answer per cycle. A fresh answer, allocated in the
-  // cycle before, always goes first, so its place in the lane is exact. Waiting
-  // entries still drain, because the lane's reservation stops new allocations.
-  assign fresh_ready   = ready & fresh_reg;
+  // Record a generated answer in the cycle after its allocation
+  assign fresh_ready  = ready & fresh_reg;
+  assign record_fresh = fresh_ready;
+  assign fresh_valid  = |record_fresh;
+  assign fresh_lane   = lane_reg[fresh_slot];
+
+  always @(*) begin : fresh_encode
+    integer i;
+
+    fresh_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (record_fresh[i]) begin
+        fresh_slot = fresh_slot | i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Record one waiting answer per cycle, lowest slot first. These are answers
+  // that were blocked by an older write of their ID, and SLVERR answers given
+  // at isolation. They have a port of their own, so they never starve.
   assign waiting_ready = ready & ~fresh_reg;
 
   always @(*) begin : waiting_search
     integer i;
 
     waiting_pick = {ENTRIES{1'b0}};
+    waiting_slot = {SLOT_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (waiting_ready[i]) begin
         waiting_pick = {ENTRIES{1'b0}};
         waiting_pick[i] = 1'b1;
+        waiting_slot = i[SLOT_W-1:0];
       end
     end
   end
 
-  assign record_generated = (|fresh_ready) ? fresh_ready : waiting_pick;
-  assign generated_valid = |record_generated;
-  assign generated_lane = lane_reg[generated_slot];
-  assign record = record_memory | record_generated;
-
-  always @(*) begin : generated_encode
-    integer i;
-
-    generated_slot = {SLOT_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (record_generated[i]) begin
-        generated_slot = generated_slot | i[SLOT_W-1:0];
-      end
-    end
-  end
+  assign waiting_valid = |waiting_ready;
+  assign waiting_lane = lane_reg[waiting_slot];
+  assign record = record_memory | record_fresh | waiting_pick;
 
   // Keep the response heads in a register file, read by entry
   wire [1:0] order_valid;
@@ -260,8 +269,10 @@ module mar_ni_tgt_wtab (
           .rst_n(rst_n),
           .first_valid(memory_valid && (memory_lane == lane)),
           .first_data(memory_slot),
-          .second_valid(generated_valid && (generated_lane == lane)),
-          .second_data(generated_slot),
+          .second_valid(fresh_valid && (fresh_lane == lane)),
+          .second_data(fresh_slot),
+          .third_valid(waiting_valid && (waiting_lane == lane)),
+          .third_data(waiting_slot),
           .m_valid(order_valid[lane]),
           .m_ready(order_pop[lane]),
           .m_data(order_slot[lane]),
@@ -361,8 +372,8 @@ module mar_ni_tgt_wtab (
           queued_reg[i] <= 1'b0;
         end
 
-        // Answer transactions left at a reset memory with SLVERR. They wait
-        // as generated answers and still leave in ID order through the older mask.
+        // Answer transactions left at a reset memory with SLVERR. They are
+        // recorded as waiting answers and still leave in ID order through the older mask.
         if (tile_isolated && valid_reg[i] && memory_reg[i]) begin
           memory_reg[i] <= 1'b0;
           done_reg[i]   <= 1'b1;
