@@ -845,10 +845,11 @@ two or more nodes.
      - Low
      - The write table records each answered entry in a per-lane queue of
        slot indices in the cycle it is answered, and the lane reads its
-       heads from that queue. Two entries can be recorded per cycle, a
-       memory B ahead of a generated DECERR or SLVERR. An answer behind an
-       unanswered older write of its ID, or a SLVERR given by a tile reset,
-       waits and is recorded later, at most one per cycle. The
+       heads from that queue. The queue takes up to three entries per
+       cycle: a memory B, then a generated DECERR or SLVERR, then one
+       waiting answer. An answer behind an unanswered older write of its
+       ID, or a SLVERR given by a tile reset, waits and is recorded on the
+       third port, lowest slot first, so it never starves. The
        specification states the rule for same-cycle and waiting answers.
        The B place is still reserved at AW issue, and BREADY stays high.
      - Target write table testbench ``write_responses_in_memory_order``,
