@@ -1,4 +1,4 @@
-# Ordering models and transpose flow model
+# Ordering, link and transpose flow models
 
 BUILD   ?= ../build/model
 RUMUR   ?= rumur
@@ -6,7 +6,7 @@ CC      ?= cc
 THREADS ?= 2
 LIMIT   ?= 300
 PYTHON  ?= python3
-MODELS  := ordering req_pipeline
+MODELS  := ordering req_pipeline link
 SHELL   := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 

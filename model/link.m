@@ -1,0 +1,456 @@
+-- Link retry protocol
+
+const
+  NUM_VCS: 2;
+  SEQ_RANGE: 8;
+  REPLAY_DEPTH: 3;
+  VC_DEPTH: 2;
+  CREDIT_RANGE: 4;
+  RQ_RANGE: 4;
+  VALUE_RANGE: 4;
+  ERROR_BUDGET: 3;
+  FORWARD_DELAY: 2;
+  REVERSE_DELAY: 2;
+  TIMEOUT: 5;
+  STALL_LIMIT: 12;
+
+type
+  VcT: 0 .. NUM_VCS - 1;
+  SeqT: 0 .. SEQ_RANGE - 1;
+  SeqCountT: 0 .. SEQ_RANGE;
+  CreditT: 0 .. VC_DEPTH;
+  CumT: 0 .. CREDIT_RANGE - 1;
+  RqT: 0 .. RQ_RANGE - 1;
+  ValueT: 0 .. VALUE_RANGE - 1;
+  BudgetT: 0 .. ERROR_BUDGET;
+  AgeT: 0 .. TIMEOUT - 1;
+  StallT: 0 .. STALL_LIMIT;
+  ForwardFateT: enum { INTACT, UNCORRECTABLE, VALID_CLEARED };
+
+  FlitRec: record
+    vc: VcT;
+    value: ValueT;
+  end;
+
+  ForwardRec: record
+    valid: boolean;
+    seq: SeqT;
+    flit: FlitRec;
+  end;
+
+  ReverseRec: record
+    credit: array [VcT] of CumT;
+    ack: SeqT;
+    rq: RqT;
+  end;
+
+var
+  -- Sender
+  send_next: SeqT;
+  send_ack: SeqT;
+  send_pointer: SeqT;
+  send_buffer: array [SeqT] of FlitRec;
+  send_credit: array [VcT] of CreditT;
+  send_seen: array [VcT] of CumT;
+  send_rq: RqT;
+  send_value: array [VcT] of ValueT;
+
+  -- Channels, oldest word first
+  forward: array [1 .. FORWARD_DELAY] of ForwardRec;
+  reverse: array [1 .. REVERSE_DELAY] of ReverseRec;
+  errors_left: BudgetT;
+
+  -- Receiver
+  receive_expect: SeqT;
+  receive_wait: boolean;
+  receive_rq: RqT;
+  receive_age: AgeT;
+  receive_count: array [VcT] of CreditT;
+  receive_value: array [VcT] of ValueT;
+  receive_credit: array [VcT] of CumT;
+
+  -- Progress
+  accepted: boolean;
+  stall: StallT;
+
+-- Sequence arithmetic
+
+function distance(first: SeqT; last: SeqT): SeqCountT;
+begin
+  return (last + SEQ_RANGE - first) % SEQ_RANGE;
+end;
+
+function seq_plus(seq: SeqT; n: SeqCountT): SeqT;
+begin
+  return (seq + n) % SEQ_RANGE;
+end;
+
+function held(seq: SeqT): boolean;
+begin
+  return distance(send_ack, seq) < distance(send_ack, send_next);
+end;
+
+-- Count the flits of one VC that were sent and not yet accepted
+function unaccepted(vc: VcT): SeqCountT;
+var
+  n: SeqCountT;
+begin
+  n := 0;
+  for seq: SeqT do
+    if held(seq) & distance(send_ack, seq) >= distance(send_ack, receive_expect) then
+      if send_buffer[seq].vc = vc then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- Sender side of one cycle
+
+procedure take_reverse(word: ReverseRec);
+var
+  returned: CumT;
+  freed: SeqCountT;
+begin
+  -- Add the credits returned since the last good word
+  for vc: VcT do
+    returned := (word.credit[vc] + CREDIT_RANGE - send_seen[vc]) % CREDIT_RANGE;
+    assert send_credit[vc] + returned <= VC_DEPTH "credit count above the VC depth";
+    send_credit[vc] := send_credit[vc] + returned;
+    send_seen[vc] := word.credit[vc];
+  end;
+
+  -- Free every entry before the acknowledgement
+  freed := distance(send_ack, word.ack);
+  assert freed <= distance(send_ack, send_next) "acknowledgement beyond the last flit sent";
+  for seq: SeqT do
+    if distance(send_ack, seq) < freed then
+      undefine send_buffer[seq];
+    end;
+  end;
+  send_ack := word.ack;
+
+  -- Rewind on a new request number
+  if word.rq != send_rq then
+    send_rq := word.rq;
+    send_pointer := word.ack;
+  end;
+end;
+
+-- Receiver side of one cycle
+
+procedure request_replay();
+begin
+  receive_rq := (receive_rq + 1) % RQ_RANGE;
+  receive_age := 0;
+end;
+
+procedure enter_wait();
+begin
+  if !receive_wait then
+    receive_wait := true;
+    request_replay();
+  end;
+end;
+
+procedure end_wait();
+begin
+  receive_wait := false;
+  undefine receive_age;
+end;
+
+procedure take_forward(word: ForwardRec; fate: ForwardFateT);
+var
+  ahead: SeqCountT;
+  vc: VcT;
+begin
+  -- Drop an uncorrectable word
+  if fate = UNCORRECTABLE then
+    enter_wait();
+    return;
+  end;
+
+  ahead := distance(receive_expect, word.seq);
+
+  -- Check an idle word, or a flit whose valid bit was cleared
+  if !word.valid | fate = VALID_CLEARED then
+    if ahead = 0 then
+      if receive_wait then
+        end_wait();
+      end;
+    elsif ahead < SEQ_RANGE / 2 then
+      enter_wait();
+    end;
+    return;
+  end;
+
+  -- Accept the expected flit
+  if ahead = 0 then
+    vc := word.flit.vc;
+    assert receive_count[vc] < VC_DEPTH "flit into a full VC buffer";
+    assert word.flit.value = receive_value[vc] "flit out of order, lost or duplicated";
+    receive_count[vc] := receive_count[vc] + 1;
+    receive_value[vc] := (receive_value[vc] + 1) % VALUE_RANGE;
+    receive_expect := seq_plus(receive_expect, 1);
+    accepted := true;
+    if receive_wait then
+      end_wait();
+    end;
+    return;
+  end;
+
+  -- Drop a flit from ahead of the expected number
+  if ahead < SEQ_RANGE / 2 then
+    enter_wait();
+  end;
+end;
+
+-- Shifted states
+
+-- Store every number relative to the receiver's own counter of that kind, so
+-- that states that differ only by an offset merge. Every rule compares these
+-- numbers only by equality or by distance, so the shift changes no outcome.
+procedure shift_numbers();
+var
+  offset: SeqT;
+  old_buffer: array [SeqT] of FlitRec;
+begin
+  offset := receive_expect;
+  old_buffer := send_buffer;
+  for seq: SeqT do
+    send_buffer[seq] := old_buffer[seq_plus(seq, offset)];
+  end;
+  send_next := distance(offset, send_next);
+  send_ack := distance(offset, send_ack);
+  send_pointer := distance(offset, send_pointer);
+  for i: 1 .. FORWARD_DELAY do
+    forward[i].seq := distance(offset, forward[i].seq);
+  end;
+  for i: 1 .. REVERSE_DELAY do
+    reverse[i].ack := distance(offset, reverse[i].ack);
+    reverse[i].rq := (reverse[i].rq + RQ_RANGE - receive_rq) % RQ_RANGE;
+  end;
+  receive_expect := 0;
+  send_rq := (send_rq + RQ_RANGE - receive_rq) % RQ_RANGE;
+  receive_rq := 0;
+
+  for vc: VcT do
+    for seq: SeqT do
+      if held(seq) then
+        if send_buffer[seq].vc = vc then
+          send_buffer[seq].value :=
+            (send_buffer[seq].value + VALUE_RANGE - receive_value[vc]) % VALUE_RANGE;
+        end;
+      end;
+    end;
+    for i: 1 .. FORWARD_DELAY do
+      if forward[i].valid then
+        if forward[i].flit.vc = vc then
+          forward[i].flit.value :=
+            (forward[i].flit.value + VALUE_RANGE - receive_value[vc]) % VALUE_RANGE;
+        end;
+      end;
+    end;
+    send_value[vc] := (send_value[vc] + VALUE_RANGE - receive_value[vc]) % VALUE_RANGE;
+    receive_value[vc] := 0;
+
+    for i: 1 .. REVERSE_DELAY do
+      reverse[i].credit[vc] :=
+        (reverse[i].credit[vc] + CREDIT_RANGE - receive_credit[vc]) % CREDIT_RANGE;
+    end;
+    send_seen[vc] := (send_seen[vc] + CREDIT_RANGE - receive_credit[vc]) % CREDIT_RANGE;
+    receive_credit[vc] := 0;
+  end;
+end;
+
+-- One link cycle
+
+procedure clear_state();
+begin
+  send_next := 0;
+  send_ack := 0;
+  send_pointer := 0;
+  undefine send_buffer;
+  send_rq := 0;
+  for vc: VcT do
+    send_credit[vc] := VC_DEPTH;
+    send_seen[vc] := 0;
+    send_value[vc] := 0;
+    receive_count[vc] := 0;
+    receive_value[vc] := 0;
+    receive_credit[vc] := 0;
+  end;
+
+  -- Fill the wires with the all-zero words that reset leaves on them
+  for i: 1 .. FORWARD_DELAY do
+    forward[i].valid := false;
+    forward[i].seq := 0;
+    undefine forward[i].flit;
+  end;
+  for i: 1 .. REVERSE_DELAY do
+    for vc: VcT do
+      reverse[i].credit[vc] := 0;
+    end;
+    reverse[i].ack := 0;
+    reverse[i].rq := 0;
+  end;
+  errors_left := ERROR_BUDGET;
+
+  receive_expect := 0;
+  receive_wait := false;
+  receive_rq := 0;
+  undefine receive_age;
+  accepted := false;
+  stall := 0;
+end;
+
+startstate
+begin
+  clear_state();
+end;
+
+-- Each choice of this ruleset is one cycle: the flit offered to the sender
+-- (on VC new_vc, when offer is set), the fate of the forward and reverse
+-- words that arrive, the flits read out of the receiver's VC buffers, and
+-- an early timeout.
+ruleset offer: boolean; new_vc: VcT; fate: ForwardFateT; reverse_lost: boolean;
+        read_0: boolean; read_1: boolean; early_timeout: boolean do
+  rule "cycle"
+    (offer | new_vc = 0)
+    & (fate = INTACT | errors_left > 0)
+    & (fate != VALID_CLEARED | forward[1].valid)
+    & (!reverse_lost | errors_left > (fate = INTACT ? 0 : 1))
+    & (!read_0 | receive_count[0] > 0)
+    & (!read_1 | receive_count[1] > 0)
+    & (!early_timeout | receive_wait)
+  ==>
+  var
+    arriving: ForwardRec;
+    word: ForwardRec;
+    back: ReverseRec;
+    was_waiting: boolean;
+    quiet: boolean;
+  begin
+    quiet := errors_left = 0;
+    if fate != INTACT then
+      errors_left := errors_left - 1;
+    end;
+    if reverse_lost then
+      errors_left := errors_left - 1;
+    end;
+
+    -- Take the reverse word
+    if !reverse_lost then
+      take_reverse(reverse[1]);
+    end;
+    for i: 1 .. REVERSE_DELAY do
+      if i < REVERSE_DELAY then
+        reverse[i] := reverse[i + 1];
+      end;
+    end;
+
+    -- Write the offered flit into the replay buffer
+    if offer & send_credit[new_vc] > 0
+       & distance(send_ack, send_next) < REPLAY_DEPTH then
+      send_credit[new_vc] := send_credit[new_vc] - 1;
+      send_buffer[send_next].vc := new_vc;
+      send_buffer[send_next].value := send_value[new_vc];
+      send_value[new_vc] := (send_value[new_vc] + 1) % VALUE_RANGE;
+      send_next := seq_plus(send_next, 1);
+    end;
+
+    -- Send the flit at the pointer, or an idle word
+    undefine word;
+    if send_pointer != send_next then
+      assert held(send_pointer) "replay pointer outside the replay buffer";
+      word.valid := true;
+      word.seq := send_pointer;
+      word.flit := send_buffer[send_pointer];
+      send_pointer := seq_plus(send_pointer, 1);
+    else
+      word.valid := false;
+      word.seq := send_next;
+    end;
+    arriving := forward[1];
+    for i: 1 .. FORWARD_DELAY do
+      if i < FORWARD_DELAY then
+        forward[i] := forward[i + 1];
+      end;
+    end;
+    forward[FORWARD_DELAY] := word;
+
+    -- Take the forward word
+    was_waiting := receive_wait;
+    accepted := false;
+    take_forward(arriving, fate);
+
+    -- Read the VC buffers and return their credits
+    if read_0 then
+      receive_count[0] := receive_count[0] - 1;
+      receive_credit[0] := (receive_credit[0] + 1) % CREDIT_RANGE;
+    end;
+    if read_1 then
+      receive_count[1] := receive_count[1] - 1;
+      receive_credit[1] := (receive_credit[1] + 1) % CREDIT_RANGE;
+    end;
+
+    -- Raise the request again on a timeout
+    if was_waiting & receive_wait then
+      if early_timeout | receive_age + 1 = TIMEOUT then
+        request_replay();
+      else
+        receive_age := receive_age + 1;
+      end;
+    end;
+
+    -- Send the reverse word
+    back.credit := receive_credit;
+    back.ack := receive_expect;
+    back.rq := receive_rq;
+    reverse[REVERSE_DELAY] := back;
+
+    -- Count cycles without progress once errors have stopped
+    if quiet & receive_expect != send_next & !accepted then
+      assert stall < STALL_LIMIT "no progress after errors stopped";
+      stall := stall + 1;
+    else
+      stall := 0;
+    end;
+
+    shift_numbers();
+  end;
+end;
+
+-- Invariants
+
+invariant "sequence space holds twice the replay buffer"
+  SEQ_RANGE >= 2 * REPLAY_DEPTH;
+
+invariant "replay buffer within its depth"
+  distance(send_ack, send_next) <= REPLAY_DEPTH;
+
+invariant "receiver between the acknowledgement and the next flit"
+  distance(send_ack, receive_expect) <= distance(send_ack, send_next);
+
+invariant "replay pointer within the replay buffer"
+  distance(send_ack, send_pointer) <= distance(send_ack, send_next);
+
+invariant "credits conserved per VC"
+  forall vc: VcT do
+    send_credit[vc]
+    + (receive_credit[vc] + CREDIT_RANGE - send_seen[vc]) % CREDIT_RANGE
+    + unaccepted(vc) + receive_count[vc] = VC_DEPTH
+  end;
+
+cover "replay with a full replay buffer"
+  send_pointer != send_next & distance(send_ack, send_next) = REPLAY_DEPTH;
+
+cover "replay wait with a full VC buffer"
+  receive_wait & receive_count[0] = VC_DEPTH;
+
+cover "two requests not yet served"
+  send_rq = RQ_RANGE - 2;
+
+liveness "next flit accepted or every flit accepted"
+  accepted | receive_expect = send_next;
