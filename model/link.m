@@ -7,12 +7,12 @@ const
   VC_DEPTH: 2;
   CREDIT_RANGE: 4;
   RQ_RANGE: 4;
-  VALUE_RANGE: 4;
+  VALUE_RANGE: 8;
   ERROR_BUDGET: 3;
   FORWARD_DELAY: 2;
   REVERSE_DELAY: 2;
   TIMEOUT: 5;
-  STALL_LIMIT: 12;
+  STALL_LIMIT: 4;
 
 type
   VcT: 0 .. NUM_VCS - 1;
@@ -160,6 +160,19 @@ begin
   undefine receive_age;
 end;
 
+-- Tell from the payload whether a word is new to the receiver. The payload is
+-- a count per VC, and at most VC_DEPTH flits of a VC are sent and not yet
+-- accepted, so a count that far ahead of the receiver's is new and one behind
+-- it is a duplicate.
+function is_new(word: ForwardRec): boolean;
+begin
+  if !word.valid then
+    return true;
+  end;
+  return (word.flit.value + VALUE_RANGE - receive_value[word.flit.vc]) % VALUE_RANGE
+         < VC_DEPTH;
+end;
+
 procedure take_forward(word: ForwardRec; fate: ForwardFateT);
 var
   ahead: SeqCountT;
@@ -171,7 +184,12 @@ begin
     return;
   end;
 
+  -- Check that the sequence number tells a gap from a duplicate
   ahead := distance(receive_expect, word.seq);
+  if ahead != 0 then
+    assert ahead < SEQ_RANGE / 2 | !is_new(word) "new word taken for a duplicate";
+    assert ahead >= SEQ_RANGE / 2 | is_new(word) "duplicate taken for a gap";
+  end;
 
   -- Check an idle word, or a flit whose valid bit was cleared
   if !word.valid | fate = VALID_CLEARED then
@@ -332,6 +350,7 @@ ruleset offer: boolean; new_vc: VcT; fate: ForwardFateT; reverse_lost: boolean;
     was_waiting: boolean;
     quiet: boolean;
   begin
+    -- Spend the error budget
     quiet := errors_left = 0;
     if fate != INTACT then
       errors_left := errors_left - 1;
@@ -418,6 +437,7 @@ ruleset offer: boolean; new_vc: VcT; fate: ForwardFateT; reverse_lost: boolean;
       stall := 0;
     end;
 
+    -- Shift the numbers
     shift_numbers();
   end;
 end;
