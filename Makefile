@@ -122,7 +122,7 @@ perf:
 formal:
 	@JOBS=$(JOBS) bash formal/run.sh
 
-# Ordering models and transpose flow model (outside CI)
+# Ordering, link and transpose flow models (outside CI)
 model:
 	@$(MAKE) -s -C model model
 

@@ -166,9 +166,6 @@ end;
 -- it is a duplicate.
 function is_new(word: ForwardRec): boolean;
 begin
-  if !word.valid then
-    return true;
-  end;
   return (word.flit.value + VALUE_RANGE - receive_value[word.flit.vc]) % VALUE_RANGE
          < VC_DEPTH;
 end;
@@ -184,20 +181,26 @@ begin
     return;
   end;
 
-  -- Check that the sequence number tells a gap from a duplicate
+  -- Check that the sequence number tells a gap from a duplicate. A flit whose
+  -- valid bit was cleared is beyond the code, and the receiver may misjudge it.
   ahead := distance(receive_expect, word.seq);
-  if ahead != 0 then
-    assert ahead < SEQ_RANGE / 2 | !is_new(word) "new word taken for a duplicate";
-    assert ahead >= SEQ_RANGE / 2 | is_new(word) "duplicate taken for a gap";
+  if ahead != 0 & fate = INTACT then
+    if word.valid then
+      assert ahead < SEQ_RANGE / 2 | !is_new(word) "new flit taken for a duplicate";
+      assert ahead >= SEQ_RANGE / 2 | is_new(word) "duplicate taken for a new flit";
+    else
+      assert ahead <= SEQ_RANGE / 2 "idle word taken for a duplicate";
+    end;
   end;
 
-  -- Check an idle word, or a flit whose valid bit was cleared
+  -- Check an idle word, or a flit whose valid bit was cleared. An idle word
+  -- is never replayed, so it counts as ahead up to half the sequence range.
   if !word.valid | fate = VALID_CLEARED then
     if ahead = 0 then
       if receive_wait then
         end_wait();
       end;
-    elsif ahead < SEQ_RANGE / 2 then
+    elsif ahead <= SEQ_RANGE / 2 then
       enter_wait();
     end;
     return;
