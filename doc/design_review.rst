@@ -780,21 +780,23 @@ two or more nodes.
        than 4,096 cycles, and its 12-bit age wraps, so it ranks below
        packets injected after it.
      - Medium
-     - The specification states that an age above 4,095 wraps, that the
-       arbitration order among such packets is free, and that the key rises
-       again, so no packet waits forever. The testbench fails any of its
-       tests in which a packet stays in the network 4,096 cycles or more,
-       and reports the longest time.
-     - Age check at every ejection in every top-level test, with the
-       longest time reported by ``make perf``
+     - TIME counts in units of 8 mesh cycles against a 15-bit time in
+       every router, so an age wraps only after 32,767 cycles. The
+       specification states that bound, that the arbitration order among
+       packets held longer is free, and that the key rises again, so no
+       packet waits forever. Every top-level test reports the longest time
+       a packet spent in the network.
+     - Router ``age_key_table`` and top-level
+       ``slow_target_network_time``
    * - R13-2
      - The arbitration section still gave the largest age key as 31, for
        ages up to 65,535.
      - Low
      - With 12-bit ages the largest age key is 23, and 25 with PRIO. The
-       section is corrected.
-     - Router ``age_key_table``, which checks the key of every 12-bit age
-       with and without PRIO
+       section is corrected. With the 15-bit ages of row R13-1 it is 29,
+       and 31 with PRIO.
+     - Router ``age_key_table``, which checks the key of every TIME at
+       20 router times with and without PRIO
    * - R13-3
      - With 32 remap entries, 50 single-beat reads on 50 ARIDs with RREADY
        held low inject 41 transactions, but the Limits table still gave 25
@@ -868,10 +870,11 @@ two or more nodes.
        packets stay 4,312 to 8,826 cycles in the network, so their age
        wraps.
      - Medium
-     - None yet. Every packet is delivered and every response is correct,
-       as row R13-1 allows, but the wait is long. It is listed in the
-       README's known issues.
-     - Top-level ``slow_target_network_time`` (a known failure)
+     - TIME counts in units of 8 mesh cycles (row R13-1), so these waits
+       stay well inside the 32,768 cycles over which an age is exact.
+       Every packet is delivered and every response is correct.
+     - Router ``age_key_table`` and top-level
+       ``slow_target_network_time``
    * - R15-3
      - A write to ``TILE_SHIFT`` or ``ILV_SHIFT`` with SHIFT in range and
        a bit of 31:6 set is refused with PSLVERR by the register block,

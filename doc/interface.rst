@@ -299,7 +299,7 @@ STRICT     272      1 for a strict packet, 0 for a loose packet
 PATH       273      0 prefers the Y axis, 1 prefers the X axis
 PRIO       274      QoS priority, 1 is high
 HEADER     275      1 when the data field of this flit holds a header
-TIME       287:276  Mesh time at injection, written by the source router
+TIME       287:276  Mesh time at injection in units of 8 cycles, written by the source router
 =========  =======  ===================================================
 
 The lane of a packet is not a router field. A strict packet keeps the lane
@@ -307,17 +307,21 @@ of the VC it was injected on at every hop, so a router takes the lane from
 the link's ``flit_vc``, and a loose packet can take either lane. The lane of
 a request is also given in its header, so that the target can echo it.
 
-Every router keeps a 12-bit count of mesh cycles, cleared by the mesh reset,
-so all routers hold the same time. The interface sends TIME as zero, and the
-router of the source node writes its own time into TIME when the head enters
-from the injection link. TIME on the ejection link is therefore the
-injection time, and a checker that compares heads across hops must ignore
-TIME on the injection link.
+Every router keeps a 15-bit count of mesh cycles, its time, cleared by the
+mesh reset, so all routers hold the same time. TIME counts in units of 8
+cycles. The interface sends TIME as zero, and the router of the source node
+writes bits 14:3 of its time into TIME when the head enters from the
+injection link. TIME on the ejection link is therefore the injection time
+in units of 8 cycles, and a checker that compares heads across hops must
+ignore TIME on the injection link.
 
-A packet's age in a router is that router's time minus TIME, modulo 4,096.
-The age is exact only while the packet has been in the network for fewer
-than 4,096 cycles. A packet held longer is covered under `Switch
-arbitration`_.
+A packet's age in cycles in a router is that router's time minus 8 * TIME,
+modulo 32,768. This is the number of cycles since its head entered from the
+injection link plus bits 2:0 of the time in that cycle, so the age runs 0
+to 7 cycles ahead of the time actually spent. The age is exact in this
+sense while the sum stays below 32,768, which holds for every packet that
+has been in the network for fewer than 32,761 cycles. A packet held longer
+is covered under `Switch arbitration`_.
 
 The sender of a head writes SET for the router the head enters. The interface
 computes it for the router of its node, with that node as the current node.
@@ -657,14 +661,14 @@ Age                Age key
 =================  ==============================================
 
 For example, ages 64 to 95 have age key 12, ages 96 to 127 age key 13 and
-ages 128 to 191 age key 14. The largest age key, 23, holds ages 3,072 to
-4,095. An age wraps to 0 after 4,095, so a packet held in the network that
-long, for example behind a memory that holds AWREADY low for thousands of
-cycles, ranks as a young packet once more. It is still delivered, and the
-order among such packets is free.
+ages 128 to 191 age key 14. The largest age key, 29, holds ages 24,576 to
+32,767. An age wraps to 0 after 32,767, so a packet held in the network
+that long, for example behind a memory that holds AWREADY low for tens of
+thousands of cycles, ranks as a young packet once more. It is still
+delivered, and the order among such packets is free.
 
 The key of a packet with PRIO = 0 is its age key. A packet with PRIO = 1
-adds 2 to its age key, so the largest key is 25. A high-priority
+adds 2 to its age key, so the largest key is 31. A high-priority
 packet therefore ranks like a low-priority packet about one octave older, at
 any age. A high-priority head of age 1,000 (age key 19, key 21), for
 example, wins against a low-priority head of age 1,500 (key 20), ties one of

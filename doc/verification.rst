@@ -225,7 +225,8 @@ zero_load_latency_3x3          3h + 4 cycles for 0 to 4 hops
 
 The longest time in the network was 3,971 cycles, in
 ``tile_reset_lengths_slow``, where requests wait at a target while its tile is
-isolated. That is close to the 4,096 at which the age wraps. Section Packet
+isolated. That was close to the 4,096 cycles at which the 12-bit age of
+release 1.0 wrapped. Section Packet
 format without head flits gives the ``make perf`` figures of this format.
 
 Coverage
@@ -684,8 +685,8 @@ THRESH 16               0.133 (20), 0.216             0.149 (21), 0.239
 Dual-path mode still misses 0.22, and XY mode now comes within 5% of it.
 From 8 to 16 the threshold moves the lowest tile by 0.002 at most, so the
 reset value of 12 stays. The longest time any packet spent in the network
-was 490 cycles (``perf_thresh_12``), far below the 4,096 at which its age
-wraps.
+was 490 cycles (``perf_thresh_12``), far below the 4,096 cycles at which
+the age of release 1.0 wrapped.
 
 The lowest tiles still lose about half of their slot trip at the target.
 The table gives the means of the round trip split for tile 21, the lowest,

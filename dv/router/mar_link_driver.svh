@@ -71,6 +71,8 @@ class mar_link_driver;
     int choices[$];
     int v;
     int index;
+    longint start;
+    longint age;
     mar_packet packet;
 
     // Sample the credit wire before this cycle's send
@@ -91,9 +93,16 @@ class mar_link_driver;
       packet = pending[v][0];
       index = packet.flits_sent;
 
-      // Give a packet from a neighbor its chosen age on the link
-      if (index == 0 && packet.link_age >= 0 && port != `MAR_PORT_LOCAL)
-        packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(cycle) - packet.link_age);
+      // Give a packet from a neighbor its chosen age on the link. TIME counts whole units, so
+      // round the age up to the one the router sees and keep that for the tests.
+      if (index == 0 && packet.link_age >= 0 && port != `MAR_PORT_LOCAL) begin
+        start = (mar_time_of(cycle) - packet.link_age) % (1 << `MAR_CYCLE_W);
+        if (start < 0) start += 1 << `MAR_CYCLE_W;
+        packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(start >> `MAR_TIME_SHIFT);
+        age = mar_time_of(cycle) - (start >> `MAR_TIME_SHIFT << `MAR_TIME_SHIFT);
+        if (age < 0) age += 1 << `MAR_CYCLE_W;
+        packet.link_age = int'(age);
+      end
 
       // Send one flit
       vif.s_flit_valid[port] = 1'b1;

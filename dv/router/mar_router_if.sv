@@ -31,7 +31,7 @@ interface mar_router_if (
   logic [`MAR_CONG_W-1:0] m_congestion[`MAR_PORTS];
 
   // Age key unit checked on its own
-  logic [`MAR_TIME_W-1:0] key_mesh_time;
+  logic [`MAR_CYCLE_W-1:0] key_mesh_time;
   logic [`MAR_TIME_W-1:0] key_packet_time;
   logic key_prio;
   logic [4:0] key_value;

@@ -33,7 +33,12 @@ package mar_router_tb_pkg;
 
   // Router time in a testbench cycle: the first cycle after reset is time 0
   function automatic longint mar_time_of(longint cycle);
-    return (cycle - 1) % (1 << `MAR_TIME_W);
+    return (cycle - 1) % (1 << `MAR_CYCLE_W);
+  endfunction
+
+  // TIME that the router stamps into a head from the local port in a testbench cycle
+  function automatic longint mar_stamp_of(longint cycle);
+    return mar_time_of(cycle) >> `MAR_TIME_SHIFT;
   endfunction
 
   function automatic int kind_mode(int kind);

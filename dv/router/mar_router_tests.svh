@@ -140,7 +140,7 @@ class mar_router_tests;
     longint wrapped;
     int exponent;
     int key;
-    wrapped = age % (1 << `MAR_TIME_W);
+    wrapped = age % (1 << `MAR_CYCLE_W);
     if (wrapped < 4) begin
       key = int'(wrapped);
     end else begin
@@ -154,9 +154,9 @@ class mar_router_tests;
 
   // Smallest age of a packet whose key reaches or passes a given key
   function longint age_reaching(int key, bit prio, bit strictly);
-    for (longint age = 0; age < (1 << `MAR_TIME_W); age++)
+    for (longint age = 0; age < (1 << `MAR_CYCLE_W); age++)
       if (strictly ? age_key(age, prio) > key : age_key(age, prio) >= key) return age;
-    return 1 << `MAR_TIME_W;
+    return 1 << `MAR_CYCLE_W;
   endfunction
 
   // Oldest age at its grant of any flit of a set of packets that left in a window
@@ -315,7 +315,7 @@ class mar_router_tests;
           if (flow_of[made[k].serial] == f && made[k].flits_seen < made[k].length()) in_flight[f]++;
         while (in_flight[f] < per_flow) begin
           packet = only_route(flow_input[f], out_port, flow_lane[f], `MAR_PKT_FLITS);
-          packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(env.cycle));
+          packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_stamp_of(env.cycle));
           flow_of[packet.serial] = f;
           if (f == 2) flow_lane[f] = 1 - flow_lane[f];
           made.push_back(packet);
@@ -1396,33 +1396,49 @@ class mar_router_tests;
     mar_log::info($sformatf("route table: %0d packets checked", sent));
   endtask
 
-  // Every age from 0 to 4,095 in both priorities, with the subtraction wrapping or not
+  // Every TIME against a set of router times in both priorities, with the age wrapping or not
   task age_key_table();
+    longint router_times[$];
+    longint age;
     int checked;
     int wrapped;
     int expected;
-    bit [`MAR_TIME_W-1:0] mesh_time;
+    bit key_seen[32];
+    bit [`MAR_CYCLE_W-1:0] mesh_time;
 
+    // Take the ends and middle of the time range, unit edges and random times
+    router_times = '{0, 1, 6, 7, 8, 4095, 4096, 16383, 16384, 32759, 32766, 32767};
+    repeat (8) router_times.push_back($urandom_range((1 << `MAR_CYCLE_W) - 1));
     checked = 0;
     wrapped = 0;
-    for (int age = 0; age < (1 << `MAR_TIME_W); age++)
-      for (int prio = 0; prio < 2; prio++) begin
-        // The key is used a cycle later, so it is that of the age plus one
-        mesh_time = $urandom();
-        env.vif.key_mesh_time = mesh_time;
-        env.vif.key_packet_time = mesh_time + 1'b1 - `MAR_TIME_W'(age);
-        env.vif.key_prio = prio[0];
-        #1;
-        expected = age_key(age, prio[0]);
-        if (int'(env.vif.key_value) != expected)
-          mar_log::error($sformatf("age key: age %0d priority %0d gave key %0d, expected %0d", age,
-                                   prio, env.vif.key_value, expected));
-        if (int'(mesh_time) + 1 < age) wrapped++;
-        checked++;
-      end
-    mar_log::info($sformatf("age key: %0d ages checked, %0d of them across the wrap of the time",
-                            checked, wrapped));
+    foreach (router_times[t])
+      for (int stamp = 0; stamp < (1 << `MAR_TIME_W); stamp++)
+        for (int prio = 0; prio < 2; prio++) begin
+          mesh_time = `MAR_CYCLE_W'(router_times[t]);
+          env.vif.key_mesh_time = mesh_time;
+          env.vif.key_packet_time = `MAR_TIME_W'(stamp);
+          env.vif.key_prio = prio[0];
+          #1;
+
+          // The key is used a cycle later, so it is that of the age one cycle on
+          age = router_times[t] + 1 - (longint'(stamp) << `MAR_TIME_SHIFT);
+          if (age < 0 || age >= (1 << `MAR_CYCLE_W)) wrapped++;
+          age = age % (1 << `MAR_CYCLE_W);
+          if (age < 0) age += 1 << `MAR_CYCLE_W;
+          expected = age_key(age, prio[0]);
+          key_seen[expected] = 1;
+          if (int'(env.vif.key_value) != expected)
+            mar_log::error($sformatf("age key: time %0d, TIME %0d (age %0d) priority %0d gave key %0d, expected %0d",
+                                     router_times[t], stamp, age, prio, env.vif.key_value, expected));
+          checked++;
+        end
+    mar_log::info($sformatf("age key: %0d keys checked at %0d router times, %0d of them across the wrap of the time",
+                            checked, router_times.size(), wrapped));
+
+    // Check that the set reached every key and both sides of the wrap
     if (wrapped == 0) mar_log::error("age key: no age crossed the wrap of the time");
+    foreach (key_seen[k])
+      if (!key_seen[k]) mar_log::error($sformatf("age key: key %0d never expected", k));
   endtask
 
   // A response without a head flit from (1,0) to (4,2) leaves router (1,0) east with the set {E}

@@ -163,12 +163,12 @@ class mar_scoreboard;
       check_route(packet, port, vc, data);
 
       // Compare all but the lookahead set, which the local port may carry as it likes.
-      // A head from the injection link carries the router's time of its link cycle.
+      // A head from the injection link carries the router's time of its link cycle, in TIME units.
       mask = '1;
       mask[`MAR_RT_SET] = '0;
       expected = packet.flits[0];
       if (packet.in_port == `MAR_PORT_LOCAL)
-        expected[`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(packet.head_in_cycle));
+        expected[`MAR_RT_TIME] = `MAR_TIME_W'(mar_stamp_of(packet.head_in_cycle));
       if (((data ^ expected) & mask) != 0)
         mar_log::error($sformatf("%s: head changed, strobe field %h expected %h",
                                  packet.describe(), data[`MAR_F_STRB], expected[`MAR_F_STRB]));

@@ -37,14 +37,14 @@ module mar_route_checker (
   mar_assembler injection = new();
   mar_assembler ejection = new();
 
-  // Keep the router time at each injected head, and the injection of the packet open on each
+  // Keep the TIME stamped into each injected head, and the injection of the packet open on each
   // ejection VC until its tail
   logic [`MAR_TIME_W-1:0] injecting_stamp[`MAR_NUM_VC];
   mar_network_entry_t ejecting[`MAR_NUM_VC];
   bit ejecting_known[`MAR_NUM_VC];
 
   // Count mesh cycles since the mesh reset, as every router's own time does
-  logic [`MAR_TIME_W-1:0] router_time;
+  logic [`MAR_CYCLE_W-1:0] router_time;
 
   // Start checking at the first reset, because the links carry random state before it
   bit armed = 0;
@@ -168,7 +168,7 @@ module mar_route_checker (
     entry.port = port;
     entry.vc = vc;
     entry.cycle = mar_probe::mesh_cycle;
-    entry.stamp = port == `MAR_PORT_LOCAL ? router_time : head.stamp;
+    entry.stamp = port == `MAR_PORT_LOCAL ? router_time[`MAR_CYCLE_W-1:`MAR_TIME_SHIFT] : head.stamp;
     if (port == `MAR_PORT_LOCAL) fresh[mar_flit::key(flit)].push_back(entry);
     else present[mar_flit::key_with_time(flit)].push_back(entry);
     held_heads++;
@@ -385,7 +385,7 @@ module mar_route_checker (
 
     if (s_flit_valid[`MAR_PORT_LOCAL]) begin
       vc = int'(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]);
-      if (s_flit_head[`MAR_PORT_LOCAL]) injecting_stamp[vc] = router_time;
+      if (s_flit_head[`MAR_PORT_LOCAL]) injecting_stamp[vc] = router_time[`MAR_CYCLE_W-1:`MAR_TIME_SHIFT];
       if (injection.take(vc, s_flit_head[`MAR_PORT_LOCAL], s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W],
                          packet, head_flit, head_cycle, identity))
         injected_packet(vc, packet, head_cycle, injecting_stamp[vc], identity);

@@ -145,7 +145,7 @@ module mar_rt_in_formal (
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .mesh_time({`MAR_TIME_W{1'b0}}),
+      .mesh_time({`MAR_CYCLE_W{1'b0}}),
       .node_x({`MAR_COORD_W{1'b0}}),
       .node_y({`MAR_COORD_W{1'b0}}),
       .s_flit_valid(s_flit_valid),

@@ -105,6 +105,10 @@
 `define MAR_PKT_NUM_W 6
 `define MAR_TIME_W 12
 
+// Mesh time, of which TIME carries the bits above MAR_TIME_SHIFT
+`define MAR_CYCLE_W 15
+`define MAR_TIME_SHIFT 3
+
 // Packet types
 `define MAR_PKT_RD_REQ 3'd0
 `define MAR_PKT_WR_REQ 3'd1

@@ -66,7 +66,7 @@ module mar_router (
   reg  [                      `MAR_CREDIT_W-1:0] credit_reg        [0:VCS-1];
 
   // Mesh time and injection stamp
-  reg  [                        `MAR_TIME_W-1:0] time_reg;
+  reg  [                       `MAR_CYCLE_W-1:0] time_reg;
   reg  [             `MAR_PORTS*`MAR_FLIT_W-1:0] in_data;
 
   // Stage 2 datapath
@@ -77,17 +77,17 @@ module mar_router (
   // Count mesh cycles, the same in every router after the mesh reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_reg <= {`MAR_TIME_W{1'b0}};
+      time_reg <= {`MAR_CYCLE_W{1'b0}};
     end else begin
       time_reg <= time_reg + 1'b1;
     end
   end
 
-  // Stamp the injection time into heads from the local port
+  // Stamp the injection time, in units of eight cycles, into heads from the local port
   always @(*) begin
     in_data = s_flit_data;
     if (s_flit_head[`MAR_PORT_LOCAL]) begin
-      in_data[`MAR_RT_TIME] = time_reg;
+      in_data[`MAR_RT_TIME] = time_reg[`MAR_CYCLE_W-1:`MAR_TIME_SHIFT];
     end
   end
 

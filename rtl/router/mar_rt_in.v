@@ -7,7 +7,7 @@ module mar_rt_in #(
 ) (
     input wire                    clk,
     input wire                    rst_n,
-    input wire [ `MAR_TIME_W-1:0] mesh_time,
+    input wire [`MAR_CYCLE_W-1:0] mesh_time,
     input wire [`MAR_COORD_W-1:0] node_x,
     input wire [`MAR_COORD_W-1:0] node_y,
 
