@@ -40,11 +40,13 @@ module mar_route_checker (
   // Keep the router time at each injected head, and the injection of the packet open on each
   // ejection VC until its tail
   logic [`MAR_TIME_W-1:0] injecting_stamp[`MAR_NUM_VC];
+  longint injecting_time[`MAR_NUM_VC];
   mar_network_entry_t ejecting[`MAR_NUM_VC];
   bit ejecting_known[`MAR_NUM_VC];
 
   // Count mesh cycles since the mesh reset, as every router's own time does
   logic [`MAR_TIME_W-1:0] router_time;
+  longint mesh_time;
 
   // Start checking at the first reset, because the links carry random state before it
   bit armed = 0;
@@ -300,6 +302,7 @@ module mar_route_checker (
                                packet.resp, mar_flit::describe(packet)));
     entry.cycle = head_cycle;
     entry.stamp = stamp;
+    entry.mesh_time = injecting_time[vc];
     mar_probe::network_entries[identity].push_back(entry);
   endtask
 
@@ -311,9 +314,9 @@ module mar_route_checker (
     taken = mar_probe::mesh_cycle - ejecting[vc].cycle;
     mar_probe::packets_timed++;
     if (taken > mar_probe::network_time_most) mar_probe::network_time_most = taken;
-    if (taken >= (longint'(1) << `MAR_TIME_W))
-      mar_log::error($sformatf("%s: a packet was %0d cycles in the network, from its head on the injection link to its tail here, so its age wrapped",
-                               where(), taken));
+    if (taken >= MAR_NETWORK_TIME_LIMIT)
+      mar_log::error($sformatf("%s: a packet was %0d cycles in the network, from its head on the injection link to its tail here, past the %0d cycles in which its age is exact",
+                               where(), taken, MAR_NETWORK_TIME_LIMIT));
   endtask
 
   // Match an ejected packet with its injection once its identity is known
@@ -356,6 +359,10 @@ module mar_route_checker (
                                  where(), head_flit[`MAR_RT_TIME], entry.stamp, mar_flit::describe(packet)));
       ejecting[vc] = entry;
       ejecting_known[vc] = 1;
+
+      // Log TIME as it leaves the network, with the mesh time at both ends
+      if (mar_probe::stamp_log_on)
+        mar_probe::stamp_log.push_back('{node_index(), packet, entry.mesh_time, mesh_time});
     end
 
     // Close one packet of the group when its response reaches the requester
@@ -385,7 +392,10 @@ module mar_route_checker (
 
     if (s_flit_valid[`MAR_PORT_LOCAL]) begin
       vc = int'(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]);
-      if (s_flit_head[`MAR_PORT_LOCAL]) injecting_stamp[vc] = router_time;
+      if (s_flit_head[`MAR_PORT_LOCAL]) begin
+        injecting_stamp[vc] = router_time;
+        injecting_time[vc] = mesh_time;
+      end
       if (injection.take(vc, s_flit_head[`MAR_PORT_LOCAL], s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W],
                          packet, head_flit, head_cycle, identity))
         injected_packet(vc, packet, head_cycle, injecting_stamp[vc], identity);
@@ -414,6 +424,7 @@ module mar_route_checker (
       ejection.clear();
       foreach (ejecting_known[vc]) ejecting_known[vc] = 0;
       router_time = '0;
+      mesh_time = 0;
       mar_probe::group_packets.delete();
       mar_probe::network_entries.delete();
       mar_probe::router_heads[int'(node_y) * mar_probe::mesh_x + int'(node_x)] = 0;
@@ -430,6 +441,7 @@ module mar_route_checker (
         follow_local();
       end
       router_time = router_time + 1'b1;
+      mesh_time++;
     end
   end
 

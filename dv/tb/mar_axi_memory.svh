@@ -26,6 +26,12 @@ typedef struct {
   longint due_cycle;
 } mar_mem_response_t;
 
+typedef struct {
+  longint mesh_cycle;
+  bit [13:0] id;
+  bit [1:0] resp;
+} mar_mem_b_record_t;
+
 class mar_axi_memory;
   virtual mar_axi_if #(.ID_W(14)) vif;
   int tile;
@@ -51,6 +57,16 @@ class mar_axi_memory;
 
   // Present a B only in a cycle that also presents an R beat
   bit b_with_r = 0;
+
+  // Present no B while hold_b is set
+  bit hold_b = 0;
+
+  // Answer a request that starts at a listed address after its own latency, in tile cycles
+  int hold_cycles[bit [39:0]];
+
+  // Log each B handshake with the mesh cycle it falls in
+  bit b_log_on = 0;
+  mar_mem_b_record_t b_log[$];
 
   // Check the target's memory limits and that RREADY and BREADY stay high
   bit check_target = 0;
@@ -227,7 +243,7 @@ class mar_axi_memory;
                                      : model.window_has_error(tile, txn.beat_address(beat)))
         response.resp = `MAR_RESP_SLVERR;
     end
-    response.due_cycle = cycle + latency;
+    response.due_cycle = cycle + (hold_cycles.exists(request.addr) ? hold_cycles[request.addr] : latency);
     b_queue.push_back(response);
     write_bursts++;
   endfunction
@@ -281,7 +297,7 @@ class mar_axi_memory;
   endfunction
 
   task present_b_step();
-    if (!b_presenting && int'($urandom_range(99)) < bvalid_percent) begin
+    if (!b_presenting && !hold_b && int'($urandom_range(99)) < bvalid_percent) begin
       presented_b = pick_response();
       if (presented_b >= 0 && (b_gather > 1 || b_with_r) && !b_allowed(presented_b)) presented_b = -1;
       if (presented_b >= 0) begin
@@ -420,7 +436,7 @@ class mar_axi_memory;
         request.burst = vif.arburst;
         request.lock = vif.arlock;
         request.beat = 0;
-        request.ready_cycle = cycle + latency;
+        request.ready_cycle = cycle + (hold_cycles.exists(vif.araddr) ? hold_cycles[vif.araddr] : latency);
         request.serial = request_serial++;
         request.worst = `MAR_RESP_OKAY;
         request.mixed = 0;
@@ -438,6 +454,7 @@ class mar_axi_memory;
       // Retire the responses taken on this edge
       if (b_presenting && vif.bvalid && vif.bready) begin
         b_taken[b_queue[presented_b].id]++;
+        if (b_log_on) b_log.push_back('{mar_probe::mesh_cycle, b_queue[presented_b].id, b_queue[presented_b].resp});
         b_queue.delete(presented_b);
         writes_at_memory--;
         b_presenting = 0;

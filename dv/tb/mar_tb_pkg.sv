@@ -4,6 +4,11 @@
 
 package mar_tb_pkg;
 
+  // Count TIME in units of 2**MAR_TIME_UNIT_W mesh cycles. An age is exact only while a packet has
+  // been in the network for fewer cycles than the full range of TIME.
+  localparam int MAR_TIME_UNIT_W = 3;
+  localparam longint MAR_NETWORK_TIME_LIMIT = longint'(1) << (`MAR_TIME_W + MAR_TIME_UNIT_W);
+
   // Count errors from classes and bound checkers
   class mar_log;
     static int errors = 0;
@@ -90,7 +95,25 @@ package mar_tb_pkg;
   typedef struct {
     longint cycle;
     bit [`MAR_TIME_W-1:0] stamp;
+    longint mesh_time;
   } mar_network_entry_t;
+
+  // One packet ejected while a test logs TIME, with the mesh time (cycles since the mesh reset) of
+  // its head on the injection link and of its identity on the ejection link
+  typedef struct {
+    int node;
+    mar_packet_t packet;
+    longint injected;
+    longint ejected;
+  } mar_stamp_record_t;
+
+  // One write response head injected by a target, or one decode-error request head ejected to it
+  typedef struct {
+    longint cycle;
+    bit ejected;
+    int lane;
+    mar_packet_t packet;
+  } mar_lane_event_t;
 
   // Name a packet across hops: the head flit without SET and TIME, joined to the
   // strobe field of the second flit when the head carries data
@@ -283,6 +306,14 @@ package mar_tb_pkg;
     static mar_network_entry_t network_entries[mar_identity_t][$];
     static longint network_time_most = 0;
     static longint packets_timed = 0;
+
+    // Log TIME of every ejected packet while a test asks for it
+    static bit stamp_log_on = 0;
+    static mar_stamp_record_t stamp_log[$];
+
+    // Log write response heads injected and decode-error request heads ejected per node, under one switch
+    static bit lane_log_on = 0;
+    static mar_lane_event_t lane_events[64][$];
 
     // Count headless read responses on the ejection links by the cycles between their first two flits
     static longint headless_second_next[2];

@@ -121,7 +121,7 @@ class mar_tests;
     env.progress($sformatf("%0d m_axi requests matched with their s_axi bursts", env.model.pieces_checked));
     env.progress($sformatf("%0d heads checked by the route checkers", mar_probe::heads_checked));
     env.progress($sformatf("%0d packets timed from injection to ejection, the longest %0d cycles in the network, limit %0d",
-                           mar_probe::packets_timed, mar_probe::network_time_most, 1 << `MAR_TIME_W));
+                           mar_probe::packets_timed, mar_probe::network_time_most, MAR_NETWORK_TIME_LIMIT));
     env.progress($sformatf("%0d AXI handshakes checked by the protocol checkers", mar_probe::axi_handshakes));
     mar_cover::report();
     env.progress($sformatf("%0d target flits sent while both response lanes could send", mar_probe::lane_turns));
@@ -221,6 +221,8 @@ class mar_tests;
       "perf_uniform_xy": perf_uniform(`MAR_MODE_XY);
       "isolation_edge": isolation_edge();
       "tile_reset_lengths": tile_reset_lengths();
+      "lane_order_decerr_and_memory_b": lane_order_decerr_and_memory_b();
+      "slow_memory_read_stamp": slow_memory_read_stamp();
       default: begin
         $display("FAIL %s: no such test", label);
         return;
@@ -4717,6 +4719,294 @@ class mar_tests;
     env.progress($sformatf("%0d of %0d groups took the other PATH from the group of their direction before them",
                            split, checked));
     if (pairs == 0) mar_log::error("no pair of groups was seen, so the case was not reached");
+  endtask
+
+  // One write response of a target lane, with the cycle its answer was given and the cycle it left.
+  // A memory B is answered at its handshake and is taken as recorded by the target at most
+  // settle cycles later. A generated DECERR is answered between the ejection of its request head
+  // and its injection.
+  typedef struct {
+    longint answered;
+    longint settled;
+    longint left;
+    int lane;
+    bit generated;
+    int id;
+  } lane_answer_t;
+
+  // Mix a DECERR answer into a target lane that holds memory Bs of other IDs, and check that the
+  // lane keeps the order in which the answers were recorded
+  task lane_order_decerr_and_memory_b();
+    int target = env.node(1, 1);
+    int readers[3];
+    int rounds = 32;
+    int decerr_id = 8'h10;
+    mar_axi_txn writes[$];
+    mar_axi_txn unmapped;
+    int applied;
+    int waited;
+    readers = '{env.node(0, 0), env.node(2, 0), env.node(0, 2)};
+    env.managers[target].max_writes = 32;
+    mar_probe::lane_events[target].delete();
+    env.memories[target].b_log.delete();
+    mar_probe::lane_log_on = 1;
+    env.memories[target].b_log_on = 1;
+
+    // Load the target's response lanes with read data and its injection link with write data
+    env.progress($sformatf("tiles %0d, %0d and %0d read from tile %0d, which writes to tile %0d", readers[0],
+                           readers[1], readers[2], target, env.node(2, 2)));
+    feeding = 1;
+    foreach (readers[index])
+      start_feed(readers[index], 0, mar_ref_model::tile_address(target, 40'h6_0000 + 40'(index) * 40'h2000), 1, 2, 15);
+    start_feed(target, 1, mar_ref_model::tile_address(env.node(2, 2), 40'h7_0000), 8'h20, 2, 15);
+    env.mesh_cycles(300);
+
+    env.progress($sformatf("%0d rounds: eight own writes with held Bs, then an unmapped write of ID 0x%0h", rounds,
+                           decerr_id));
+    for (int round = 0; round < rounds; round++) begin
+      // Hold the Bs of eight own writes, one per ID, until all are applied and due
+      env.memories[target].hold_b = 1;
+      applied = env.memories[target].write_bursts;
+      writes.delete();
+      for (int id = 1; id <= 8; id++) begin
+        writes.push_back(make(1, 8'(id), mar_ref_model::tile_address(target, 40'h8_0000 + 40'(round * 8 + id) * 40'h40),
+                              0, 4));
+        env.managers[target].submit(writes[$]);
+      end
+      waited = 0;
+      while (env.memories[target].write_bursts < applied + 8 && waited < 5000) begin
+        env.mesh_cycles(1);
+        waited++;
+      end
+      if (waited >= 5000) mar_log::error($sformatf("round %0d: the memory applied %0d of 8 writes in 5000 cycles", round,
+                                                   env.memories[target].write_bursts - applied));
+      env.mesh_cycles(env.memories[target].latency + 4);
+
+      // Release the Bs a little later each round after the unmapped AW
+      unmapped = make(1, 8'(decerr_id), 40'h20_0000_0000 + 40'(round * 64), 0, 4);
+      env.managers[target].submit(unmapped);
+      waited = 0;
+      while (!unmapped.issued && waited < 5000) begin
+        env.mesh_cycles(1);
+        waited++;
+      end
+      env.mesh_cycles(round);
+      env.memories[target].hold_b = 0;
+      foreach (writes[index]) wait_done(writes[index]);
+      wait_done(unmapped);
+      if (unmapped.bresp != `MAR_RESP_DECERR)
+        mar_log::error($sformatf("round %0d: the unmapped write returned %0d, expected DECERR", round, unmapped.bresp));
+    end
+    feeding = 0;
+    drain();
+    mar_probe::lane_log_on = 0;
+    env.memories[target].b_log_on = 0;
+    check_lane_order(target, decerr_id);
+  endtask
+
+  // Pair the write responses a target injected with the answers behind them, and check each lane's order
+  function void check_lane_order(int target, int decerr_id);
+    int settle = 16;
+    longint memory_bs[int][$];
+    longint decerr_heads[$];
+    lane_answer_t answers[$];
+    lane_answer_t answer;
+    int order_errors = 0;
+    int reached = 0;
+    int generated = 0;
+    int per_lane[2] = '{0, 0};
+
+    // Collect the memory's B handshakes per AXI ID, and the decode-error heads in arrival order
+    foreach (env.memories[target].b_log[index]) begin
+      mar_mem_b_record_t record = env.memories[target].b_log[index];
+      if (int'(record.id[13:8]) != target)
+        mar_log::error($sformatf("tile %0d memory returned a B for m_axi ID 0x%0h of another tile", target, record.id));
+      else memory_bs[int'(record.id[7:0])].push_back(record.mesh_cycle);
+    end
+    foreach (mar_probe::lane_events[target][index]) begin
+      mar_lane_event_t entry = mar_probe::lane_events[target][index];
+      if (entry.ejected && entry.packet.axi_id == decerr_id) decerr_heads.push_back(entry.cycle);
+    end
+
+    // Pair each injected write response with its answer, in order per ID
+    foreach (mar_probe::lane_events[target][index]) begin
+      mar_lane_event_t entry = mar_probe::lane_events[target][index];
+      if (entry.ejected) continue;
+      answer.left = entry.cycle;
+      answer.lane = entry.lane;
+      answer.id = entry.packet.axi_id;
+      answer.generated = entry.packet.resp == `MAR_RESP_DECERR;
+      if (answer.generated) begin
+        if (decerr_heads.size() == 0) begin
+          mar_log::error($sformatf("tile %0d injected a DECERR for ID 0x%0h with no decode-error request ejected to it",
+                                   target, answer.id));
+          continue;
+        end
+        answer.answered = decerr_heads.pop_front();
+        answer.settled = answer.left;
+        generated++;
+      end else begin
+        if (!memory_bs.exists(answer.id) || memory_bs[answer.id].size() == 0) begin
+          mar_log::error($sformatf("tile %0d injected a write response for ID 0x%0h with no memory B behind it", target,
+                                   answer.id));
+          continue;
+        end
+        answer.answered = memory_bs[answer.id].pop_front();
+        answer.settled = answer.answered + settle;
+      end
+      per_lane[answer.lane]++;
+      answers.push_back(answer);
+    end
+    foreach (memory_bs[id])
+      if (memory_bs[id].size() != 0)
+        mar_log::error($sformatf("tile %0d: %0d memory Bs of ID 0x%0h never left as write responses", target,
+                                 memory_bs[id].size(), id));
+    if (decerr_heads.size() != 0)
+      mar_log::error($sformatf("tile %0d: %0d decode-error writes never answered", target, decerr_heads.size()));
+
+    // Memory Bs leave a lane in handshake order, and after a DECERR only if settled after its request arrived
+    foreach (answers[first]) begin
+      foreach (answers[second]) begin
+        lane_answer_t earlier = answers[first];
+        lane_answer_t later = answers[second];
+        if (earlier.lane != later.lane || earlier.generated || later.left >= earlier.left) continue;
+        if (later.generated ? earlier.settled < later.answered : earlier.answered < later.answered) begin
+          order_errors++;
+          mar_log::error($sformatf("tile %0d lane %0d: the %s of ID 0x%0h answered in cycle %0d left in cycle %0d, after the %s of ID 0x%0h answered in cycle %0d, which left in cycle %0d",
+                                   target, earlier.lane, "memory B", earlier.id, earlier.answered, earlier.left,
+                                   later.generated ? "DECERR" : "memory B", later.id, later.answered, later.left));
+        end
+      end
+    end
+
+    // Count the DECERRs that shared their lane with two or more settled memory Bs at one time
+    foreach (answers[index]) begin
+      lane_answer_t decerr = answers[index];
+      int most = 0;
+      if (!decerr.generated) continue;
+      foreach (answers[moment]) begin
+        longint time_point = answers[moment].generated ? decerr.answered : answers[moment].settled;
+        int together = 0;
+        if (time_point < decerr.answered || time_point >= decerr.left) continue;
+        foreach (answers[other])
+          if (!answers[other].generated && answers[other].lane == decerr.lane &&
+              answers[other].settled <= time_point && time_point < answers[other].left)
+            together++;
+        if (together > most) most = together;
+      end
+      if (most >= 2) reached++;
+    end
+
+    env.progress($sformatf("tile %0d injected %0d write responses on lane 0 and %0d on lane 1, %0d of them DECERR",
+                           target, per_lane[0], per_lane[1], generated));
+    env.progress($sformatf("%0d DECERRs shared their lane with two or more memory Bs of other IDs, %0d answers out of order",
+                           reached, order_errors));
+    if (generated == 0) mar_log::error("no DECERR left the target, so the case was not reached");
+    else if (reached == 0)
+      mar_log::error("no DECERR was in one lane with two memory Bs of other IDs at once, so the case was not reached");
+  endfunction
+
+  // Hold one read at a target's memory past 2,048 TIME units and check the TIME of its response
+  task slow_memory_read_stamp();
+    int requester = env.node(0, 0);
+    int target = env.node(env.mesh_x - 1, env.mesh_y - 1);
+    int held_id = 8'h5;
+    int hold = 17500;
+    int transaction_stamp = 0;
+    int clamp_units = 2048;
+    bit [39:0] held_address = mar_ref_model::tile_address(target, 40'h9_0000);
+    mar_axi_txn held;
+    mar_axi_txn behind;
+    mar_axi_txn write;
+    mar_axi_txn light[$];
+    mar_stamp_record_t requests[$];
+    mar_stamp_record_t responses[$];
+    longint started;
+    void'($value$plusargs("TXN_STAMP=%d", transaction_stamp));
+    env.progress($sformatf("TIME of a response checked by the %s rule", transaction_stamp ?
+                           "request's TIME, clamped to 2,048 units old," : "injection time"));
+
+    // Hold the read in the memory, with a second read of its ID behind it and a write of the ID beside it
+    env.memories[target].hold_cycles[held_address] = hold;
+    mar_probe::stamp_log.delete();
+    mar_probe::stamp_log_on = 1;
+    held = make(0, 8'(held_id), held_address, 0, 4);
+    behind = make(0, 8'(held_id), mar_ref_model::tile_address(target, 40'h9_0100), 0, 4);
+    write = make(1, 8'(held_id), mar_ref_model::tile_address(target, 40'h9_0200), 3, 4);
+    env.progress($sformatf("tile %0d reads from tile %0d, whose memory holds the read for %0d tile cycles", requester,
+                           target, hold));
+    env.managers[requester].submit(held);
+    env.managers[requester].submit(behind);
+    env.managers[requester].submit(write);
+
+    // Run light traffic from every tile while the read is held
+    started = mar_probe::mesh_cycle;
+    while (!held.done && mar_probe::mesh_cycle - started < hold + 20000) begin
+      for (int tile = 0; tile < nodes; tile++) begin
+        int dest = $urandom_range(nodes - 1);
+        bit is_write = $urandom_range(1);
+        mar_axi_txn txn = make(is_write, 8'($urandom_range(3)),
+                               mar_ref_model::tile_address(dest, 40'hA_0000 + 40'(tile) * 40'h1000 +
+                                                           40'($urandom_range(63)) * 40'h40), 3, 4);
+        env.managers[tile].submit(txn);
+        light.push_back(txn);
+      end
+      env.mesh_cycles(200);
+    end
+    wait_done(held, 1000);
+    wait_done(behind);
+    wait_done(write);
+    foreach (light[index]) wait_done(light[index]);
+    mar_probe::stamp_log_on = 0;
+    if (behind.done && held.done && behind.done_cycle <= held.done_cycle)
+      mar_log::error("the second read of the held ID completed before the held read");
+    env.progress($sformatf("the held read completed after %0d cycles, the one behind it after %0d", held.done_cycle -
+                           held.issue_cycle, behind.done_cycle - behind.issue_cycle));
+
+    // Find the two read requests of the held ID at the target and their responses at the requester
+    foreach (mar_probe::stamp_log[index]) begin
+      mar_stamp_record_t record = mar_probe::stamp_log[index];
+      if (!record.packet.header || record.packet.axi_id != held_id) continue;
+      if (record.node == target && record.packet.kind == `MAR_PKT_RD_REQ &&
+          env.node(record.packet.src_x, record.packet.src_y) == requester)
+        requests.push_back(record);
+      if (record.node == requester && record.packet.kind == `MAR_PKT_RD_RSP &&
+          env.node(record.packet.src_x, record.packet.src_y) == target)
+        responses.push_back(record);
+    end
+    if (requests.size() != 2 || responses.size() != 2) begin
+      mar_log::error($sformatf("found %0d read requests and %0d responses of ID 0x%0h with a header, expected 2 each",
+                               requests.size(), responses.size(), held_id));
+      return;
+    end
+
+    // Compare the ejected TIME with the rule, and report its age
+    $display("| read | request injected | response injected | ejected | TIME | expected | age, units | age, cycles |");
+    foreach (responses[index]) begin
+      longint unit = longint'(1) << MAR_TIME_UNIT_W;
+      longint injected_units = responses[index].injected >> MAR_TIME_UNIT_W;
+      longint request_units = requests[index].injected >> MAR_TIME_UNIT_W;
+      longint ejected_units = responses[index].ejected >> MAR_TIME_UNIT_W;
+      longint expected = injected_units;
+      bit [`MAR_TIME_W-1:0] stamp = responses[index].packet.stamp;
+      bit [`MAR_TIME_W-1:0] age = `MAR_TIME_W'(ejected_units) - stamp;
+      if (transaction_stamp)
+        expected = injected_units - (injected_units - request_units > clamp_units ? clamp_units :
+                                                                                   injected_units - request_units);
+      $display("| %4s | %16d | %17d | %7d | %4d | %8d | %10d | %11d |", index == 0 ? "held" : "next",
+               requests[index].injected, responses[index].injected, responses[index].ejected, stamp,
+               `MAR_TIME_W'(expected), age, longint'(age) * unit);
+      if (responses[index].injected - requests[index].injected < longint'(clamp_units) * unit)
+        mar_log::error($sformatf("the %s read's response entered the network %0d cycles after its request, not over %0d, so the case was not reached",
+                                 index == 0 ? "held" : "next", responses[index].injected - requests[index].injected,
+                                 longint'(clamp_units) * unit));
+      if (stamp != `MAR_TIME_W'(expected))
+        mar_log::error($sformatf("the %s read's response left with TIME %0d, expected %0d", index == 0 ? "held" : "next",
+                                 stamp, `MAR_TIME_W'(expected)));
+    end
+    env.progress($sformatf("the longest network time so far is %0d cycles, limit %0d", mar_probe::network_time_most,
+                           MAR_NETWORK_TIME_LIMIT));
+    env.memories[target].hold_cycles.delete();
   endtask
 
 endclass

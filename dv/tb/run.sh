@@ -96,6 +96,8 @@ quick_tests=(
   "exclusive_shapes 3 exclusive_shapes"
   "split_boundary_sweep 3 split_boundary_sweep"
   "crossing_read_bursts 3 crossing_read_bursts"
+  "lane_order_decerr_and_memory_b 3 lane_order_decerr_and_memory_b"
+  "slow_memory_read_stamp 3 slow_memory_read_stamp"
   "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
