@@ -26,12 +26,6 @@ typedef struct {
   longint due_cycle;
 } mar_mem_response_t;
 
-typedef struct {
-  longint mesh_cycle;
-  bit [13:0] id;
-  bit [1:0] resp;
-} mar_mem_b_record_t;
-
 class mar_axi_memory;
   virtual mar_axi_if #(.ID_W(14)) vif;
   int tile;
@@ -63,10 +57,6 @@ class mar_axi_memory;
 
   // Answer a request that starts at a listed address after its own latency, in tile cycles
   int hold_cycles[bit [39:0]];
-
-  // Log each B handshake with the mesh cycle it falls in
-  bit b_log_on = 0;
-  mar_mem_b_record_t b_log[$];
 
   // Check the target's memory limits and that RREADY and BREADY stay high
   bit check_target = 0;
@@ -454,7 +444,6 @@ class mar_axi_memory;
       // Retire the responses taken on this edge
       if (b_presenting && vif.bvalid && vif.bready) begin
         b_taken[b_queue[presented_b].id]++;
-        if (b_log_on) b_log.push_back('{mar_probe::mesh_cycle, b_queue[presented_b].id, b_queue[presented_b].resp});
         b_queue.delete(presented_b);
         writes_at_memory--;
         b_presenting = 0;

@@ -1,4 +1,4 @@
-// Request and response lane probe
+// Request lane probe
 
 `include "mar_defs.vh"
 
@@ -10,11 +10,7 @@ module mar_lane_probe (
     input logic inject_valid,
     input logic inject_head,
     input logic [`MAR_VC_W-1:0] inject_vc,
-    input logic [`MAR_FLIT_W-1:0] inject_data,
-    input logic eject_valid,
-    input logic eject_head,
-    input logic [`MAR_VC_W-1:0] eject_vc,
-    input logic [`MAR_FLIT_W-1:0] eject_data
+    input logic [`MAR_FLIT_W-1:0] inject_data
 );
   import mar_tb_pkg::*;
 
@@ -22,7 +18,6 @@ module mar_lane_probe (
   int node;
   int id;
   int lane;
-  mar_lane_event_t event_entry;
 
   // Note the lane of each write head injected here, per AXI ID
   always @(posedge clk) begin : count
@@ -38,29 +33,6 @@ module mar_lane_probe (
     end
   end
 
-  // Log write responses leaving the target, and decode-error write requests reaching it
-  always @(posedge clk) begin : log_lanes
-    node = int'(node_y) * mar_probe::mesh_x + int'(node_x);
-    if (rst_n && mar_probe::lane_log_on) begin
-      if (inject_valid && inject_head && inject_data[`MAR_RT_HEADER] &&
-          inject_data[`MAR_H_TYPE] == `MAR_PKT_WR_RSP) begin
-        event_entry.cycle = mar_probe::mesh_cycle;
-        event_entry.ejected = 0;
-        event_entry.lane = int'(inject_vc[`MAR_VC_LANE]);
-        event_entry.packet = mar_flit::decode(inject_data);
-        mar_probe::lane_events[node].push_back(event_entry);
-      end
-      if (eject_valid && eject_head && eject_data[`MAR_RT_HEADER] &&
-          eject_data[`MAR_H_TYPE] == `MAR_PKT_WR_REQ && eject_data[`MAR_H_RESP] == `MAR_RESP_DECERR) begin
-        event_entry.cycle = mar_probe::mesh_cycle;
-        event_entry.ejected = 1;
-        event_entry.lane = int'(eject_vc[`MAR_VC_LANE]);
-        event_entry.packet = mar_flit::decode(eject_data);
-        mar_probe::lane_events[node].push_back(event_entry);
-      end
-    end
-  end
-
 endmodule
 
 bind mar_router mar_lane_probe u_lane_probe (
@@ -71,9 +43,5 @@ bind mar_router mar_lane_probe u_lane_probe (
     .inject_valid(s_flit_valid[`MAR_PORT_LOCAL]),
     .inject_head(s_flit_head[`MAR_PORT_LOCAL]),
     .inject_vc(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
-    .inject_data(s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W]),
-    .eject_valid(m_flit_valid[`MAR_PORT_LOCAL]),
-    .eject_head(m_flit_head[`MAR_PORT_LOCAL]),
-    .eject_vc(m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
-    .eject_data(m_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W])
+    .inject_data(s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W])
 );

@@ -107,12 +107,21 @@ package mar_tb_pkg;
     longint ejected;
   } mar_stamp_record_t;
 
-  // One write response head injected by a target, or one decode-error request head ejected to it
+  // One B a target takes from its memory, decode-error write head it receives, or write response it sends.
+  // The requester is a node, and the lane of a B is not known at the port.
+  typedef enum int {
+    MAR_LANE_MEMORY_B,
+    MAR_LANE_DECODE_ERROR,
+    MAR_LANE_RESPONSE
+  } mar_lane_kind_e;
+
   typedef struct {
     longint cycle;
-    bit ejected;
+    mar_lane_kind_e kind;
     int lane;
-    mar_packet_t packet;
+    int id;
+    int requester;
+    bit [`MAR_RESP_W-1:0] resp;
   } mar_lane_event_t;
 
   // Name a packet across hops: the head flit without SET and TIME, joined to the
@@ -311,7 +320,7 @@ package mar_tb_pkg;
     static bit stamp_log_on = 0;
     static mar_stamp_record_t stamp_log[$];
 
-    // Log write response heads injected and decode-error request heads ejected per node, under one switch
+    // Log the write answers of each node's target while a test asks for them
     static bit lane_log_on = 0;
     static mar_lane_event_t lane_events[64][$];
 

@@ -4722,15 +4722,16 @@ class mar_tests;
   endtask
 
   // One write response of a target lane, with the cycle its answer was given and the cycle it left.
-  // A memory B is answered at its handshake and is taken as recorded by the target at most
-  // settle cycles later. A generated DECERR is answered between the ejection of its request head
-  // and its injection.
+  // A memory B is answered when the target takes it on m_axi and is taken as queued in its lane
+  // settle cycles later. A DECERR is answered between the arrival of its request head at the
+  // target and its departure.
   typedef struct {
     longint answered;
     longint settled;
     longint left;
     int lane;
     bit generated;
+    int requester;
     int id;
   } lane_answer_t;
 
@@ -4748,9 +4749,7 @@ class mar_tests;
     readers = '{env.node(0, 0), env.node(2, 0), env.node(0, 2)};
     env.managers[target].max_writes = 32;
     mar_probe::lane_events[target].delete();
-    env.memories[target].b_log.delete();
     mar_probe::lane_log_on = 1;
-    env.memories[target].b_log_on = 1;
 
     // Load the target's response lanes with read data and its injection link with write data
     env.progress($sformatf("tiles %0d, %0d and %0d read from tile %0d, which writes to tile %0d", readers[0],
@@ -4761,8 +4760,8 @@ class mar_tests;
     start_feed(target, 1, mar_ref_model::tile_address(env.node(2, 2), 40'h7_0000), 8'h20, 2, 15);
     env.mesh_cycles(300);
 
-    env.progress($sformatf("%0d rounds: eight own writes with held Bs, then an unmapped write of ID 0x%0h", rounds,
-                           decerr_id));
+    env.progress($sformatf("%0d rounds: eight own writes with held Bs, released before an unmapped write of ID 0x%0h",
+                           rounds, decerr_id));
     for (int round = 0; round < rounds; round++) begin
       // Hold the Bs of eight own writes, one per ID, until all are applied and due
       env.memories[target].hold_b = 1;
@@ -4782,16 +4781,11 @@ class mar_tests;
                                                    env.memories[target].write_bursts - applied));
       env.mesh_cycles(env.memories[target].latency + 4);
 
-      // Release the Bs a little later each round after the unmapped AW
+      // Release the Bs, and offer the unmapped write a little later each round
+      env.memories[target].hold_b = 0;
+      env.mesh_cycles(round);
       unmapped = make(1, 8'(decerr_id), 40'h20_0000_0000 + 40'(round * 64), 0, 4);
       env.managers[target].submit(unmapped);
-      waited = 0;
-      while (!unmapped.issued && waited < 5000) begin
-        env.mesh_cycles(1);
-        waited++;
-      end
-      env.mesh_cycles(round);
-      env.memories[target].hold_b = 0;
       foreach (writes[index]) wait_done(writes[index]);
       wait_done(unmapped);
       if (unmapped.bresp != `MAR_RESP_DECERR)
@@ -4800,69 +4794,67 @@ class mar_tests;
     feeding = 0;
     drain();
     mar_probe::lane_log_on = 0;
-    env.memories[target].b_log_on = 0;
     check_lane_order(target, decerr_id);
   endtask
 
-  // Pair the write responses a target injected with the answers behind them, and check each lane's order
+  // Pair the write responses a target sent with the answers behind them, and check each lane's order
   function void check_lane_order(int target, int decerr_id);
-    int settle = 16;
+    int settle = 4;
     longint memory_bs[int][$];
-    longint decerr_heads[$];
+    longint decerr_heads[int][$];
     lane_answer_t answers[$];
     lane_answer_t answer;
     int order_errors = 0;
     int reached = 0;
     int generated = 0;
     int per_lane[2] = '{0, 0};
+    longint waited_most = 0;
 
-    // Collect the memory's B handshakes per AXI ID, and the decode-error heads in arrival order
-    foreach (env.memories[target].b_log[index]) begin
-      mar_mem_b_record_t record = env.memories[target].b_log[index];
-      if (int'(record.id[13:8]) != target)
-        mar_log::error($sformatf("tile %0d memory returned a B for m_axi ID 0x%0h of another tile", target, record.id));
-      else memory_bs[int'(record.id[7:0])].push_back(record.mesh_cycle);
-    end
+    // Pair each write response with its answer, in order per requester and AXI ID
     foreach (mar_probe::lane_events[target][index]) begin
       mar_lane_event_t entry = mar_probe::lane_events[target][index];
-      if (entry.ejected && entry.packet.axi_id == decerr_id) decerr_heads.push_back(entry.cycle);
-    end
-
-    // Pair each injected write response with its answer, in order per ID
-    foreach (mar_probe::lane_events[target][index]) begin
-      mar_lane_event_t entry = mar_probe::lane_events[target][index];
-      if (entry.ejected) continue;
-      answer.left = entry.cycle;
-      answer.lane = entry.lane;
-      answer.id = entry.packet.axi_id;
-      answer.generated = entry.packet.resp == `MAR_RESP_DECERR;
-      if (answer.generated) begin
-        if (decerr_heads.size() == 0) begin
-          mar_log::error($sformatf("tile %0d injected a DECERR for ID 0x%0h with no decode-error request ejected to it",
-                                   target, answer.id));
-          continue;
+      int key = entry.requester * 256 + entry.id;
+      case (entry.kind)
+        MAR_LANE_MEMORY_B: memory_bs[key].push_back(entry.cycle);
+        MAR_LANE_DECODE_ERROR: decerr_heads[key].push_back(entry.cycle);
+        default: begin
+          answer.left = entry.cycle;
+          answer.lane = entry.lane;
+          answer.requester = entry.requester;
+          answer.id = entry.id;
+          answer.generated = entry.resp == `MAR_RESP_DECERR;
+          if (answer.generated) begin
+            if (!decerr_heads.exists(key) || decerr_heads[key].size() == 0) begin
+              mar_log::error($sformatf("tile %0d sent a DECERR to tile %0d ID 0x%0h with no decode-error write received",
+                                       target, entry.requester, entry.id));
+              continue;
+            end
+            answer.answered = decerr_heads[key].pop_front();
+            answer.settled = answer.left;
+            generated++;
+          end else begin
+            if (!memory_bs.exists(key) || memory_bs[key].size() == 0) begin
+              mar_log::error($sformatf("tile %0d sent a write response to tile %0d ID 0x%0h with no memory B taken",
+                                       target, entry.requester, entry.id));
+              continue;
+            end
+            answer.answered = memory_bs[key].pop_front();
+            answer.settled = answer.answered + settle;
+            if (answer.left - answer.answered > waited_most) waited_most = answer.left - answer.answered;
+          end
+          per_lane[answer.lane]++;
+          answers.push_back(answer);
         end
-        answer.answered = decerr_heads.pop_front();
-        answer.settled = answer.left;
-        generated++;
-      end else begin
-        if (!memory_bs.exists(answer.id) || memory_bs[answer.id].size() == 0) begin
-          mar_log::error($sformatf("tile %0d injected a write response for ID 0x%0h with no memory B behind it", target,
-                                   answer.id));
-          continue;
-        end
-        answer.answered = memory_bs[answer.id].pop_front();
-        answer.settled = answer.answered + settle;
-      end
-      per_lane[answer.lane]++;
-      answers.push_back(answer);
+      endcase
     end
-    foreach (memory_bs[id])
-      if (memory_bs[id].size() != 0)
-        mar_log::error($sformatf("tile %0d: %0d memory Bs of ID 0x%0h never left as write responses", target,
-                                 memory_bs[id].size(), id));
-    if (decerr_heads.size() != 0)
-      mar_log::error($sformatf("tile %0d: %0d decode-error writes never answered", target, decerr_heads.size()));
+    foreach (memory_bs[key])
+      if (memory_bs[key].size() != 0)
+        mar_log::error($sformatf("tile %0d: %0d memory Bs of tile %0d ID 0x%0h never left as write responses", target,
+                                 memory_bs[key].size(), key / 256, key % 256));
+    foreach (decerr_heads[key])
+      if (decerr_heads[key].size() != 0)
+        mar_log::error($sformatf("tile %0d: %0d decode-error writes of tile %0d ID 0x%0h never answered", target,
+                                 decerr_heads[key].size(), key / 256, key % 256));
 
     // Memory Bs leave a lane in handshake order, and after a DECERR only if settled after its request arrived
     foreach (answers[first]) begin
@@ -4872,8 +4864,8 @@ class mar_tests;
         if (earlier.lane != later.lane || earlier.generated || later.left >= earlier.left) continue;
         if (later.generated ? earlier.settled < later.answered : earlier.answered < later.answered) begin
           order_errors++;
-          mar_log::error($sformatf("tile %0d lane %0d: the %s of ID 0x%0h answered in cycle %0d left in cycle %0d, after the %s of ID 0x%0h answered in cycle %0d, which left in cycle %0d",
-                                   target, earlier.lane, "memory B", earlier.id, earlier.answered, earlier.left,
+          mar_log::error($sformatf("tile %0d lane %0d: the memory B of ID 0x%0h answered in cycle %0d left in cycle %0d, after the %s of ID 0x%0h answered in cycle %0d, which left in cycle %0d",
+                                   target, earlier.lane, earlier.id, earlier.answered, earlier.left,
                                    later.generated ? "DECERR" : "memory B", later.id, later.answered, later.left));
         end
       end
@@ -4897,8 +4889,9 @@ class mar_tests;
       if (most >= 2) reached++;
     end
 
-    env.progress($sformatf("tile %0d injected %0d write responses on lane 0 and %0d on lane 1, %0d of them DECERR",
+    env.progress($sformatf("tile %0d sent %0d write responses on lane 0 and %0d on lane 1, %0d of them DECERR",
                            target, per_lane[0], per_lane[1], generated));
+    env.progress($sformatf("a memory B waited at most %0d cycles in the target", waited_most));
     env.progress($sformatf("%0d DECERRs shared their lane with two or more memory Bs of other IDs, %0d answers out of order",
                            reached, order_errors));
     if (generated == 0) mar_log::error("no DECERR left the target, so the case was not reached");
@@ -4922,9 +4915,10 @@ class mar_tests;
     mar_stamp_record_t requests[$];
     mar_stamp_record_t responses[$];
     longint started;
+    string rule = "its injection time";
     void'($value$plusargs("TXN_STAMP=%d", transaction_stamp));
-    env.progress($sformatf("TIME of a response checked by the %s rule", transaction_stamp ?
-                           "request's TIME, clamped to 2,048 units old," : "injection time"));
+    if (transaction_stamp) rule = "the request's TIME, clamped to 2,048 units old";
+    env.progress($sformatf("TIME of a response is expected to be %s", rule));
 
     // Hold the read in the memory, with a second read of its ID behind it and a write of the ID beside it
     env.memories[target].hold_cycles[held_address] = hold;
@@ -4987,22 +4981,24 @@ class mar_tests;
       longint injected_units = responses[index].injected >> MAR_TIME_UNIT_W;
       longint request_units = requests[index].injected >> MAR_TIME_UNIT_W;
       longint ejected_units = responses[index].ejected >> MAR_TIME_UNIT_W;
-      longint expected = injected_units;
+      longint expected_time = injected_units;
+      bit [`MAR_TIME_W-1:0] expected;
       bit [`MAR_TIME_W-1:0] stamp = responses[index].packet.stamp;
       bit [`MAR_TIME_W-1:0] age = `MAR_TIME_W'(ejected_units) - stamp;
       if (transaction_stamp)
-        expected = injected_units - (injected_units - request_units > clamp_units ? clamp_units :
-                                                                                   injected_units - request_units);
+        expected_time = injected_units - (injected_units - request_units > clamp_units ? clamp_units :
+                                                                                        injected_units - request_units);
+      expected = `MAR_TIME_W'(expected_time);
       $display("| %4s | %16d | %17d | %7d | %4d | %8d | %10d | %11d |", index == 0 ? "held" : "next",
                requests[index].injected, responses[index].injected, responses[index].ejected, stamp,
-               `MAR_TIME_W'(expected), age, longint'(age) * unit);
+               expected, age, longint'(age) * unit);
       if (responses[index].injected - requests[index].injected < longint'(clamp_units) * unit)
         mar_log::error($sformatf("the %s read's response entered the network %0d cycles after its request, not over %0d, so the case was not reached",
                                  index == 0 ? "held" : "next", responses[index].injected - requests[index].injected,
                                  longint'(clamp_units) * unit));
-      if (stamp != `MAR_TIME_W'(expected))
+      if (stamp != expected)
         mar_log::error($sformatf("the %s read's response left with TIME %0d, expected %0d", index == 0 ? "held" : "next",
-                                 stamp, `MAR_TIME_W'(expected)));
+                                 stamp, expected));
     end
     env.progress($sformatf("the longest network time so far is %0d cycles, limit %0d", mar_probe::network_time_most,
                            MAR_NETWORK_TIME_LIMIT));

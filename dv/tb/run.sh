@@ -210,7 +210,7 @@ rtl_sources() {
 # Probes bound inside the interface, which a gate-level build leaves out
 internal_probes() {
   [ -n "${TB_SOURCES:-}" ] && return
-  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_trip_probe.sv dv/tb/mar_crossing_probe.sv"
+  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_trip_probe.sv dv/tb/mar_crossing_probe.sv dv/tb/mar_target_lane_probe.sv"
 
   # The slot and allocation probes reach inside the reorder buffer and the router, which a
   # library build keeps apart
