@@ -225,8 +225,40 @@ zero_load_latency_3x3          3h + 4 cycles for 0 to 4 hops
 
 The longest time in the network was 3,971 cycles, in
 ``tile_reset_lengths_slow``, where requests wait at a target while its tile is
-isolated. That is close to the 4,096 at which the age wraps. Section Packet
-format without head flits gives the ``make perf`` figures of this format.
+isolated. Section Packet format without head flits gives the ``make perf``
+figures of this format.
+
+Age range and target lane order
+-------------------------------
+
+``TIME`` counts mesh time in units of 8 cycles, so an age is exact for
+32,768 cycles, and the route checker fails a packet that stays that long in
+the network. Two tests cover the target's write response order and the
+stamp of a response whose read was held at the memory.
+
+==============================  ================================================
+Test                            What it checks
+==============================  ================================================
+lane_order_decerr_and_memory_b  Memory Bs and a generated DECERR leave each
+                                response lane of one target in the order the
+                                target recorded them
+slow_memory_read_stamp          The ``TIME`` of a response whose read the memory
+                                held for 17,500 cycles, under the rule chosen
+                                with ``+TXN_STAMP``
+==============================  ================================================
+
+Over ``SEED_OFFSET`` 1 to 10, ``tile_reset_lengths_slow`` passed 10 of 10
+runs with the 32,768-cycle bound. The longest time in the network was 8,826
+cycles (offset 10), and three runs went past 4,096 cycles (6,482, 5,424 and
+8,826). ``slow_target_network_time``, which is offset 3, passes.
+
+Both new tests fail on this RTL and are listed as known failures.
+``slow_memory_read_stamp`` sees ``TIME`` in mesh cycles (1,171 where 2,194
+units are expected for a response injected 17,555 cycles after the mesh
+reset). ``lane_order_decerr_and_memory_b`` does not reach its case, because
+each DECERR waits 290 to 314 cycles in the target behind the readers'
+requests, after the memory Bs of its round have left. It saw no lane out of
+order.
 
 Coverage
 --------

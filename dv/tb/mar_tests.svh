@@ -4760,7 +4760,7 @@ class mar_tests;
     start_feed(target, 1, mar_ref_model::tile_address(env.node(2, 2), 40'h7_0000), 8'h20, 2, 15);
     env.mesh_cycles(300);
 
-    env.progress($sformatf("%0d rounds: eight own writes with held Bs, released before an unmapped write of ID 0x%0h",
+    env.progress($sformatf("%0d rounds: eight own writes with held Bs, released around an unmapped write of ID 0x%0h",
                            rounds, decerr_id));
     for (int round = 0; round < rounds; round++) begin
       // Hold the Bs of eight own writes, one per ID, until all are applied and due
@@ -4781,11 +4781,22 @@ class mar_tests;
                                                    env.memories[target].write_bursts - applied));
       env.mesh_cycles(env.memories[target].latency + 4);
 
-      // Release the Bs, and offer the unmapped write a little later each round
-      env.memories[target].hold_b = 0;
-      env.mesh_cycles(round);
+      // Move the release of the Bs from 16 cycles before the unmapped AW to 15 after it
       unmapped = make(1, 8'(decerr_id), 40'h20_0000_0000 + 40'(round * 64), 0, 4);
-      env.managers[target].submit(unmapped);
+      if (round < rounds / 2) begin
+        env.memories[target].hold_b = 0;
+        env.mesh_cycles(rounds / 2 - round);
+        env.managers[target].submit(unmapped);
+      end else begin
+        env.managers[target].submit(unmapped);
+        waited = 0;
+        while (!unmapped.issued && waited < 5000) begin
+          env.mesh_cycles(1);
+          waited++;
+        end
+        env.mesh_cycles(round - rounds / 2);
+        env.memories[target].hold_b = 0;
+      end
       foreach (writes[index]) wait_done(writes[index]);
       wait_done(unmapped);
       if (unmapped.bresp != `MAR_RESP_DECERR)
@@ -4809,6 +4820,7 @@ class mar_tests;
     int generated = 0;
     int per_lane[2] = '{0, 0};
     longint waited_most = 0;
+    int generated_shown = 0;
 
     // Pair each write response with its answer, in order per requester and AXI ID
     foreach (mar_probe::lane_events[target][index]) begin
@@ -4887,6 +4899,19 @@ class mar_tests;
         if (together > most) most = together;
       end
       if (most >= 2) reached++;
+
+      // Show the lane around the first DECERRs
+      if (generated_shown < 6) begin
+        string around = "";
+        generated_shown++;
+        foreach (answers[other])
+          if (!answers[other].generated && answers[other].lane == decerr.lane && answers[other].left > decerr.answered - 100 &&
+              answers[other].answered < decerr.left + 100)
+            around = {around, $sformatf(" %0d-%0d", answers[other].answered - decerr.answered,
+                                        answers[other].left - decerr.answered)};
+        env.progress($sformatf("DECERR on lane %0d left %0d cycles after its request arrived, memory Bs of the lane taken and sent at%s",
+                               decerr.lane, decerr.left - decerr.answered, around));
+      end
     end
 
     env.progress($sformatf("tile %0d sent %0d write responses on lane 0 and %0d on lane 1, %0d of them DECERR",
