@@ -52,6 +52,12 @@ class mar_axi_memory;
   // Present a B only in a cycle that also presents an R beat
   bit b_with_r = 0;
 
+  // Present no B while hold_b is set
+  bit hold_b = 0;
+
+  // Answer a request that starts at a listed address after its own latency, in tile cycles
+  int hold_cycles[bit [39:0]];
+
   // Check the target's memory limits and that RREADY and BREADY stay high
   bit check_target = 0;
   int reads_at_memory = 0;
@@ -227,7 +233,7 @@ class mar_axi_memory;
                                      : model.window_has_error(tile, txn.beat_address(beat)))
         response.resp = `MAR_RESP_SLVERR;
     end
-    response.due_cycle = cycle + latency;
+    response.due_cycle = cycle + (hold_cycles.exists(request.addr) ? hold_cycles[request.addr] : latency);
     b_queue.push_back(response);
     write_bursts++;
   endfunction
@@ -281,7 +287,7 @@ class mar_axi_memory;
   endfunction
 
   task present_b_step();
-    if (!b_presenting && int'($urandom_range(99)) < bvalid_percent) begin
+    if (!b_presenting && !hold_b && int'($urandom_range(99)) < bvalid_percent) begin
       presented_b = pick_response();
       if (presented_b >= 0 && (b_gather > 1 || b_with_r) && !b_allowed(presented_b)) presented_b = -1;
       if (presented_b >= 0) begin
@@ -420,7 +426,7 @@ class mar_axi_memory;
         request.burst = vif.arburst;
         request.lock = vif.arlock;
         request.beat = 0;
-        request.ready_cycle = cycle + latency;
+        request.ready_cycle = cycle + (hold_cycles.exists(vif.araddr) ? hold_cycles[vif.araddr] : latency);
         request.serial = request_serial++;
         request.worst = `MAR_RESP_OKAY;
         request.mixed = 0;

@@ -96,6 +96,8 @@ quick_tests=(
   "exclusive_shapes 3 exclusive_shapes"
   "split_boundary_sweep 3 split_boundary_sweep"
   "crossing_read_bursts 3 crossing_read_bursts"
+  "lane_order_decerr_and_memory_b 3 lane_order_decerr_and_memory_b"
+  "slow_memory_read_stamp 3 slow_memory_read_stamp"
   "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
@@ -208,7 +210,7 @@ rtl_sources() {
 # Probes bound inside the interface, which a gate-level build leaves out
 internal_probes() {
   [ -n "${TB_SOURCES:-}" ] && return
-  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_trip_probe.sv dv/tb/mar_crossing_probe.sv"
+  echo "dv/tb/mar_write_probe.sv dv/tb/mar_isolation_probe.sv dv/tb/mar_trip_probe.sv dv/tb/mar_crossing_probe.sv dv/tb/mar_target_lane_probe.sv"
 
   # The slot and allocation probes reach inside the reorder buffer and the router, which a
   # library build keeps apart
