@@ -8,6 +8,8 @@ rtl/common/mar_ram_sp.v
 rtl/common/mar_ram_tp_model.v
 rtl/common/mar_ram_tp.v
 rtl/common/mar_route_set.v
+rtl/common/mar_ecc_enc.v
+rtl/common/mar_ecc_dec.v
 rtl/cdc/mar_cdc_side.v
 rtl/cdc/mar_cdc_fifo.v
 rtl/cdc/mar_cdc_mgr.v
@@ -44,6 +46,9 @@ rtl/router/mar_rt_in.v
 rtl/router/mar_rt_route.v
 rtl/router/mar_rt_vca.v
 rtl/router/mar_rt_swa.v
+rtl/router/mar_rt_link_tx.v
+rtl/router/mar_rt_link_rx.v
 rtl/router/mar_router.v
+rtl/top/mar_link_channel.v
 rtl/top/mar_node.v
 rtl/top/mar_mesh.v

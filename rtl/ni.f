@@ -8,6 +8,8 @@ rtl/common/mar_ram_sp.v
 rtl/common/mar_ram_tp_model.v
 rtl/common/mar_ram_tp.v
 rtl/common/mar_route_set.v
+rtl/common/mar_ecc_enc.v
+rtl/common/mar_ecc_dec.v
 rtl/cdc/mar_cdc_side.v
 rtl/cdc/mar_cdc_fifo.v
 rtl/cdc/mar_cdc_mgr.v

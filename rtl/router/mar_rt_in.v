@@ -3,7 +3,8 @@
 `include "mar_defs.vh"
 
 module mar_rt_in #(
-    parameter RANK_W = 6
+    parameter RANK_W = 6,
+    parameter CREDIT_REG = 1
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -72,8 +73,6 @@ module mar_rt_in #(
   localparam [1:0] VC_ROUTING = 2'd1;
   localparam [1:0] VC_ACTIVE = 2'd2;
 
-  reg                    credit_valid_reg;
-  reg  [  `MAR_VC_W-1:0] credit_vc_reg;
   wire [    FIELD_W-1:0] link_fields;
   wire [`MAR_SLOT_W-1:0] write_pointer     [0:`MAR_NUM_VC-1];
   wire [`MAR_SLOT_W-1:0] read_pointer      [0:`MAR_NUM_VC-1];
@@ -369,18 +368,30 @@ module mar_rt_in #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_valid_reg <= 1'b0;
-      credit_vc_reg <= {`MAR_VC_W{1'b0}};
-    end else begin
-      credit_valid_reg <= grant_any;
-      credit_vc_reg <= grant_vc;
-    end
-  end
+  // Register the credit on the local port only. A mesh input hands the freed slot to its link
+  // receiver in the grant cycle, because the receiver's credit count is the register there.
+  generate
+    if (CREDIT_REG) begin : g_credit_reg
+      reg                 credit_valid_reg;
+      reg [`MAR_VC_W-1:0] credit_vc_reg;
 
-  assign s_credit_valid = credit_valid_reg;
-  assign s_credit_vc = credit_vc_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          credit_valid_reg <= 1'b0;
+          credit_vc_reg <= {`MAR_VC_W{1'b0}};
+        end else begin
+          credit_valid_reg <= grant_any;
+          credit_vc_reg <= grant_vc;
+        end
+      end
+
+      assign s_credit_valid = credit_valid_reg;
+      assign s_credit_vc = credit_vc_reg;
+    end else begin : g_slot_freed
+      assign s_credit_valid = grant_any;
+      assign s_credit_vc = grant_vc;
+    end
+  endgenerate
 
   // Buffer the flits of all four VCs in one register file
   wire [ROW_W-1:0] write_row;

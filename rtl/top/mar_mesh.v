@@ -106,25 +106,13 @@ module mar_mesh #(
 
   wire rst_n;
 
-  // Links leaving each node, indexed node * 4 + direction
-  wire [LINKS-1:0] out_valid;
-  wire [LINKS*`MAR_VC_W-1:0] out_vc;
-  wire [LINKS-1:0] out_head;
-  wire [LINKS-1:0] out_tail;
-  wire [LINKS*`MAR_FLIT_W-1:0] out_data;
-  wire [LINKS-1:0] out_credit_valid;
-  wire [LINKS*`MAR_VC_W-1:0] out_credit_vc;
-  wire [LINKS*`MAR_CONG_W-1:0] out_congestion;
+  // Words leaving each node, indexed node * 4 + direction
+  wire [LINKS*`MAR_FWD_W-1:0] out_word;
+  wire [LINKS*`MAR_REV_W-1:0] out_reverse;
 
-  // Links entering each node
-  wire [LINKS-1:0] in_valid;
-  wire [LINKS*`MAR_VC_W-1:0] in_vc;
-  wire [LINKS-1:0] in_head;
-  wire [LINKS-1:0] in_tail;
-  wire [LINKS*`MAR_FLIT_W-1:0] in_data;
-  wire [LINKS-1:0] in_credit_valid;
-  wire [LINKS*`MAR_VC_W-1:0] in_credit_vc;
-  wire [LINKS*`MAR_CONG_W-1:0] in_congestion;
+  // Words entering each node
+  wire [LINKS*`MAR_FWD_W-1:0] in_word;
+  wire [LINKS*`MAR_REV_W-1:0] in_reverse;
 
   // Synchronize the mesh reset once for every node
   mar_rst_sync u_rst_sync (
@@ -151,23 +139,15 @@ module mar_mesh #(
           localparam integer HERE = (y * MESH_X + x) * `MAR_DIRS + dir;
           localparam integer THERE = (NY * MESH_X + NX) * `MAR_DIRS + OPPOSITE;
           if (NX >= 0 && NX < MESH_X && NY >= 0 && NY < MESH_Y) begin : g_link
-            assign in_valid[HERE] = out_valid[THERE];
-            assign in_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = out_vc[THERE*`MAR_VC_W+:`MAR_VC_W];
-            assign in_head[HERE] = out_head[THERE];
-            assign in_tail[HERE] = out_tail[THERE];
-            assign in_data[HERE*`MAR_FLIT_W+:`MAR_FLIT_W] = out_data[THERE*`MAR_FLIT_W+:`MAR_FLIT_W];
-            assign in_credit_valid[HERE] = out_credit_valid[THERE];
-            assign in_credit_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = out_credit_vc[THERE*`MAR_VC_W+:`MAR_VC_W];
-            assign in_congestion[HERE*`MAR_CONG_W+:`MAR_CONG_W] = out_congestion[THERE*`MAR_CONG_W+:`MAR_CONG_W];
+            mar_link_channel u_channel (
+                .s_link_word(out_word[THERE*`MAR_FWD_W+:`MAR_FWD_W]),
+                .s_link_reverse(in_reverse[THERE*`MAR_REV_W+:`MAR_REV_W]),
+                .m_link_word(in_word[HERE*`MAR_FWD_W+:`MAR_FWD_W]),
+                .m_link_reverse(out_reverse[HERE*`MAR_REV_W+:`MAR_REV_W])
+            );
           end else begin : g_edge
-            assign in_valid[HERE] = 1'b0;
-            assign in_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = {`MAR_VC_W{1'b0}};
-            assign in_head[HERE] = 1'b0;
-            assign in_tail[HERE] = 1'b0;
-            assign in_data[HERE*`MAR_FLIT_W+:`MAR_FLIT_W] = {`MAR_FLIT_W{1'b0}};
-            assign in_credit_valid[HERE] = 1'b0;
-            assign in_credit_vc[HERE*`MAR_VC_W+:`MAR_VC_W] = {`MAR_VC_W{1'b0}};
-            assign in_congestion[HERE*`MAR_CONG_W+:`MAR_CONG_W] = `MAR_MEASURE_FULL;
+            assign in_word[HERE*`MAR_FWD_W+:`MAR_FWD_W] = {`MAR_FWD_W{1'b0}};
+            assign in_reverse[HERE*`MAR_REV_W+:`MAR_REV_W] = {`MAR_REV_W{1'b0}};
           end
         end
 
@@ -271,22 +251,10 @@ module mar_mesh #(
             .s_apb_pready(s_apb_pready[(y*MESH_X+x)]),
             .s_apb_pslverr(s_apb_pslverr[(y*MESH_X+x)]),
             .irq(irq[y*MESH_X+x]),
-            .s_flit_valid(in_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .s_flit_vc(in_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
-            .s_flit_head(in_head[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .s_flit_tail(in_tail[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .s_flit_data(in_data[(y*MESH_X+x)*`MAR_DIRS*`MAR_FLIT_W+:`MAR_DIRS*`MAR_FLIT_W]),
-            .s_credit_valid(out_credit_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .s_credit_vc(out_credit_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
-            .s_congestion(out_congestion[(y*MESH_X+x)*`MAR_DIRS*`MAR_CONG_W+:`MAR_DIRS*`MAR_CONG_W]),
-            .m_flit_valid(out_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .m_flit_vc(out_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
-            .m_flit_head(out_head[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .m_flit_tail(out_tail[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .m_flit_data(out_data[(y*MESH_X+x)*`MAR_DIRS*`MAR_FLIT_W+:`MAR_DIRS*`MAR_FLIT_W]),
-            .m_credit_valid(in_credit_valid[(y*MESH_X+x)*`MAR_DIRS+:`MAR_DIRS]),
-            .m_credit_vc(in_credit_vc[(y*MESH_X+x)*`MAR_DIRS*`MAR_VC_W+:`MAR_DIRS*`MAR_VC_W]),
-            .m_congestion(in_congestion[(y*MESH_X+x)*`MAR_DIRS*`MAR_CONG_W+:`MAR_DIRS*`MAR_CONG_W])
+            .s_link_word(in_word[(y*MESH_X+x)*`MAR_DIRS*`MAR_FWD_W+:`MAR_DIRS*`MAR_FWD_W]),
+            .s_link_reverse(out_reverse[(y*MESH_X+x)*`MAR_DIRS*`MAR_REV_W+:`MAR_DIRS*`MAR_REV_W]),
+            .m_link_word(out_word[(y*MESH_X+x)*`MAR_DIRS*`MAR_FWD_W+:`MAR_DIRS*`MAR_FWD_W]),
+            .m_link_reverse(in_reverse[(y*MESH_X+x)*`MAR_DIRS*`MAR_REV_W+:`MAR_DIRS*`MAR_REV_W])
         );
       end
     end

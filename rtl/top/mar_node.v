@@ -101,22 +101,10 @@ module mar_node #(
     output wire s_apb_pready,
     output wire s_apb_pslverr,
     output wire irq,
-    input wire [`MAR_DIRS-1:0] s_flit_valid,
-    input wire [`MAR_DIRS*`MAR_VC_W-1:0] s_flit_vc,
-    input wire [`MAR_DIRS-1:0] s_flit_head,
-    input wire [`MAR_DIRS-1:0] s_flit_tail,
-    input wire [`MAR_DIRS*`MAR_FLIT_W-1:0] s_flit_data,
-    output wire [`MAR_DIRS-1:0] s_credit_valid,
-    output wire [`MAR_DIRS*`MAR_VC_W-1:0] s_credit_vc,
-    output wire [`MAR_DIRS*`MAR_CONG_W-1:0] s_congestion,
-    output wire [`MAR_DIRS-1:0] m_flit_valid,
-    output wire [`MAR_DIRS*`MAR_VC_W-1:0] m_flit_vc,
-    output wire [`MAR_DIRS-1:0] m_flit_head,
-    output wire [`MAR_DIRS-1:0] m_flit_tail,
-    output wire [`MAR_DIRS*`MAR_FLIT_W-1:0] m_flit_data,
-    input wire [`MAR_DIRS-1:0] m_credit_valid,
-    input wire [`MAR_DIRS*`MAR_VC_W-1:0] m_credit_vc,
-    input wire [`MAR_DIRS*`MAR_CONG_W-1:0] m_congestion
+    input wire [`MAR_DIRS*`MAR_FWD_W-1:0] s_link_word,
+    output wire [`MAR_DIRS*`MAR_REV_W-1:0] s_link_reverse,
+    output wire [`MAR_DIRS*`MAR_FWD_W-1:0] m_link_word,
+    input wire [`MAR_DIRS*`MAR_REV_W-1:0] m_link_reverse
 );
 
   wire [`MAR_THRESH_W-1:0] cfg_threshold;
@@ -134,6 +122,40 @@ module mar_node #(
   wire [`MAR_FLIT_W-1:0] ej_data;
   wire ej_credit_valid;
   wire [`MAR_VC_W-1:0] ej_credit_vc;
+  wire [`MAR_DIRS-1:0] mesh_edge;
+  wire [`MAR_LINK_FAIL_W-1:0] cfg_link_fail_threshold;
+  wire [`MAR_DIRS-1:0] cfg_inject_arm;
+  wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_a;
+  wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_b;
+  wire cfg_inject_two;
+
+  // Hold the link controls idle, with no injection armed and the reset failure threshold
+  assign cfg_link_fail_threshold = `MAR_LINK_FAIL_RESET;
+  assign cfg_inject_arm = {`MAR_DIRS{1'b0}};
+  assign cfg_inject_bit_a = {`MAR_FWD_BIT_W{1'b0}};
+  assign cfg_inject_bit_b = {`MAR_FWD_BIT_W{1'b0}};
+  assign cfg_inject_two = 1'b0;
+
+  // The link events have no register block to go to yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_DIRS-1:0] link_word_corrected;
+  wire [`MAR_DIRS-1:0] link_replay_requested;
+  wire [`MAR_DIRS-1:0] link_word_uncorrectable;
+  wire [`MAR_DIRS-1:0] link_failed;
+  wire [`MAR_DIRS-1:0] link_fail_event;
+  wire [`MAR_DIRS*`MAR_LINK_SEQ_W-1:0] link_expected_seq;
+  wire [`MAR_DIRS-1:0] link_inject_done;
+  wire [`MAR_DIRS-1:0] link_reverse_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [`MAR_COORD_W-1:0] LAST_X = MESH_X - 1;
+  localparam [`MAR_COORD_W-1:0] LAST_Y = MESH_Y - 1;
+
+  // Mark the outputs that leave the mesh
+  assign mesh_edge[`MAR_DIR_NORTH] = node_y == LAST_Y;
+  assign mesh_edge[`MAR_DIR_EAST]  = node_x == LAST_X;
+  assign mesh_edge[`MAR_DIR_SOUTH] = node_y == {`MAR_COORD_W{1'b0}};
+  assign mesh_edge[`MAR_DIR_WEST]  = node_x == {`MAR_COORD_W{1'b0}};
 
   // Router, local port first
   mar_router u_router (
@@ -141,23 +163,39 @@ module mar_node #(
       .rst_n(rst_n),
       .node_x(node_x),
       .node_y(node_y),
+      .mesh_edge(mesh_edge),
       .cfg_threshold(cfg_threshold),
-      .s_flit_valid({s_flit_valid, inj_valid}),
-      .s_flit_vc({s_flit_vc, inj_vc}),
-      .s_flit_head({s_flit_head, inj_head}),
-      .s_flit_tail({s_flit_tail, inj_tail}),
-      .s_flit_data({s_flit_data, inj_data}),
-      .s_credit_valid({s_credit_valid, inj_credit_valid}),
-      .s_credit_vc({s_credit_vc, inj_credit_vc}),
-      .s_congestion(s_congestion),
-      .m_flit_valid({m_flit_valid, ej_valid}),
-      .m_flit_vc({m_flit_vc, ej_vc}),
-      .m_flit_head({m_flit_head, ej_head}),
-      .m_flit_tail({m_flit_tail, ej_tail}),
-      .m_flit_data({m_flit_data, ej_data}),
-      .m_credit_valid({m_credit_valid, ej_credit_valid}),
-      .m_credit_vc({m_credit_vc, ej_credit_vc}),
-      .m_congestion(m_congestion)
+      .s_flit_valid(inj_valid),
+      .s_flit_vc(inj_vc),
+      .s_flit_head(inj_head),
+      .s_flit_tail(inj_tail),
+      .s_flit_data(inj_data),
+      .s_credit_valid(inj_credit_valid),
+      .s_credit_vc(inj_credit_vc),
+      .m_flit_valid(ej_valid),
+      .m_flit_vc(ej_vc),
+      .m_flit_head(ej_head),
+      .m_flit_tail(ej_tail),
+      .m_flit_data(ej_data),
+      .m_credit_valid(ej_credit_valid),
+      .m_credit_vc(ej_credit_vc),
+      .s_link_word(s_link_word),
+      .s_link_reverse(s_link_reverse),
+      .m_link_word(m_link_word),
+      .m_link_reverse(m_link_reverse),
+      .cfg_link_fail_threshold(cfg_link_fail_threshold),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_bit_a(cfg_inject_bit_a),
+      .cfg_inject_bit_b(cfg_inject_bit_b),
+      .cfg_inject_two(cfg_inject_two),
+      .link_word_corrected(link_word_corrected),
+      .link_replay_requested(link_replay_requested),
+      .link_word_uncorrectable(link_word_uncorrectable),
+      .link_failed(link_failed),
+      .link_fail_event(link_fail_event),
+      .link_expected_seq(link_expected_seq),
+      .link_inject_done(link_inject_done),
+      .link_reverse_uncorrectable(link_reverse_uncorrectable)
   );
 
   // Network interface
