@@ -65,21 +65,27 @@ class mar_link_driver;
     vif.s_flit_data[port] = junk;
   endfunction
 
+  // A mesh input is driven in the grant cycle of the neighbour's sender, and the flit reaches
+  // the link two cycles later. Cycles are kept in link time.
+  function int link_ahead();
+    return (port == `MAR_PORT_LOCAL) ? 0 : 2;
+  endfunction
+
   function void step(longint cycle);
-    bit credit_valid;
-    bit [`MAR_VC_W-1:0] credit_vc;
+    bit [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] returned;
     int choices[$];
     int v;
     int index;
+    longint at;
     mar_packet packet;
 
-    // Sample the credit wire before this cycle's send
-    credit_valid = vif.s_credit_valid[port];
-    credit_vc = vif.s_credit_vc[port];
+    // Sample the returned credits before this cycle's send
+    returned = vif.s_credit_return[port];
+    at = cycle + link_ahead();
 
-    // Pick a VC that holds a flit and a credit
+    // Pick a VC that holds a flit and a credit, while the sender has room
     for (int c = 0; c < `MAR_NUM_VC; c++)
-      if (pending[c].size() > 0 && credits[c] > 0) choices.push_back(c);
+      if (pending[c].size() > 0 && credits[c] > 0 && vif.s_link_ready[port]) choices.push_back(c);
 
     if (choices.size() > 0 && $urandom_range(99) >= idle_percent) begin
       v = choices[$urandom_range(choices.size() - 1)];
@@ -93,7 +99,7 @@ class mar_link_driver;
 
       // Give a packet from a neighbor its chosen age on the link
       if (index == 0 && packet.link_age >= 0 && port != `MAR_PORT_LOCAL)
-        packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(cycle) - packet.link_age);
+        packet.flits[0][`MAR_RT_TIME] = `MAR_TIME_W'(mar_time_of(at) - packet.link_age);
 
       // Send one flit
       vif.s_flit_valid[port] = 1'b1;
@@ -103,25 +109,26 @@ class mar_link_driver;
       vif.s_flit_data[port] = packet.flits[index];
       credits[v]--;
       flits_sent[v]++;
-      flit_cycles.push_back(cycle);
+      flit_cycles.push_back(at);
       scoreboard.flits_in++;
 
-      if (index == 0) packet.head_in_cycle = cycle;
-      packet.flit_in_cycle.push_back(cycle);
+      if (index == 0) packet.head_in_cycle = at;
+      packet.flit_in_cycle.push_back(at);
       packet.flits_sent++;
       if (packet.flits_sent == packet.length()) void'(pending[v].pop_front());
     end else begin
       drive_idle();
     end
 
-    // Count the credit at the end of the cycle
-    if (credit_valid) begin
-      credits[credit_vc]++;
-      credits_back[credit_vc]++;
-      credit_cycles.push_back(cycle);
-      if (credits[credit_vc] > `MAR_VC_DEPTH)
-        mar_log::error($sformatf("input %0d vc %0d: credit returned for a flit never sent", port,
-                                 credit_vc));
+    // Count the credits at the end of the cycle
+    for (int c = 0; c < `MAR_NUM_VC; c++) begin
+      int count = int'(returned[`MAR_CREDIT_W*c+:`MAR_CREDIT_W]);
+      if (count == 0) continue;
+      credits[c] += count;
+      credits_back[c] += count;
+      repeat (count) credit_cycles.push_back(cycle);
+      if (credits[c] > `MAR_VC_DEPTH)
+        mar_log::error($sformatf("input %0d vc %0d: credit returned for a flit never sent", port, c));
     end
   endfunction
 endclass

@@ -1687,7 +1687,8 @@ class mar_router_tests;
     mar_log::info($sformatf("nonspeculative_first: %0d cases checked", cases));
   endtask
 
-  // Give back one request credit of a lane at an output and expect one flit on it 3 cycles later
+  // Give back one request credit of a lane at an output and expect one flit on it 3 cycles later,
+  // or 4 on a mesh output, whose neighbour frees the slot a cycle before its reverse word carries it
   task return_credit(int out_port, int lane, ref longint expected[$]);
     bit [`MAR_VC_W-1:0] vc;
     vc = {`MAR_CLASS_REQ, lane[0]};
@@ -1697,7 +1698,7 @@ class mar_router_tests;
     if (!env.vif.m_credit_valid[out_port] || env.vif.m_credit_vc[out_port] != vc)
       mar_log::error($sformatf("credit_reuse: the sink gave back no credit on vc %0d in cycle %0d",
                                vc, env.cycle));
-    expected.push_back(env.cycle + 3);
+    expected.push_back(env.cycle + ((out_port == `MAR_PORT_LOCAL) ? 3 : 4));
   endtask
 
   // Output cycles of the flits of some packets, in order, from a given flit of the first
@@ -1780,7 +1781,7 @@ class mar_router_tests;
     if (seen.size() != lane_zero_out)
       mar_log::error("credit_reuse: a lane 1 credit let a lane 0 flit leave");
 
-    mar_log::info($sformatf("credit_reuse: input %0d to output %0d, %0d lane 0 and %0d lane 1 flits left 3 cycles after their credits",
+    mar_log::info($sformatf("credit_reuse: input %0d to output %0d, %0d lane 0 and %0d lane 1 flits left on time after their credits",
                             in_port, out_port, lane_zero_out, lane_one_out));
     env.sinks[out_port].hold_class(`MAR_CLASS_REQ, 1'b0);
     env.drain("credit_reuse");

@@ -18,8 +18,7 @@ module mar_router_checker (
     input logic [            `MAR_PORTS-1:0] m_flit_head,
     input logic [            `MAR_PORTS-1:0] m_flit_tail,
     input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
-    input logic [            `MAR_PORTS-1:0] m_credit_valid,
-    input logic [  `MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc,
+    input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] m_credit_return,
 
     input logic [                       `MAR_CREDIT_W-1:0] credit_reg   [`MAR_PORTS*`MAR_NUM_VC],
     input logic [              `MAR_PORTS*`MAR_NUM_VC-1:0] sent_vc,
@@ -60,15 +59,13 @@ module mar_router_checker (
         automatic int port = j / `MAR_NUM_VC;
         automatic int vc = j % `MAR_NUM_VC;
         automatic bit out_flit = m_flit_valid[port] && (m_flit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
-        automatic
-        bit
-        out_credit = m_credit_valid[port] && (m_credit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
+        automatic int out_credit = int'(m_credit_return[j*`MAR_CREDIT_W+:`MAR_CREDIT_W]);
         automatic bit in_flit = s_flit_valid[port] && (s_flit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
         automatic
         bit
         in_credit = s_credit_valid[port] && (s_credit_vc[port*`MAR_VC_W+:`MAR_VC_W] == vc);
 
-        link_credit[j] <= link_credit[j] - int'(out_flit) + int'(out_credit);
+        link_credit[j] <= link_credit[j] - int'(out_flit) + out_credit;
         input_held[j]  <= input_held[j] + int'(in_flit) - int'(in_credit);
         if (out_flit && m_flit_tail[port]) begin
           packet_open[j] <= 1'b0;
@@ -171,7 +168,7 @@ module mar_router_checker (
       localparam int VC = g % `MAR_NUM_VC;
 
       wire out_flit = m_flit_valid[PORT] && (m_flit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
-      wire out_credit = m_credit_valid[PORT] && (m_credit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
+      wire [`MAR_CREDIT_W-1:0] out_credit = m_credit_return[g*`MAR_CREDIT_W+:`MAR_CREDIT_W];
       wire in_flit = s_flit_valid[PORT] && (s_flit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
       wire in_credit = s_credit_valid[PORT] && (s_credit_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
       wire xbar_flit = xbar_valid[PORT] && (xbar_vc[PORT*`MAR_VC_W+:`MAR_VC_W] == VC);
@@ -196,7 +193,8 @@ module mar_router_checker (
       a_send_with_credit :
       assert property (@(posedge clk) disable iff (!rst_n) sent_vc[g] |-> credit_reg[g] != 0);
       a_credit_return_room :
-      assert property (@(posedge clk) disable iff (!rst_n) out_credit |-> (credit_reg[g] < DEPTH) || sent_vc[g]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(credit_reg[g]) + int'(out_credit) - int'(sent_vc[g]) <= DEPTH);
       a_link_credit :
       assert property (@(posedge clk) disable iff (!rst_n) out_flit |-> link_credit[g] > 0);
 
@@ -204,9 +202,10 @@ module mar_router_checker (
       a_credit_conserved :
       assert property (@(posedge clk) disable iff (!rst_n)
         int'(credit_reg[g]) + int'(xbar_flit) + int'(out_flit) == link_credit[g]);
+      // A mesh input frees its slot in the grant cycle, the local port a cycle later
       a_input_conserved :
       assert property (@(posedge clk) disable iff (!rst_n)
-        input_held[g] == int'(vc_count[g*`MAR_CREDIT_W+:`MAR_CREDIT_W]) + int'(in_credit));
+        input_held[g] == int'(vc_count[g*`MAR_CREDIT_W+:`MAR_CREDIT_W]) + ((PORT == `MAR_PORT_LOCAL) ? int'(in_credit) : 0));
 
       // Check one holder per output VC
       a_one_holder :
@@ -299,6 +298,19 @@ endmodule
 
 bind mar_router mar_router_checker u_router_checker (
     .*,
+    .s_flit_valid(in_flit_valid),
+    .s_flit_vc(in_flit_vc),
+    .s_flit_head(in_flit_head),
+    .s_flit_tail(in_flit_tail),
+    .s_flit_data(in_flit_data),
+    .s_credit_valid(in_credit_valid),
+    .s_credit_vc(in_credit_vc),
+    .m_flit_valid(out_flit_valid),
+    .m_flit_vc(out_flit_vc),
+    .m_flit_head(out_flit_head),
+    .m_flit_tail(out_flit_tail),
+    .m_flit_data(out_flit_data),
+    .m_credit_return(out_credit_return),
     .xbar_valid(u_swa.xbar_valid_reg),
     .xbar_vc(u_swa.xbar_vc_reg),
     .vca_busy(u_vca.busy_reg),
