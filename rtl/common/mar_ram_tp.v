@@ -19,6 +19,7 @@ module mar_ram_tp #(
 `ifdef MAR_ASAP7_MACROS
   localparam MACRO_W = (DEPTH == 128) ? 64 : 46;
   localparam MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam FLOP_BITS = 4096;
 
   wire [MACROS*MACRO_W-1:0] macro_write_data;
   wire [MACROS*MACRO_W-1:0] macro_read_data;
@@ -62,6 +63,24 @@ module mar_ram_tp #(
             .wdata_in (macro_write_data[m*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}})
         );
+      end
+    end else if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+      // Synthesis builds an array this small from flops, so the model is the design here
+      mar_ram_tp_model #(
+          .DEPTH (DEPTH),
+          .WIDTH (WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_flops (
+          .clk       (clk),
+          .write     (write),
+          .write_addr(write_addr),
+          .write_data(write_data),
+          .read      (read),
+          .read_addr (read_addr),
+          .read_data (macro_read_data[WIDTH-1:0])
+      );
+      if (MACROS * MACRO_W > WIDTH) begin : g_pad_read
+        assign macro_read_data[MACROS*MACRO_W-1:WIDTH] = {(MACROS * MACRO_W - WIDTH) {1'b0}};
       end
     end else begin : g_unsupported
       mar_ram_tp_unsupported_size u_error ();
