@@ -20,8 +20,7 @@ module mar_link_checker (
     input logic [`MAR_PORTS-1:0] m_flit_head,
     input logic [`MAR_PORTS-1:0] m_flit_tail,
     input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
-    input logic [`MAR_PORTS-1:0] m_credit_valid,
-    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc,
+    input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] m_credit_return,
     input logic [`MAR_DIRS*`MAR_CONG_W-1:0] m_congestion
 );
   import mar_tb_pkg::*;
@@ -195,12 +194,12 @@ module mar_link_checker (
                                      m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W], owed_out[port][vc],
                                      headless_out[port][vc]);
         end
-        if (m_credit_valid[port]) begin
-          vc = int'(m_credit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
-          sent_out[port][vc]--;
-          if (sent_out[port][vc] < 0)
+        for (int credit_vc = 0; credit_vc < `MAR_NUM_VC; credit_vc++) begin
+          automatic int returned = int'(m_credit_return[(port*`MAR_NUM_VC+credit_vc)*`MAR_CREDIT_W+:`MAR_CREDIT_W]);
+          sent_out[port][credit_vc] -= returned;
+          if (sent_out[port][credit_vc] < 0)
             mar_log::error($sformatf("router (%0d,%0d) output %0d VC %0d: credit arrives for no flit",
-                                     node_x, node_y, port, vc));
+                                     node_x, node_y, port, credit_vc));
         end
       end
 

@@ -40,8 +40,8 @@ bind mar_router mar_lane_probe u_lane_probe (
     .rst_n(rst_n),
     .node_x(node_x),
     .node_y(node_y),
-    .inject_valid(s_flit_valid[`MAR_PORT_LOCAL]),
-    .inject_head(s_flit_head[`MAR_PORT_LOCAL]),
-    .inject_vc(s_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
-    .inject_data(s_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W])
+    .inject_valid(s_flit_valid),
+    .inject_head(s_flit_head),
+    .inject_vc(s_flit_vc),
+    .inject_data(s_flit_data)
 );

@@ -17,8 +17,8 @@ module mar_perf_probe (
     input logic [`MAR_PORTS-1:0] m_flit_head,
     input logic [`MAR_PORTS-1:0] m_flit_tail,
     input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
-    input logic [`MAR_PORTS-1:0] m_credit_valid,
-    input logic [`MAR_PORTS*`MAR_VC_W-1:0] m_credit_vc
+    input logic m_credit_valid,
+    input logic [`MAR_VC_W-1:0] m_credit_vc
 );
   import mar_tb_pkg::*;
 
@@ -152,7 +152,7 @@ module mar_perf_probe (
 
       // Count cycles with an ejection VC out of credit
       if (m_flit_valid[`MAR_PORT_LOCAL]) eject_owed[int'(m_flit_vc[`MAR_VC_W-1:0])]++;
-      if (m_credit_valid[`MAR_PORT_LOCAL]) eject_owed[int'(m_credit_vc[`MAR_VC_W-1:0])]--;
+      if (m_credit_valid) eject_owed[int'(m_credit_vc)]--;
       for (int class_index = 0; class_index < 2; class_index++)
         if (eject_owed[2*class_index] >= `MAR_VC_DEPTH || eject_owed[2*class_index+1] >= `MAR_VC_DEPTH)
           mar_perf::eject_full_cycles[node][class_index]++;
@@ -166,16 +166,16 @@ bind mar_router mar_perf_probe u_perf_probe (
     .rst_n(rst_n),
     .node_x(node_x),
     .node_y(node_y),
-    .s_flit_valid(s_flit_valid),
-    .s_flit_vc(s_flit_vc),
-    .s_flit_head(s_flit_head),
-    .s_flit_tail(s_flit_tail),
-    .s_flit_data(s_flit_data),
-    .m_flit_valid(m_flit_valid),
-    .m_flit_vc(m_flit_vc),
-    .m_flit_head(m_flit_head),
-    .m_flit_tail(m_flit_tail),
-    .m_flit_data(m_flit_data),
+    .s_flit_valid(in_flit_valid),
+    .s_flit_vc(in_flit_vc),
+    .s_flit_head(in_flit_head),
+    .s_flit_tail(in_flit_tail),
+    .s_flit_data(in_flit_data),
+    .m_flit_valid(out_flit_valid),
+    .m_flit_vc(out_flit_vc),
+    .m_flit_head(out_flit_head),
+    .m_flit_tail(out_flit_tail),
+    .m_flit_data(out_flit_data),
     .m_credit_valid(m_credit_valid),
     .m_credit_vc(m_credit_vc)
 );
