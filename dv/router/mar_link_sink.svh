@@ -42,6 +42,12 @@ class mar_link_sink;
     return owed_vc.size() == 0;
   endfunction
 
+  // A neighbour on a mesh port frees a slot a cycle before the reverse word carries its
+  // credit, so free it a cycle early to keep the credit on the wire in the same cycle
+  function int slot_lead();
+    return (port == `MAR_PORT_LOCAL) ? 0 : 1;
+  endfunction
+
   function void step(longint cycle);
     bit [`MAR_VC_W-1:0] vc;
     bit credit_valid;
@@ -55,7 +61,7 @@ class mar_link_sink;
                                  port, vc, occupancy[vc]));
       occupancy[vc]++;
       owed_vc.push_back(vc);
-      owed_ready.push_back(cycle + min_delay + $urandom_range(max_extra));
+      owed_ready.push_back(cycle + min_delay - slot_lead() + $urandom_range(max_extra));
       scoreboard.observe(port, vc, vif.m_flit_head[port], vif.m_flit_tail[port],
                          vif.m_flit_data[port], cycle);
     end

@@ -160,22 +160,3 @@ module mar_perf_probe (
   end
 
 endmodule
-
-bind mar_router mar_perf_probe u_perf_probe (
-    .clk(clk),
-    .rst_n(rst_n),
-    .node_x(node_x),
-    .node_y(node_y),
-    .s_flit_valid(in_flit_valid),
-    .s_flit_vc(in_flit_vc),
-    .s_flit_head(in_flit_head),
-    .s_flit_tail(in_flit_tail),
-    .s_flit_data(in_flit_data),
-    .m_flit_valid(out_flit_valid),
-    .m_flit_vc(out_flit_vc),
-    .m_flit_head(out_flit_head),
-    .m_flit_tail(out_flit_tail),
-    .m_flit_data(out_flit_data),
-    .m_credit_valid(m_credit_valid),
-    .m_credit_vc(m_credit_vc)
-);

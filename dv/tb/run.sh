@@ -163,7 +163,7 @@ declare -A fixed_seeds=(
 library_units=(
   "mar_ni_rob|dv/sva/mar_ni_rob_checker.sv dv/sva/mar_ni_rob_order_checker.sv dv/sva/mar_ni_rob_alloc_checker.sv"
   "mar_cdc|dv/sva/mar_cdc_checker.sv dv/sva/mar_cdc_fifo_checker.sv"
-  "mar_router|dv/sva/mar_router_checker.sv dv/sva/mar_rt_route_cover_checker.sv dv/sva/mar_rt_in_checker.sv dv/sva/mar_rt_vca_checker.sv dv/sva/mar_rt_swa_checker.sv dv/sva/mar_rt_swa_cover_checker.sv"
+  "mar_router|dv/sva/mar_router_checker.sv dv/sva/mar_rt_link_tx_checker.sv dv/sva/mar_rt_link_rx_checker.sv dv/sva/mar_rt_route_cover_checker.sv dv/sva/mar_rt_in_checker.sv dv/sva/mar_rt_vca_checker.sv dv/sva/mar_rt_swa_checker.sv dv/sva/mar_rt_swa_cover_checker.sv"
 )
 
 # Leave the units out of libraries with TB_LIBRARIES=0, and always in a gate-level build
@@ -357,8 +357,9 @@ build_mesh() {
     --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
     $(rtl_sources "$size") \
     dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
-    dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
-    dv/tb/mar_perf_probe.sv dv/tb/mar_lane_probe.sv $(internal_probes) \
+    dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_link_word_view.sv \
+    dv/tb/mar_link_reverse_view.sv dv/tb/mar_perf_probe.sv dv/tb/mar_router_view.sv dv/tb/mar_binds.sv \
+    dv/tb/mar_lane_probe.sv $(internal_probes) \
     $(unit_checkers) \
     dv/tb/mar_tb_top.sv +incdir+dv/tb) > "$build/logs/build$size${TB_TAG:+-$TB_TAG}.log" 2>&1
   local status=$?
