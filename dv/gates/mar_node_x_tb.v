@@ -32,8 +32,8 @@ module mar_node_x_tb;
   wire m_axi_bready;
   wire m_axi_arvalid;
   wire m_axi_rready;
-  wire [`MAR_DIRS-1:0] s_credit_valid;
-  wire [`MAR_DIRS-1:0] m_flit_valid;
+  wire [`MAR_DIRS*`MAR_REV_W-1:0] s_link_reverse;
+  wire [`MAR_DIRS*`MAR_FWD_W-1:0] m_link_word;
   wire [CONTROLS-1:0] controls;
 
   integer errors;
@@ -141,22 +141,10 @@ module mar_node_x_tb;
       .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
-      .s_flit_valid({`MAR_DIRS{1'b0}}),
-      .s_flit_vc({(`MAR_DIRS * `MAR_VC_W) {1'b0}}),
-      .s_flit_head({`MAR_DIRS{1'b0}}),
-      .s_flit_tail({`MAR_DIRS{1'b0}}),
-      .s_flit_data({(`MAR_DIRS * `MAR_FLIT_W) {1'b0}}),
-      .s_credit_valid(s_credit_valid),
-      .s_credit_vc(),
-      .s_congestion(),
-      .m_flit_valid(m_flit_valid),
-      .m_flit_vc(),
-      .m_flit_head(),
-      .m_flit_tail(),
-      .m_flit_data(),
-      .m_credit_valid({`MAR_DIRS{1'b0}}),
-      .m_credit_vc({(`MAR_DIRS * `MAR_VC_W) {1'b0}}),
-      .m_congestion({`MAR_DIRS{`MAR_MEASURE_FULL}})
+      .s_link_word({(`MAR_DIRS * `MAR_FWD_W) {1'b0}}),
+      .s_link_reverse(s_link_reverse),
+      .m_link_word(m_link_word),
+      .m_link_reverse({(`MAR_DIRS * `MAR_REV_W) {1'b0}})
   );
 
   // Include the local link between router and interface, which has no port of its own
@@ -174,8 +162,8 @@ module mar_node_x_tb;
     m_axi_bready,
     m_axi_arvalid,
     m_axi_rready,
-    s_credit_valid,
-    m_flit_valid,
+    s_link_reverse,
+    m_link_word,
     dut.inj_valid,
     dut.inj_credit_valid,
     dut.ej_valid,

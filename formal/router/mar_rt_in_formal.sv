@@ -353,7 +353,7 @@ module mar_rt_in_formal (
   reg [7:0] next_send;
   wire returning;
 
-  assign returning = dut.credit_valid_reg && (dut.credit_vc_reg == watch_reg);
+  assign returning = dut.g_credit_reg.credit_valid_reg && (dut.g_credit_reg.credit_vc_reg == watch_reg);
 
   always @(*) begin
     arrival_wait = (count != 0) ? 5'd0 : UPSTREAM_BOUND - up_idle_reg + 1'b1;
@@ -455,7 +455,7 @@ module mar_rt_in_formal (
       assert (up_idle_reg <= UPSTREAM_BOUND);
       assert (switch_wait_reg <= SWITCH_WAIT_MAX);
       assert ((switch_wait_reg == 6'd0) || (watch_active && watch_request));
-      assert (!dut.credit_valid_reg || (dut.credit_vc_reg == watch_reg));
+      assert (!dut.g_credit_reg.credit_valid_reg || (dut.g_credit_reg.credit_vc_reg == watch_reg));
       assert (up_credit_reg + count + returning == DEPTH);
       assert (count <= DEPTH);
       assert (read_pointer < DEPTH);
