@@ -115,7 +115,20 @@ module mar_ni #(
     input wire s_flit_tail,
     input wire [`MAR_FLIT_W-1:0] s_flit_data,
     output wire s_credit_valid,
-    output wire [`MAR_VC_W-1:0] s_credit_vc
+    output wire [`MAR_VC_W-1:0] s_credit_vc,
+    input wire [`MAR_DIRS-1:0] link_word_corrected,
+    input wire [`MAR_DIRS-1:0] link_replay_requested,
+    input wire [`MAR_DIRS-1:0] link_word_uncorrectable,
+    input wire [`MAR_DIRS-1:0] link_failed,
+    input wire [`MAR_DIRS-1:0] link_fail_event,
+    input wire [`MAR_DIRS*`MAR_LINK_SEQ_W-1:0] link_expected_seq,
+    input wire [`MAR_DIRS-1:0] link_inject_done,
+    input wire [`MAR_DIRS-1:0] link_reverse_uncorrectable,
+    output wire [`MAR_LINK_FAIL_W-1:0] cfg_link_fail_threshold,
+    output wire [`MAR_DIRS-1:0] cfg_inject_arm,
+    output wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_a,
+    output wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_b,
+    output wire cfg_inject_two
 );
 
   // Mesh side of the subordinate port
@@ -488,7 +501,20 @@ module mar_ni #(
       .inj_head(m_flit_head),
       .ej_valid(s_flit_valid),
       .ej_class(s_flit_vc[`MAR_VC_CLASS]),
-      .ej_head(s_flit_head)
+      .ej_head(s_flit_head),
+      .link_word_corrected(link_word_corrected),
+      .link_replay_requested(link_replay_requested),
+      .link_word_uncorrectable(link_word_uncorrectable),
+      .link_failed(link_failed),
+      .link_fail_event(link_fail_event),
+      .link_expected_seq(link_expected_seq),
+      .link_inject_done(link_inject_done),
+      .link_reverse_uncorrectable(link_reverse_uncorrectable),
+      .cfg_link_fail_threshold(cfg_link_fail_threshold),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_bit_a(cfg_inject_bit_a),
+      .cfg_inject_bit_b(cfg_inject_bit_b),
+      .cfg_inject_two(cfg_inject_two)
   );
 
   // Priority and injection regulators

@@ -59,7 +59,23 @@ module mar_regs #(
     input wire inj_head,
     input wire ej_valid,
     input wire ej_class,
-    input wire ej_head
+    input wire ej_head,
+    input wire [`MAR_DIRS-1:0] link_word_corrected,
+    input wire [`MAR_DIRS-1:0] link_replay_requested,
+    input wire [`MAR_DIRS-1:0] link_word_uncorrectable,
+    input wire [`MAR_DIRS-1:0] link_failed,
+    input wire [`MAR_DIRS-1:0] link_fail_event,
+    // The error log holds no sequence number, so the expected SEQ of each input is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`MAR_DIRS*`MAR_LINK_SEQ_W-1:0] link_expected_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`MAR_DIRS-1:0] link_inject_done,
+    input wire [`MAR_DIRS-1:0] link_reverse_uncorrectable,
+    output wire [`MAR_LINK_FAIL_W-1:0] cfg_link_fail_threshold,
+    output wire [`MAR_DIRS-1:0] cfg_inject_arm,
+    output wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_a,
+    output wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_b,
+    output wire cfg_inject_two
 );
 
   localparam DATA_W = `MAR_APB_DATA_W;
@@ -72,6 +88,12 @@ module mar_regs #(
   localparam ILV_SHIFT_MAX = 6'd39;
   localparam ILV_COUNT_BAD = 2'd3;
   localparam MODE_BAD = 2'd3;
+  localparam DIR_W = 2;
+  localparam LINK_COUNT_W = `MAR_LINK_COUNT_W;
+  localparam BIT_W = `MAR_FWD_BIT_W;
+  localparam [BIT_W-1:0] BIT_LAST = `MAR_FWD_W - 1;
+  localparam [BIT_W-1:0] BIT_NONE = {BIT_W{1'b1}};
+  localparam EVENT_COUNT_W = 4;
 
   // Field positions
   localparam CTRL_TILE_WIN_EN = 4;
@@ -79,6 +101,17 @@ module mar_regs #(
   localparam REGULATOR_EN = 0;
   localparam ERR_VALID = 0;
   localparam ERR_WRITE = 3;
+  localparam ERR_TYPE_LSB = 4;
+  localparam ERR_LINK_FAIL = 6;
+  localparam INFO_DIR_LSB = 16;
+  localparam IRQ_ERR = 0;
+  localparam IRQ_LINK = 1;
+  localparam INJECT_ARM = 0;
+  localparam INJECT_EN_A = 1;
+  localparam INJECT_EN_B = 2;
+  localparam INJECT_DIR_LSB = 4;
+  localparam INJECT_BIT_A_LSB = 8;
+  localparam INJECT_BIT_B_LSB = 20;
   localparam ILV_TILES_MASK = 32'hFF3F_3F3F;
 
   // Reset values
@@ -139,7 +172,20 @@ module mar_regs #(
   reg wr_reg_en_reg;
   reg [7:0] wr_reg_rate_reg;
   reg [11:0] wr_reg_depth_reg;
-  reg irq_enable_reg;
+  reg irq_err_enable_reg;
+  reg irq_link_enable_reg;
+  reg [`MAR_LINK_FAIL_W-1:0] fail_thresh_reg;
+
+  // Error injection
+  reg inject_arm_reg;
+  reg inject_late_reg;
+  reg inject_en_a_reg;
+  reg inject_en_b_reg;
+  reg [DIR_W-1:0] inject_dir_reg;
+  reg [BIT_W-1:0] inject_bit_a_reg;
+  reg [BIT_W-1:0] inject_bit_b_reg;
+  wire inject_armed_next;
+  wire inject_clear;
 
   // Error log
   reg err_logged_reg;
@@ -149,9 +195,39 @@ module mar_regs #(
   reg [`MAR_ADDR_W-1:0] err_addr_reg;
   reg [`MAR_AXI_ID_W-1:0] err_id_reg;
   reg [`MAR_NODE_W-1:0] err_node_reg;
+  reg [`MAR_ERR_TYPE_W-1:0] err_type_reg;
+  reg [DIR_W-1:0] err_dir_reg;
+  reg link_fail_logged_reg;
+
+  // Link events from the router, one stage in
+  reg [`MAR_DIRS-1:0] word_corrected_reg;
+  reg [`MAR_DIRS-1:0] replay_requested_reg;
+  reg [`MAR_DIRS-1:0] word_uncorrectable_reg;
+  reg [`MAR_DIRS-1:0] link_failed_reg;
+  reg [`MAR_DIRS-1:0] fail_event_reg;
+  reg [`MAR_DIRS-1:0] reverse_uncorrectable_reg;
+
+  // Link events sorted for the log, two stages in
+  reg link_event_reg;
+  reg [EVENT_COUNT_W-1:0] link_event_count_reg;
+  reg [`MAR_ERR_TYPE_W-1:0] link_event_type_reg;
+  reg [DIR_W-1:0] link_event_dir_reg;
+  reg link_fail_event_reg;
+  reg [`MAR_ERR_TYPE_W-1:0] link_event_type;
+  reg [DIR_W-1:0] link_event_dir;
+  reg [EVENT_COUNT_W-1:0] link_event_count;
+  integer event_dir;
+
+  // Log update
+  wire log_event;
+  wire [EVENT_COUNT_W-1:0] log_event_count;
+  wire log_capture;
+  wire [COUNT_W:0] log_count_sum;
 
   // Traffic counters
   reg [DATA_W-1:0] counter_reg[0:COUNTERS-1];
+  reg [LINK_COUNT_W-1:0] corrected_count_reg[0:`MAR_DIRS-1];
+  reg [LINK_COUNT_W-1:0] requests_count_reg[0:`MAR_DIRS-1];
 
   // Merged write data per register, full words of which only the field bits are stored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -168,6 +244,8 @@ module mar_regs #(
   wire [DATA_W-1:0] rd_regulator_value;
   wire [DATA_W-1:0] wr_regulator_value;
   wire [DATA_W-1:0] irq_enable_value;
+  wire [DATA_W-1:0] link_ctrl_value;
+  wire [DATA_W-1:0] link_inject_value;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read views
@@ -179,6 +257,8 @@ module mar_regs #(
   wire [DATA_W-1:0] rd_regulator_view;
   wire [DATA_W-1:0] wr_regulator_view;
   wire [DATA_W-1:0] irq_enable_view;
+  wire [DATA_W-1:0] link_ctrl_view;
+  wire [DATA_W-1:0] link_inject_view;
 
   // Decode
   reg mapped;
@@ -213,7 +293,20 @@ module mar_regs #(
   assign wr_regulator_view = {
     4'b0000, wr_reg_depth_reg, wr_reg_rate_reg, 7'b0000000, wr_reg_en_reg
   };
-  assign irq_enable_view = {{(DATA_W - 1) {1'b0}}, irq_enable_reg};
+  assign irq_enable_view = {{(DATA_W - 2) {1'b0}}, irq_link_enable_reg, irq_err_enable_reg};
+  assign link_ctrl_view = {{(DATA_W - `MAR_LINK_FAIL_W) {1'b0}}, fail_thresh_reg};
+  assign link_inject_view = {
+    3'b000,
+    inject_bit_b_reg,
+    3'b000,
+    inject_bit_a_reg,
+    2'b00,
+    inject_dir_reg,
+    1'b0,
+    inject_en_b_reg,
+    inject_en_a_reg,
+    inject_arm_reg
+  };
 
   // Merge the strobed bytes into each register
   assign ctrl_value = (ctrl_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
@@ -229,6 +322,8 @@ module mar_regs #(
   assign rd_regulator_value = (rd_regulator_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
   assign wr_regulator_value = (wr_regulator_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
   assign irq_enable_value = (irq_enable_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
+  assign link_ctrl_value = (link_ctrl_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
+  assign link_inject_value = (link_inject_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
 
   // Classify the offset
   always @(*) begin
@@ -240,7 +335,8 @@ module mar_regs #(
       `MAR_REG_ERR_ADDR_HI, `MAR_REG_ERR_INFO, `MAR_REG_INJ_FLITS_REQ,
       `MAR_REG_INJ_FLITS_RSP, `MAR_REG_EJ_FLITS_REQ, `MAR_REG_EJ_FLITS_RSP,
       `MAR_REG_INJ_PKTS_REQ, `MAR_REG_INJ_PKTS_RSP, `MAR_REG_EJ_PKTS_REQ,
-      `MAR_REG_EJ_PKTS_RSP: begin
+      `MAR_REG_EJ_PKTS_RSP, `MAR_REG_LINK_CNT_NORTH, `MAR_REG_LINK_CNT_EAST,
+      `MAR_REG_LINK_CNT_SOUTH, `MAR_REG_LINK_CNT_WEST, `MAR_REG_LINK_STATUS: begin
         read_only = 1'b1;
       end
       `MAR_REG_CTRL: begin
@@ -258,6 +354,14 @@ module mar_regs #(
       end
       `MAR_REG_ILV_TILES: begin
         bad_value = ilv_tiles_value[31:30] == ILV_COUNT_BAD;
+      end
+      `MAR_REG_LINK_CTRL: begin
+        bad_value = link_ctrl_value[`MAR_LINK_FAIL_W-1:0] == {`MAR_LINK_FAIL_W{1'b0}};
+      end
+      `MAR_REG_LINK_INJECT: begin
+        bad_value = inject_armed_next ||
+            (link_inject_value[INJECT_BIT_A_LSB+:BIT_W] > BIT_LAST) ||
+            (link_inject_value[INJECT_BIT_B_LSB+:BIT_W] > BIT_LAST);
       end
       `MAR_REG_THRESH, `MAR_REG_TILE_BASE_LO, `MAR_REG_TILE_BASE_HI,
       `MAR_REG_ILV_BASE_LO, `MAR_REG_ILV_BASE_HI, `MAR_REG_QOS_CTRL,
@@ -391,7 +495,9 @@ module mar_regs #(
       wr_reg_en_reg <= 1'b0;
       wr_reg_rate_reg <= RESET_RATE;
       wr_reg_depth_reg <= RESET_DEPTH;
-      irq_enable_reg <= 1'b0;
+      irq_err_enable_reg <= 1'b0;
+      irq_link_enable_reg <= 1'b0;
+      fail_thresh_reg <= `MAR_LINK_FAIL_RESET;
     end else if (accept) begin
       case (offset)
         `MAR_REG_THRESH: begin
@@ -401,7 +507,7 @@ module mar_regs #(
             thresh_reg <= thresh_value[`MAR_THRESH_W-1:0];
           end
         end
-        `MAR_REG_QOS_CTRL:   qos_level_reg <= qos_value[`MAR_QOS_W-1:0];
+        `MAR_REG_QOS_CTRL:  qos_level_reg <= qos_value[`MAR_QOS_W-1:0];
         `MAR_REG_RD_REGULATOR: begin
           rd_reg_en_reg <= rd_regulator_value[REGULATOR_EN];
           rd_reg_rate_reg <= rd_regulator_value[15:8];
@@ -412,12 +518,95 @@ module mar_regs #(
           wr_reg_rate_reg <= wr_regulator_value[15:8];
           wr_reg_depth_reg <= wr_regulator_value[27:16];
         end
-        `MAR_REG_IRQ_ENABLE: irq_enable_reg <= irq_enable_value[0];
+        `MAR_REG_IRQ_ENABLE: begin
+          irq_err_enable_reg  <= irq_enable_value[IRQ_ERR];
+          irq_link_enable_reg <= irq_enable_value[IRQ_LINK];
+        end
+        `MAR_REG_LINK_CTRL: fail_thresh_reg <= link_ctrl_value[`MAR_LINK_FAIL_W-1:0];
         default: begin
         end
       endcase
     end
   end
+
+  // Take the link events straight into flops
+  // They come from the decoders of the router inputs late in the cycle, so nothing is done to
+  // them before this stage.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_corrected_reg <= {`MAR_DIRS{1'b0}};
+      replay_requested_reg <= {`MAR_DIRS{1'b0}};
+      word_uncorrectable_reg <= {`MAR_DIRS{1'b0}};
+      link_failed_reg <= {`MAR_DIRS{1'b0}};
+      fail_event_reg <= {`MAR_DIRS{1'b0}};
+      reverse_uncorrectable_reg <= {`MAR_DIRS{1'b0}};
+    end else begin
+      word_corrected_reg <= link_word_corrected;
+      replay_requested_reg <= link_replay_requested;
+      word_uncorrectable_reg <= link_word_uncorrectable;
+      link_failed_reg <= link_failed;
+      fail_event_reg <= link_fail_event;
+      reverse_uncorrectable_reg <= link_reverse_uncorrectable;
+    end
+  end
+
+  // Give the first set direction, north first
+  function [DIR_W-1:0] first_dir;
+    input [`MAR_DIRS-1:0] events;
+    integer index;
+    begin
+      first_dir = {DIR_W{1'b0}};
+      for (index = `MAR_DIRS - 1; index >= 0; index = index - 1) begin
+        if (events[index]) begin
+          first_dir = index[DIR_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Pick the link event the log would capture, and count them all
+  always @(*) begin
+    if (|fail_event_reg) begin
+      link_event_type = `MAR_ERR_TYPE_LINK_FAIL;
+      link_event_dir  = first_dir(fail_event_reg);
+    end else if (|word_uncorrectable_reg) begin
+      link_event_type = `MAR_ERR_TYPE_FWD_WORD;
+      link_event_dir  = first_dir(word_uncorrectable_reg);
+    end else begin
+      link_event_type = `MAR_ERR_TYPE_REV_WORD;
+      link_event_dir  = first_dir(reverse_uncorrectable_reg);
+    end
+    link_event_count = {EVENT_COUNT_W{1'b0}};
+    for (event_dir = 0; event_dir < `MAR_DIRS; event_dir = event_dir + 1) begin
+      link_event_count = link_event_count +
+          {{(EVENT_COUNT_W - 1) {1'b0}}, fail_event_reg[event_dir]} +
+          {{(EVENT_COUNT_W - 1) {1'b0}}, word_uncorrectable_reg[event_dir]} +
+          {{(EVENT_COUNT_W - 1) {1'b0}}, reverse_uncorrectable_reg[event_dir]};
+    end
+  end
+
+  // Register the sorted link events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_event_reg <= 1'b0;
+      link_event_count_reg <= {EVENT_COUNT_W{1'b0}};
+      link_event_type_reg <= `MAR_ERR_TYPE_AXI;
+      link_event_dir_reg <= {DIR_W{1'b0}};
+      link_fail_event_reg <= 1'b0;
+    end else begin
+      link_event_reg <= |{fail_event_reg, word_uncorrectable_reg, reverse_uncorrectable_reg};
+      link_event_count_reg <= link_event_count;
+      link_event_type_reg <= link_event_type;
+      link_event_dir_reg <= link_event_dir;
+      link_fail_event_reg <= |fail_event_reg;
+    end
+  end
+
+  // Count every error of the cycle, an AXI response ahead of the link events
+  assign log_event = err_valid || link_event_reg;
+  assign log_event_count = link_event_count_reg + {{(EVENT_COUNT_W - 1) {1'b0}}, err_valid};
+  assign log_capture = log_event && (clear_log || !err_logged_reg);
+  assign log_count_sum = {1'b0, err_count_reg} + {{(COUNT_W + 1 - EVENT_COUNT_W) {1'b0}}, log_event_count};
 
   // Capture the first error and count later ones
   always @(posedge clk) begin
@@ -429,14 +618,28 @@ module mar_regs #(
       err_addr_reg <= {`MAR_ADDR_W{1'b0}};
       err_id_reg <= {`MAR_AXI_ID_W{1'b0}};
       err_node_reg <= {`MAR_NODE_W{1'b0}};
-    end else if (err_valid && (clear_log || !err_logged_reg)) begin
+      err_type_reg <= `MAR_ERR_TYPE_AXI;
+      err_dir_reg <= {DIR_W{1'b0}};
+    end else if (log_capture && err_valid) begin
       err_logged_reg <= 1'b1;
       err_resp_reg <= err_resp;
       err_write_reg <= err_write;
-      err_count_reg <= {COUNT_W{1'b0}};
+      err_count_reg <= {{(COUNT_W - EVENT_COUNT_W) {1'b0}}, log_event_count - 1'b1};
       err_addr_reg <= err_addr;
       err_id_reg <= err_id;
       err_node_reg <= err_node;
+      err_type_reg <= `MAR_ERR_TYPE_AXI;
+      err_dir_reg <= {DIR_W{1'b0}};
+    end else if (log_capture) begin
+      err_logged_reg <= 1'b1;
+      err_resp_reg <= `MAR_RESP_OKAY;
+      err_write_reg <= 1'b0;
+      err_count_reg <= {{(COUNT_W - EVENT_COUNT_W) {1'b0}}, log_event_count - 1'b1};
+      err_addr_reg <= {`MAR_ADDR_W{1'b0}};
+      err_id_reg <= {`MAR_AXI_ID_W{1'b0}};
+      err_node_reg <= {`MAR_NODE_W{1'b0}};
+      err_type_reg <= link_event_type_reg;
+      err_dir_reg <= link_event_dir_reg;
     end else if (clear_log) begin
       err_logged_reg <= 1'b0;
       err_resp_reg <= `MAR_RESP_OKAY;
@@ -445,8 +648,86 @@ module mar_regs #(
       err_addr_reg <= {`MAR_ADDR_W{1'b0}};
       err_id_reg <= {`MAR_AXI_ID_W{1'b0}};
       err_node_reg <= {`MAR_NODE_W{1'b0}};
-    end else if (err_valid && (err_count_reg != {COUNT_W{1'b1}})) begin
-      err_count_reg <= err_count_reg + 1'b1;
+      err_type_reg <= `MAR_ERR_TYPE_AXI;
+      err_dir_reg <= {DIR_W{1'b0}};
+    end else if (log_event) begin
+      if (log_count_sum[COUNT_W]) begin
+        err_count_reg <= {COUNT_W{1'b1}};
+      end else begin
+        err_count_reg <= log_count_sum[COUNT_W-1:0];
+      end
+    end
+  end
+
+  // Flag every link failure until the log is cleared
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_fail_logged_reg <= 1'b0;
+    end else if (link_fail_event_reg) begin
+      link_fail_logged_reg <= 1'b1;
+    end else if (clear_log) begin
+      link_fail_logged_reg <= 1'b0;
+    end
+  end
+
+  // Count corrected words and replay requests per input, saturating
+  genvar dir;
+  generate
+    for (dir = 0; dir < `MAR_DIRS; dir = dir + 1) begin : g_link_count
+      always @(posedge clk) begin
+        if (!rst_n || clear_counters) begin
+          corrected_count_reg[dir] <= {LINK_COUNT_W{1'b0}};
+        end else if (word_corrected_reg[dir] && (corrected_count_reg[dir] != {LINK_COUNT_W{1'b1}})) begin
+          corrected_count_reg[dir] <= corrected_count_reg[dir] + 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || clear_counters) begin
+          requests_count_reg[dir] <= {LINK_COUNT_W{1'b0}};
+        end else if (replay_requested_reg[dir] && (requests_count_reg[dir] != {LINK_COUNT_W{1'b1}})) begin
+          requests_count_reg[dir] <= requests_count_reg[dir] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Arm one injection for two cycles
+  // Clear ARM after its second cycle even without the done pulse, which comes in that same cycle,
+  // so that ARM reads 0 from t + 3 on any output. A write is judged by ARM as it will read in its
+  // access phase, because ARM changes without a write.
+  assign inject_clear = inject_late_reg || |(link_inject_done & cfg_inject_arm);
+  assign inject_armed_next = inject_arm_reg && !inject_late_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_arm_reg  <= 1'b0;
+      inject_late_reg <= 1'b0;
+    end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
+      inject_arm_reg  <= link_inject_value[INJECT_ARM];
+      inject_late_reg <= 1'b0;
+    end else if (inject_arm_reg && inject_clear) begin
+      inject_arm_reg  <= 1'b0;
+      inject_late_reg <= 1'b0;
+    end else if (inject_arm_reg) begin
+      inject_late_reg <= 1'b1;
+    end
+  end
+
+  // Injection fields
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_en_a_reg  <= 1'b0;
+      inject_en_b_reg  <= 1'b0;
+      inject_dir_reg   <= {DIR_W{1'b0}};
+      inject_bit_a_reg <= {BIT_W{1'b0}};
+      inject_bit_b_reg <= {BIT_W{1'b0}};
+    end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
+      inject_en_a_reg  <= link_inject_value[INJECT_EN_A];
+      inject_en_b_reg  <= link_inject_value[INJECT_EN_B];
+      inject_dir_reg   <= link_inject_value[INJECT_DIR_LSB+:DIR_W];
+      inject_bit_a_reg <= link_inject_value[INJECT_BIT_A_LSB+:BIT_W];
+      inject_bit_b_reg <= link_inject_value[INJECT_BIT_B_LSB+:BIT_W];
     end
   end
 
@@ -510,13 +791,19 @@ module mar_regs #(
         `MAR_REG_ERR_STATUS: begin
           s_apb_prdata = {DATA_W{1'b0}};
           s_apb_prdata[DATA_W-1:DATA_W-COUNT_W] = err_count_reg;
+          s_apb_prdata[ERR_LINK_FAIL] = link_fail_logged_reg;
+          s_apb_prdata[ERR_TYPE_LSB+:`MAR_ERR_TYPE_W] = err_type_reg;
           s_apb_prdata[ERR_WRITE] = err_write_reg;
           s_apb_prdata[ERR_WRITE-1:ERR_VALID+1] = err_resp_reg;
           s_apb_prdata[ERR_VALID] = err_logged_reg;
         end
         `MAR_REG_ERR_ADDR_LO: s_apb_prdata = err_addr_reg[31:0];
         `MAR_REG_ERR_ADDR_HI: s_apb_prdata = {24'd0, err_addr_reg[`MAR_ADDR_W-1:32]};
-        `MAR_REG_ERR_INFO: s_apb_prdata = {18'd0, err_node_reg, err_id_reg};
+        `MAR_REG_ERR_INFO: begin
+          s_apb_prdata = {DATA_W{1'b0}};
+          s_apb_prdata[INFO_DIR_LSB+:DIR_W] = err_dir_reg;
+          s_apb_prdata[`MAR_NODE_W+`MAR_AXI_ID_W-1:0] = {err_node_reg, err_id_reg};
+        end
         `MAR_REG_IRQ_ENABLE: s_apb_prdata = irq_enable_view;
         `MAR_REG_INJ_FLITS_REQ: s_apb_prdata = counter_reg[CNT_INJ_FLITS];
         `MAR_REG_INJ_FLITS_RSP: s_apb_prdata = counter_reg[CNT_INJ_FLITS+1];
@@ -526,6 +813,23 @@ module mar_regs #(
         `MAR_REG_INJ_PKTS_RSP: s_apb_prdata = counter_reg[CNT_INJ_PKTS+1];
         `MAR_REG_EJ_PKTS_REQ: s_apb_prdata = counter_reg[CNT_EJ_PKTS];
         `MAR_REG_EJ_PKTS_RSP: s_apb_prdata = counter_reg[CNT_EJ_PKTS+1];
+        `MAR_REG_LINK_CNT_NORTH: begin
+          s_apb_prdata = {requests_count_reg[`MAR_DIR_NORTH], corrected_count_reg[`MAR_DIR_NORTH]};
+        end
+        `MAR_REG_LINK_CNT_EAST: begin
+          s_apb_prdata = {requests_count_reg[`MAR_DIR_EAST], corrected_count_reg[`MAR_DIR_EAST]};
+        end
+        `MAR_REG_LINK_CNT_SOUTH: begin
+          s_apb_prdata = {requests_count_reg[`MAR_DIR_SOUTH], corrected_count_reg[`MAR_DIR_SOUTH]};
+        end
+        `MAR_REG_LINK_CNT_WEST: begin
+          s_apb_prdata = {requests_count_reg[`MAR_DIR_WEST], corrected_count_reg[`MAR_DIR_WEST]};
+        end
+        `MAR_REG_LINK_STATUS: begin
+          s_apb_prdata = {{(DATA_W - `MAR_DIRS) {1'b0}}, link_failed_reg};
+        end
+        `MAR_REG_LINK_CTRL: s_apb_prdata = link_ctrl_view;
+        `MAR_REG_LINK_INJECT: s_apb_prdata = link_inject_view;
         default: s_apb_prdata = {DATA_W{1'b0}};
       endcase
     end
@@ -534,7 +838,8 @@ module mar_regs #(
   // Responses
   assign s_apb_pready = 1'b1;
   assign s_apb_pslverr = access && error_reg;
-  assign irq = err_logged_reg && irq_enable_reg;
+  assign irq = (err_logged_reg && irq_err_enable_reg) ||
+      (link_fail_logged_reg && irq_link_enable_reg);
 
   // Configuration outputs
   assign cfg_mode = active_mode_reg;
@@ -555,5 +860,17 @@ module mar_regs #(
   assign cfg_wr_reg_rate = wr_reg_rate_reg;
   assign cfg_wr_reg_depth = wr_reg_depth_reg;
   assign cfg_pending = pending_reg;
+  assign cfg_link_fail_threshold = fail_thresh_reg;
+  assign cfg_inject_bit_a = inject_en_a_reg ? inject_bit_a_reg : BIT_NONE;
+  assign cfg_inject_bit_b = inject_bit_b_reg;
+  assign cfg_inject_two = inject_en_b_reg;
+
+  // Decode the armed output
+  genvar output_dir;
+  generate
+    for (output_dir = 0; output_dir < `MAR_DIRS; output_dir = output_dir + 1) begin : g_inject_arm
+      assign cfg_inject_arm[output_dir] = inject_arm_reg && (inject_dir_reg == output_dir);
+    end
+  endgenerate
 
 endmodule

@@ -134,6 +134,21 @@ module mar_node #(
   wire [`MAR_FLIT_W-1:0] ej_data;
   wire ej_credit_valid;
   wire [`MAR_VC_W-1:0] ej_credit_vc;
+  wire [`MAR_DIRS-1:0] link_idle;
+  wire [`MAR_DIRS*`MAR_LINK_SEQ_W-1:0] link_expected_seq;
+
+  // The link controls have no link units to drive in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MAR_LINK_FAIL_W-1:0] cfg_link_fail_threshold;
+  wire [`MAR_DIRS-1:0] cfg_inject_arm;
+  wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_a;
+  wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_b;
+  wire cfg_inject_two;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold the link events idle
+  assign link_idle = {`MAR_DIRS{1'b0}};
+  assign link_expected_seq = {(`MAR_DIRS * `MAR_LINK_SEQ_W) {1'b0}};
 
   // Router, local port first
   mar_router u_router (
@@ -274,7 +289,20 @@ module mar_node #(
       .s_flit_tail(ej_tail),
       .s_flit_data(ej_data),
       .s_credit_valid(ej_credit_valid),
-      .s_credit_vc(ej_credit_vc)
+      .s_credit_vc(ej_credit_vc),
+      .link_word_corrected(link_idle),
+      .link_replay_requested(link_idle),
+      .link_word_uncorrectable(link_idle),
+      .link_failed(link_idle),
+      .link_fail_event(link_idle),
+      .link_expected_seq(link_expected_seq),
+      .link_inject_done(link_idle),
+      .link_reverse_uncorrectable(link_idle),
+      .cfg_link_fail_threshold(cfg_link_fail_threshold),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_bit_a(cfg_inject_bit_a),
+      .cfg_inject_bit_b(cfg_inject_bit_b),
+      .cfg_inject_two(cfg_inject_two)
   );
 
 endmodule
