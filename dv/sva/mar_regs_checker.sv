@@ -155,25 +155,42 @@ module mar_regs_checker (
       err_count_reg < $past(err_count_reg) |-> $past(clear_log));
 
   // Link counts step by one per event, saturate and never wrap
+  // The previous values are kept in flops here, because $past inside this generate loop
+  // compared the wrong instance in Verilator.
   genvar dir;
   generate
     for (dir = 0; dir < `MAR_DIRS; dir++) begin : g_link_count
       logic [`MAR_LINK_COUNT_W-1:0] corrected;
       logic [`MAR_LINK_COUNT_W-1:0] requests;
+      logic [`MAR_LINK_COUNT_W-1:0] corrected_before;
+      logic [`MAR_LINK_COUNT_W-1:0] requests_before;
+      logic corrected_event_before;
+      logic requests_event_before;
+      logic clear_before;
+      logic running_before;
       assign corrected = corrected_count_reg[dir];
       assign requests = requests_count_reg[dir];
 
+      always_ff @(posedge clk) begin
+        corrected_before <= corrected;
+        requests_before <= requests;
+        corrected_event_before <= word_corrected_reg[dir];
+        requests_event_before <= replay_requested_reg[dir];
+        clear_before <= clear_counters;
+        running_before <= rst_n;
+      end
+
       corrected_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !$past(clear_counters) |-> corrected == $past(corrected) +
-          ($past(word_corrected_reg[dir]) && $past(corrected) != COUNT_MAX));
+          running_before && !clear_before |-> corrected == corrected_before +
+          (corrected_event_before && corrected_before != COUNT_MAX));
       requests_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !$past(clear_counters) |-> requests == $past(requests) +
-          ($past(replay_requested_reg[dir]) && $past(requests) != COUNT_MAX));
+          running_before && !clear_before |-> requests == requests_before +
+          (requests_event_before && requests_before != COUNT_MAX));
       counts_cleared :
       assert property (@(posedge clk) disable iff (!rst_n)
-          $past(clear_counters) |-> corrected == '0 && requests == '0);
+          running_before && clear_before |-> corrected == '0 && requests == '0);
     end
   endgenerate
 

@@ -92,6 +92,10 @@ class mar_ref_model;
     applied[tile][`MAR_REG_ERR_ADDR_HI] = 0;
     applied[tile][`MAR_REG_ERR_INFO] = 0;
     applied[tile][`MAR_REG_IRQ_ENABLE] = 0;
+    for (int dir = 0; dir < 4; dir++) applied[tile][`MAR_REG_LINK_CNT_NORTH+12'(4*dir)] = 0;
+    applied[tile][`MAR_REG_LINK_STATUS] = 0;
+    applied[tile][`MAR_REG_LINK_CTRL] = 32'(`MAR_LINK_FAIL_RESET);
+    applied[tile][`MAR_REG_LINK_INJECT] = 0;
     pending[tile] = applied[tile];
     change_pending[tile] = 0;
   endfunction
@@ -105,14 +109,14 @@ class mar_ref_model;
   static function bit is_read_only(bit [11:0] offset);
     return offset inside {`MAR_REG_ID, `MAR_REG_NODE, `MAR_REG_STATUS, `MAR_REG_ERR_ADDR_LO,
                           `MAR_REG_ERR_ADDR_HI, `MAR_REG_ERR_INFO}
-        || (offset >= `MAR_REG_INJ_FLITS_REQ && offset <= `MAR_REG_EJ_PKTS_RSP);
+        || (offset >= `MAR_REG_INJ_FLITS_REQ && offset <= `MAR_REG_LINK_STATUS);
   endfunction
 
   static function bit is_mapped(bit [11:0] offset);
     return is_held(offset) || is_read_only(offset)
         || offset inside {`MAR_REG_THRESH, `MAR_REG_QOS_CTRL, `MAR_REG_RD_REGULATOR,
                           `MAR_REG_WR_REGULATOR, `MAR_REG_ERR_STATUS, `MAR_REG_IRQ_ENABLE,
-                          `MAR_REG_CNT_CTRL};
+                          `MAR_REG_CNT_CTRL, `MAR_REG_LINK_CTRL, `MAR_REG_LINK_INJECT};
   endfunction
 
   static function bit [31:0] writable_mask(bit [11:0] offset);
@@ -124,19 +128,72 @@ class mar_ref_model;
       `MAR_REG_ILV_TILES: return 32'hFF3F_3F3F;
       `MAR_REG_QOS_CTRL: return 32'hF;
       `MAR_REG_RD_REGULATOR, `MAR_REG_WR_REGULATOR: return 32'h0FFF_FF01;
-      `MAR_REG_IRQ_ENABLE: return 32'h1;
+      `MAR_REG_IRQ_ENABLE: return 32'h3;
+      `MAR_REG_LINK_CTRL: return 32'hF;
+      `MAR_REG_LINK_INJECT: return 32'h1FF1_FF37;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
 
-  // Apply one APB write and return the expected PSLVERR
-  function bit register_write(int tile, bit [11:0] offset, bit [31:0] data, bit [3:0] strobe);
+  // Say whether ARM reads 1 in an access the given number of cycles after the access that set it
+  static function bit inject_arm_reads(int cycles_after);
+    return cycles_after inside {1, 2};
+  endfunction
+
+  // Give the neighbor behind a mesh output and its input direction, or -1 at the mesh edge
+  function int neighbor(int tile, int dir, output int input_dir);
+    int x = tile % mesh_x;
+    int y = tile / mesh_x;
+    input_dir = (dir + 2) % 4;
+    case (dir)
+      `MAR_DIR_NORTH: return y + 1 < mesh_y ? tile + mesh_x : -1;
+      `MAR_DIR_EAST: return x + 1 < mesh_x ? tile + 1 : -1;
+      `MAR_DIR_SOUTH: return y > 0 ? tile - mesh_x : -1;
+      default: return x > 0 ? tile - 1 : -1;
+    endcase
+  endfunction
+
+  // Tell the code that covers a forward word bit: 0 data, 1 control
+  static function int code_of(int bit_index);
+    return (bit_index >= 256 && bit_index <= 303) ? 1 : 0;
+  endfunction
+
+  // Predict the neighbor's link counts after one armed injection on otherwise clean links.
+  // One flip, or one in each code, is one corrected word. Two in one code are one uncorrectable
+  // word, which the receiver answers with one replay request.
+  function void predict_injection(int tile, bit [31:0] value);
+    int input_dir;
+    int other = neighbor(tile, int'(value[5:4]), input_dir);
+    int bit_a = int'(value[16:8]);
+    int bit_b = int'(value[28:20]);
+    int flips[$];
+    bit [11:0] count_offset;
+    if (value[1]) flips.push_back(bit_a);
+    if (value[2]) flips.push_back(bit_b);
+    if (flips.size() == 2 && bit_a == bit_b) flips.delete();
+    if (other < 0 || flips.size() == 0) return;
+    count_offset = `MAR_REG_LINK_CNT_NORTH + 12'(4 * input_dir);
+    if (flips.size() == 2 && code_of(bit_a) == code_of(bit_b)) begin
+      if (applied[other][count_offset][31:16] != 16'hFFFF) applied[other][count_offset] += 32'h1_0000;
+    end else begin
+      if (applied[other][count_offset][15:0] != 16'hFFFF) applied[other][count_offset] += 32'h1;
+    end
+  endfunction
+
+  // Apply one APB write and return the expected PSLVERR. Pass arm_reads_one for a write whose
+  // access falls while ARM of LINK_INJECT still reads 1.
+  function bit register_write(int tile, bit [11:0] offset, bit [31:0] data, bit [3:0] strobe,
+                              bit arm_reads_one = 0);
     bit [31:0] lanes;
     bit [31:0] old_value;
     bit [31:0] new_value;
     for (int lane = 0; lane < 4; lane++) lanes[lane*8+:8] = {8{strobe[lane]}};
     if (!is_mapped(offset) || is_read_only(offset)) return 1;
-    if (offset == `MAR_REG_CNT_CTRL) return 0;
+    if (offset == `MAR_REG_CNT_CTRL) begin
+      if (strobe[0] && data[0])
+        for (int dir = 0; dir < 4; dir++) applied[tile][`MAR_REG_LINK_CNT_NORTH+12'(4*dir)] = 0;
+      return 0;
+    end
     if (offset == `MAR_REG_ERR_STATUS) begin
       if (strobe[0] && data[0]) begin
         applied[tile][`MAR_REG_ERR_STATUS] = 0;
@@ -153,6 +210,12 @@ class mar_ref_model;
     if (offset == `MAR_REG_ILV_SHIFT && (new_value < 14 || new_value > 39)) return 1;
     if (offset == `MAR_REG_ILV_TILES && new_value[31:30] == 2'd3) return 1;
     if (offset == `MAR_REG_THRESH && new_value > 32'(`MAR_THRESH_MAX)) new_value = 32'(`MAR_THRESH_MAX);
+    if (offset == `MAR_REG_LINK_CTRL && new_value[3:0] == 0) return 1;
+    if (offset == `MAR_REG_LINK_INJECT) begin
+      if (arm_reads_one || new_value[16:8] > 313 || new_value[28:20] > 313) return 1;
+      if (new_value[0]) predict_injection(tile, new_value);
+      new_value[0] = 0;
+    end
 
     if (is_held(offset)) begin
       pending[tile][offset] = new_value;
@@ -172,7 +235,7 @@ class mar_ref_model;
     if (offset == `MAR_REG_CNT_CTRL) return 1;
     if (offset == `MAR_REG_STATUS) return 0;
     if (offset >= `MAR_REG_ERR_STATUS && offset <= `MAR_REG_ERR_INFO) return 0;
-    if (offset >= `MAR_REG_INJ_FLITS_REQ) return 0;
+    if (offset >= `MAR_REG_INJ_FLITS_REQ && offset <= `MAR_REG_EJ_PKTS_RSP) return 0;
     value = is_held(offset) ? pending[tile][offset] : applied[tile][offset];
     return 1;
   endfunction

@@ -246,10 +246,10 @@ class mar_tests;
   // Check reset values, access rules and held changes
   task registers();
     bit [31:0] data;
-    bit [11:0] unmapped[$] = '{12'h014, 12'h018, 12'h02C, 12'h04C, 12'h064, 12'h078, 12'h0A0, 12'hFFC};
+    bit [11:0] unmapped[$] = '{12'h014, 12'h018, 12'h02C, 12'h04C, 12'h064, 12'h078, 12'h0BC, 12'h0C0, 12'hFFC};
     for (int tile = 0; tile < nodes; tile += (nodes > 4 ? nodes / 3 : 1)) begin
       env.progress($sformatf("tile %0d: reset values", tile));
-      for (int offset = 0; offset <= 'h9C; offset += 4) env.read_register(tile, 12'(offset), data);
+      for (int offset = 0; offset <= `MAR_REG_LINK_INJECT; offset += 4) env.read_register(tile, 12'(offset), data);
 
       env.progress($sformatf("tile %0d: unmapped offsets and read-only registers", tile));
       foreach (unmapped[index]) begin
@@ -261,7 +261,11 @@ class mar_tests;
       env.write_register(tile, `MAR_REG_STATUS, 32'h7);
       env.write_register(tile, `MAR_REG_ERR_INFO, 32'hFF);
       env.write_register(tile, `MAR_REG_INJ_FLITS_REQ, 32'h1);
+      env.write_register(tile, `MAR_REG_LINK_CNT_NORTH, 32'h1);
+      env.write_register(tile, `MAR_REG_LINK_CNT_WEST, 32'hFFFF_FFFF);
+      env.write_register(tile, `MAR_REG_LINK_STATUS, 32'hF);
       env.read_register(tile, `MAR_REG_ID, data);
+      env.read_register(tile, `MAR_REG_LINK_STATUS, data);
 
       env.progress($sformatf("tile %0d: writable fields, strobes and clamps", tile));
       env.write_register(tile, `MAR_REG_THRESH, 32'h1F);
@@ -285,6 +289,22 @@ class mar_tests;
       env.write_register(tile, `MAR_REG_IRQ_ENABLE, 32'hFFFF_FFFF);
       env.read_register(tile, `MAR_REG_IRQ_ENABLE, data);
       env.write_register(tile, `MAR_REG_IRQ_ENABLE, 32'h0);
+      env.write_register(tile, `MAR_REG_LINK_CTRL, 32'hFFFF_FFF3);
+      env.read_register(tile, `MAR_REG_LINK_CTRL, data);
+      env.write_register(tile, `MAR_REG_LINK_CTRL, 32'h0000_0F00, 4'b0010);
+      env.read_register(tile, `MAR_REG_LINK_CTRL, data);
+      env.write_register(tile, `MAR_REG_LINK_CTRL, 32'h1);
+      env.read_register(tile, `MAR_REG_LINK_CTRL, data);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h1391_3936);
+      env.read_register(tile, `MAR_REG_LINK_INJECT, data);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0000_3A00, 4'b0010);
+      env.read_register(tile, `MAR_REG_LINK_INJECT, data);
+
+      // Arm without an effective flip, so that no neighbor sees an error
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0500_5037);
+      env.read_register(tile, `MAR_REG_LINK_INJECT, data);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0070_7021);
+      env.read_register(tile, `MAR_REG_LINK_INJECT, data);
 
       env.progress($sformatf("tile %0d: refused values", tile));
       env.write_register(tile, `MAR_REG_CTRL, 32'h33);
@@ -293,6 +313,16 @@ class mar_tests;
       env.write_register(tile, `MAR_REG_TILE_SHIFT, 32'd34);
       env.write_register(tile, `MAR_REG_ILV_TILES, 32'hC000_0000);
       env.read_register(tile, `MAR_REG_ILV_TILES, data);
+      env.write_register(tile, `MAR_REG_LINK_CTRL, 32'h0);
+      env.write_register(tile, `MAR_REG_LINK_CTRL, 32'hFFFF_FFF0);
+      env.read_register(tile, `MAR_REG_LINK_CTRL, data);
+      env.write_register(tile, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET));
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0000_3A00);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0001_0000, 4'b0100);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h13A0_0000);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'hFFFF_FFFF);
+      env.read_register(tile, `MAR_REG_LINK_INJECT, data);
+      env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0);
 
       env.progress($sformatf("tile %0d: held registers read back the new value and apply when idle", tile));
       env.write_register(tile, `MAR_REG_TILE_SHIFT, 32'd20);
@@ -310,7 +340,7 @@ class mar_tests;
       env.write_register(tile, `MAR_REG_CTRL, 32'h31);
       env.wait_change_applied(tile);
       env.read_register(tile, `MAR_REG_CTRL, data);
-      for (int offset = 0; offset <= 'h9C; offset += 4) env.read_register(tile, 12'(offset), data);
+      for (int offset = 0; offset <= `MAR_REG_LINK_INJECT; offset += 4) env.read_register(tile, 12'(offset), data);
     end
   endtask
 
@@ -2256,6 +2286,9 @@ class mar_tests;
     if (status[0] != 1 || status[2:1] != resp || status[3] != write || int'(status[31:16]) != count)
       mar_log::error($sformatf("%s: ERR_STATUS 0x%08h, expected VALID 1 RESP %0d WRITE %0d COUNT %0d", what, status, resp,
                                write, count));
+    if (status[5:4] != `MAR_ERR_TYPE_AXI || status[6] || info[17:16] != 0)
+      mar_log::error($sformatf("%s: ERR_STATUS 0x%08h ERR_INFO 0x%08h, expected TYPE 0, LINK_FAIL 0 and DIR 0 for an AXI entry",
+                               what, status, info));
     if ({high[7:0], low} != addr || info[7:0] != id || int'(info[13:8]) != tile)
       mar_log::error($sformatf("%s: logged 0x%02h_%08h ID 0x%0h tile %0d, expected 0x%010h ID 0x%0h tile %0d", what,
                                high[7:0], low, info[7:0], info[13:8], addr, id, tile));

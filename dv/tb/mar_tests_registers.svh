@@ -46,6 +46,109 @@
                                status, error, expected, mask));
   endtask
 
+  // Present a setup phase on a port, from the next rising edge
+  task raw_setup(virtual mar_apb_if port, bit write, bit [11:0] address, bit [31:0] data);
+    @(posedge port.clk);
+    port.psel <= 1'b1;
+    port.penable <= 1'b0;
+    port.pwrite <= write;
+    port.paddr <= address;
+    port.pwdata <= data;
+    port.pstrb <= write ? 4'hF : 4'h0;
+  endtask
+
+  // Present the access phase and sample the response in the middle of the cycle
+  task raw_access(virtual mar_apb_if port, output bit [31:0] rdata, output bit error);
+    @(posedge port.clk);
+    port.penable <= 1'b1;
+    @(negedge port.clk);
+    rdata = port.prdata;
+    error = port.pslverr;
+  endtask
+
+  task raw_idle(virtual mar_apb_if port);
+    @(posedge port.clk);
+    port.psel <= 1'b0;
+    port.penable <= 1'b0;
+  endtask
+
+  // Compare one raw access with the model, given its distance in cycles from the arming access
+  task check_raw(int tile, bit write, bit [31:0] data, int cycles_after, bit [31:0] rdata, bit error, string what);
+    bit [31:0] expected;
+    bit expect_error;
+    bit arm_reads_one = mar_ref_model::inject_arm_reads(cycles_after);
+    if (write) begin
+      expect_error = env.model.register_write(tile, `MAR_REG_LINK_INJECT, data, 4'hF, arm_reads_one);
+      if (error != expect_error)
+        mar_log::error($sformatf("tile %0d %s: write of 0x%08h at t + %0d, PSLVERR %0d, expected %0d", tile, what, data,
+                                 cycles_after, error, expect_error));
+    end else begin
+      void'(env.model.register_expected(tile, `MAR_REG_LINK_INJECT, expected, expect_error));
+      expected[0] = arm_reads_one;
+      if (rdata != expected || error != expect_error)
+        mar_log::error($sformatf("tile %0d %s: LINK_INJECT at t + %0d reads 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d",
+                                 tile, what, cycles_after, rdata, error, expected, expect_error));
+    end
+  endtask
+
+  // Arm LINK_INJECT at access cycle t, then read or write it at t + 2, and at t + 3 after an idle cycle.
+  // No flip is enabled, so that no neighbor sees an error.
+  task arm_timing(int tile);
+    virtual mar_apb_if port = env.apbs[tile].vif;
+    bit [31:0] arm = 32'h0000_5011;
+    bit [31:0] other = 32'h0000_7020;
+    bit [31:0] rdata;
+    bit error;
+
+    env.progress($sformatf("tile %0d: LINK_INJECT accessed 2 and 3 cycles after ARM", tile));
+    env.apbs[tile].busy.get();
+
+    // Read back to back at t + 2, then at t + 4
+    raw_setup(port, 1, `MAR_REG_LINK_INJECT, arm);
+    raw_access(port, rdata, error);
+    check_raw(tile, 1, arm, 0, rdata, error, "arming write");
+    raw_setup(port, 0, `MAR_REG_LINK_INJECT, 0);
+    raw_access(port, rdata, error);
+    check_raw(tile, 0, 0, 2, rdata, error, "read back to back");
+    raw_setup(port, 0, `MAR_REG_LINK_INJECT, 0);
+    raw_access(port, rdata, error);
+    check_raw(tile, 0, 0, 4, rdata, error, "second read back to back");
+
+    // Write back to back at t + 2, which is refused, then read at t + 4
+    raw_setup(port, 1, `MAR_REG_LINK_INJECT, arm);
+    raw_access(port, rdata, error);
+    check_raw(tile, 1, arm, 0, rdata, error, "arming write");
+    raw_setup(port, 1, `MAR_REG_LINK_INJECT, other);
+    raw_access(port, rdata, error);
+    check_raw(tile, 1, other, 2, rdata, error, "write back to back");
+    raw_setup(port, 0, `MAR_REG_LINK_INJECT, 0);
+    raw_access(port, rdata, error);
+    check_raw(tile, 0, 0, 4, rdata, error, "read after the refused write");
+
+    // Read at t + 3 after one idle cycle
+    raw_setup(port, 1, `MAR_REG_LINK_INJECT, arm);
+    raw_access(port, rdata, error);
+    check_raw(tile, 1, arm, 0, rdata, error, "arming write");
+    raw_idle(port);
+    raw_setup(port, 0, `MAR_REG_LINK_INJECT, 0);
+    raw_access(port, rdata, error);
+    check_raw(tile, 0, 0, 3, rdata, error, "read after an idle cycle");
+
+    // Write at t + 3 after one idle cycle, set up while ARM still reads 1, which is taken
+    raw_setup(port, 1, `MAR_REG_LINK_INJECT, arm);
+    raw_access(port, rdata, error);
+    check_raw(tile, 1, arm, 0, rdata, error, "arming write");
+    raw_idle(port);
+    raw_setup(port, 1, `MAR_REG_LINK_INJECT, other);
+    raw_access(port, rdata, error);
+    check_raw(tile, 1, other, 3, rdata, error, "write after an idle cycle");
+    raw_idle(port);
+    env.apbs[tile].busy.put();
+
+    env.read_register(tile, `MAR_REG_LINK_INJECT, rdata);
+    env.write_register(tile, `MAR_REG_LINK_INJECT, 32'h0);
+  endtask
+
   // Check byte addresses, PPROT, PREADY, refused shifts and writes to a pending change
   task apb_write_rules();
     int far = nodes - 1;
@@ -78,12 +181,15 @@
         byte_write(tile, `MAR_REG_ID | 12'(low), 32'h0);
         byte_read(tile, `MAR_REG_ID | 12'(low));
         byte_read(tile, 12'h014 | 12'(low));
-        byte_write(tile, 12'h0A0 | 12'(low), 32'hFFFF_FFFF);
+        byte_write(tile, 12'h0BC | 12'(low), 32'hFFFF_FFFF);
+        byte_write(tile, `MAR_REG_LINK_CTRL | 12'(low), 32'(low));
+        byte_read(tile, `MAR_REG_LINK_CTRL | 12'(3 - low));
         byte_write(tile, `MAR_REG_QOS_CTRL | 12'(low), 32'h0000_0C00 | 32'(low), 4'b0010);
         byte_read(tile, `MAR_REG_QOS_CTRL | 12'(low));
         byte_read(tile, `MAR_REG_CNT_CTRL | 12'(low));
       end
       byte_write(tile, `MAR_REG_THRESH, 32'(`MAR_THRESH_RESET));
+      byte_write(tile, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET));
 
       // Refuse every shift outside its range, with and without PPROT
       env.progress($sformatf("tile %0d: shifts out of range, PPROT set", tile));
@@ -101,6 +207,9 @@
       env.write_register(tile, `MAR_REG_THRESH, 32'(`MAR_THRESH_RESET));
       env.apbs[tile].vif.pprot = 3'b000;
     end
+
+    // Access LINK_INJECT back to back while ARM is set
+    for (int tile = 0; tile < nodes; tile += 4) arm_timing(tile);
 
     // Hold two reads of tile 0 at a slow memory, so that tile 0 stays busy while its change is written
     env.progress($sformatf("tile 0 reads a slow tile %0d, then writes a map and mode change twice", far));
