@@ -129,15 +129,6 @@ module mar_node #(
   wire [`MAR_FWD_BIT_W-1:0] cfg_inject_bit_b;
   wire cfg_inject_two;
 
-  // Hold the link controls idle, with no injection armed and the reset failure threshold
-  assign cfg_link_fail_threshold = `MAR_LINK_FAIL_RESET;
-  assign cfg_inject_arm = {`MAR_DIRS{1'b0}};
-  assign cfg_inject_bit_a = {`MAR_FWD_BIT_W{1'b0}};
-  assign cfg_inject_bit_b = {`MAR_FWD_BIT_W{1'b0}};
-  assign cfg_inject_two = 1'b0;
-
-  // The link events have no register block to go to yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`MAR_DIRS-1:0] link_word_corrected;
   wire [`MAR_DIRS-1:0] link_replay_requested;
   wire [`MAR_DIRS-1:0] link_word_uncorrectable;
@@ -146,7 +137,6 @@ module mar_node #(
   wire [`MAR_DIRS*`MAR_LINK_SEQ_W-1:0] link_expected_seq;
   wire [`MAR_DIRS-1:0] link_inject_done;
   wire [`MAR_DIRS-1:0] link_reverse_uncorrectable;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [`MAR_COORD_W-1:0] LAST_X = MESH_X - 1;
   localparam [`MAR_COORD_W-1:0] LAST_Y = MESH_Y - 1;
@@ -312,7 +302,20 @@ module mar_node #(
       .s_flit_tail(ej_tail),
       .s_flit_data(ej_data),
       .s_credit_valid(ej_credit_valid),
-      .s_credit_vc(ej_credit_vc)
+      .s_credit_vc(ej_credit_vc),
+      .link_word_corrected(link_word_corrected),
+      .link_replay_requested(link_replay_requested),
+      .link_word_uncorrectable(link_word_uncorrectable),
+      .link_failed(link_failed),
+      .link_fail_event(link_fail_event),
+      .link_expected_seq(link_expected_seq),
+      .link_inject_done(link_inject_done),
+      .link_reverse_uncorrectable(link_reverse_uncorrectable),
+      .cfg_link_fail_threshold(cfg_link_fail_threshold),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_bit_a(cfg_inject_bit_a),
+      .cfg_inject_bit_b(cfg_inject_bit_b),
+      .cfg_inject_two(cfg_inject_two)
   );
 
 endmodule
