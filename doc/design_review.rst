@@ -2,22 +2,24 @@
 Design review
 =============
 
-Each row below is a fault that a review showed with a failing case, with
-its severity, the fix in the design or the reason for none, and the test or
-run that covers it. Rows DR-1 to DR-15 come from the review of the plan
-before any design work, and rows R2-1 onward from the reviews of later
-changes, numbered by review. Rows R7-1 and R10-1 were found by top-level
-tests. Rows R12-1 to R12-5 come from the review of the change to the packet
-format, the VC depth and the remap table, and rows R13-1 to R13-7 from the
-review of the specification and shared definitions written for that change.
-Row R14-1 was found by a read of the interface RTL before release, and
-rows R15-1 to R15-3 by a read of the router RTL, a seed sweep of the
-top-level tests and a check of the specification against the RTL.
-Rows R16-1 onward come from the review of the corrections after release
-1.0 and of link-level ECC with retry. A test name refers to the top-level
-testbench unless the router, reorder buffer, request-side loopback, target
-write table, clock-crossing or link-pair testbench is named. A router test
-is named by its test task, which runs at two or more nodes.
+Each row below is a fault that a review showed with a failing case, with its
+severity, the fix in the design or the reason for none, and the test or run
+that covers it. Rows DR-1 to DR-15 come from the review of the plan before
+any design work, and rows R2-1 onward from the reviews of later changes,
+numbered by review. Rows R7-1 and R10-1 were found by top-level tests. Rows
+R12-1 to R12-5 come from the review of the change to the packet format, the
+VC depth and the remap table, and rows R13-1 to R13-7 from the review of the
+specification and shared definitions written for that change. Row R14-1 was
+found by a read of the interface RTL before release, and rows R15-1 to R15-3
+by a read of the router RTL, a seed sweep of the top-level tests and a check
+of the specification against the RTL. Rows R16-1 to R16-4 come from the
+review of the corrections after release 1.0 and of link-level ECC with
+retry. Rows R17-1 onward come from a review of the specification's
+corrections after release 1.0 and of its link protection section, which
+worked cases through the text. A test name refers to the top-level testbench
+unless the router, reorder buffer, request-side loopback, target write
+table, clock-crossing or link-pair testbench is named. A router test is
+named by its test task, which runs at two or more nodes.
 
 .. list-table::
    :header-rows: 1
@@ -943,3 +945,95 @@ is named by its test task, which runs at two or more nodes.
      - Medium
      - A wait ends when the expected flit decodes clean or corrected.
      - Link-pair ``stuck_bit_with_transient`` (planned)
+   * - R17-1
+     - A head enters from the injection link at router time 7, so TIME is
+       0, and still waits in a router 32,762 cycles later, at router time 1.
+       Its age is 1, so it has wrapped and ranks as new, yet the route
+       checker passes it, because it fails only packets of 32,768 cycles or
+       more. A memory that holds AWREADY low for 40,000 cycles, which the
+       specification allows, fails every test through the same checker
+       although each packet is delivered. The bound reads 32,761 cycles in
+       the router fields, about 32,767 in the arbitration section and
+       32,768 in the testbench guides.
+     - Low
+     - The router fields give the bound once, as 32,761 cycles in the
+       network, and the arbitration section refers to it. The route checker
+       fails a packet at that bound only in tests whose stimulus cannot hold
+       a packet so long. A test that stalls a memory for longer checks
+       delivery and data, and leaves the arbitration order free.
+     - Router ``age_key_table`` for the key of every TIME. A top-level test
+       must hold one packet between 32,761 and 32,767 cycles after an
+       injection at a router time of 7 modulo 8, and one for more than
+       32,768 cycles, and expect the bound's outcome for each. It is not
+       yet written.
+   * - R17-2
+     - Proposed rule, not yet in the specification, that a response carries
+       its request's TIME, clamped to at most 2,048 units old when it
+       enters the network. A read waits 20,000 cycles at its target and its
+       response crosses the network in 14,000 cycles. The response enters
+       16,384 to 16,391 cycles old and meets a fresh request at an age of
+       30,384 to 30,391 (age key 29, key 31 with PRIO) against a key of at
+       most 7, so it wins as intended. With 17,000 cycles in the network
+       instead, its age wraps to 616 to 623 (age key 18) and it loses to a
+       packet 1,000 cycles old, while the route checker passes it, because a
+       clamped response has only 16,377 cycles before its age wraps. The
+       router fields still say that the interface sends TIME as zero and
+       the source router writes its own time, and the route checker fails
+       every response whose TIME differs from that time. A read held 36,000
+       cycles is 4,500 units old, which the 12-bit TIME shows as 404, so
+       the clamp leaves the response 3,232 cycles old instead of 16,384.
+     - Medium
+     - Before the clamp is adopted, the router fields must say who writes a
+       response's TIME and against which time the clamp is taken, and give
+       a response's age and its bound of 16,377 cycles in the network. The
+       route checker must check a response's TIME against the clamp and
+       bound the age rather than the time in the network. The target must
+       count the wait of each held request itself, saturating at 2,048
+       units, or the text must state that a wait of 4,096 units or more is
+       taken modulo.
+     - Top-level ``slow_memory_read_stamp`` holds a read for 17,500 cycles
+       only. A top-level test must hold a read for more than 32,768 cycles
+       and keep a clamped response more than 16,377 cycles in the network.
+       It is not yet written.
+   * - R17-3
+     - A memory write X of one ID and a DECERR write Y of another ID share
+       response lane 0 of a target. The B of X is taken on ``m_axi`` in the
+       tile cycle that overlaps mesh cycle T - 1, and the head of Y is on
+       the ejection link in mesh cycle T - 1. Read at the ports, the text
+       answers both in cycle T, so X must leave first. The B reaches the
+       target only through the clock crossing, several mesh cycles later,
+       and the target takes Y from its ejection buffer when it decides,
+       behind any request heads ahead of it, so a correct target can answer
+       Y first. Neither answer cycle is visible at a port, so the order
+       that the text calls fixed cannot be predicted, and the top-level test
+       assumes a slack of 4 cycles that the text does not give.
+     - Medium
+     - State the answer cycles as events inside the target (the B leaving
+       the crossing, the packet taken from the ejection buffer) and say that
+       the ports do not show them. At the ports, the lane order of
+       responses of different ``m_axi`` IDs is then free, and the order per
+       ID stays as stated. The same-cycle rule is checked at the ports of
+       the target unit.
+     - Target write table ``decerr_and_b_same_cycle`` at the unit ports.
+       Top-level ``lane_order_decerr_and_memory_b`` must check the order per
+       ID, and the other orders only as the corrected text allows.
+   * - R17-4
+     - ``FAIL_THRESH`` is 1, and ``LINK_INJECT`` flips two bits of one code
+       in an idle word of a quiet link. The uncorrectable word starts a
+       wait, and its replay request brings the requests for E to 1, so
+       ``LINK_STATUS.FAILED`` is set, a link failure is logged with TYPE 2
+       and ``irq`` is asserted when ``IRQ_ENABLE.LINK`` is 1. The next good
+       idle word ends the wait. The text says that errors on a quiet link
+       never report a failure, and the error injection table gives only an
+       uncorrectable word and a replay. A quiet link whose every idle word
+       is uncorrectable also reports a failure, at its eighth request with
+       the reset threshold, as the link failure section states. At a
+       threshold of 15, one double error gives one request and no failure.
+     - Low
+     - Keep the rule and correct the sentence. Ending a wait clears the
+       requests for E, so separate errors never add up to a failure, and a
+       single uncorrectable word reports one only when ``FAIL_THRESH`` is
+       1. The error injection table gives the outcome at a threshold of 1.
+     - None yet. A top-level test must flip two bits of one code of an idle
+       word with ``LINK_INJECT`` at ``FAIL_THRESH`` 1 and 15, and check
+       ``ERR_STATUS``, ``LINK_STATUS`` and ``irq`` for each.
