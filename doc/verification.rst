@@ -239,13 +239,23 @@ stamp of a response whose read was held at the memory.
 ==============================  ================================================
 Test                            What it checks
 ==============================  ================================================
-lane_order_decerr_and_memory_b  Memory Bs and a generated DECERR leave each
-                                response lane of one target in the order the
-                                target recorded them
+lane_order_decerr_and_memory_b  Memory Bs and a generated DECERR leave a
+                                response lane of one target in the order they
+                                were answered, with the Bs of seven IDs taken
+                                in consecutive cycles around the DECERR
 slow_memory_read_stamp          The ``TIME`` of a response whose read the memory
                                 held for 17,500 cycles, under the rule chosen
                                 with ``+TXN_STAMP``
 ==============================  ================================================
+
+``lane_order_decerr_and_memory_b`` takes a B as answered in the cycle after
+the target takes it on its own ``m_axi`` port, on the mesh side of the
+crossing, and a DECERR in the cycle after its request is on the ejection
+link. In 24 of its 32 rounds the DECERR was queued in its lane with two to
+five memory Bs. The test fails and is a known failure, because the target
+answers the DECERR one cycle later than that. In 12 rounds a B taken one
+cycle after the DECERR request arrived left ahead of the DECERR, and no
+other order error was seen.
 
 Over ``SEED_OFFSET`` 1 to 10, ``tile_reset_lengths_slow`` passed 10 of 10
 runs with the 32,768-cycle bound. The longest time in the network was 8,826

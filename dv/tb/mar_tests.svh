@@ -4721,82 +4721,107 @@ class mar_tests;
     if (pairs == 0) mar_log::error("no pair of groups was seen, so the case was not reached");
   endtask
 
-  // One write response of a target lane, with the cycle its answer was given and the cycle it left.
-  // A memory B is answered when the target takes it on m_axi and is taken as queued in its lane
-  // settle cycles later. A DECERR is answered between the arrival of its request head at the
-  // target and its departure.
+  // One write response of a target lane, with the cycle it was answered and the cycle it left
   typedef struct {
     longint answered;
-    longint settled;
     longint left;
     int lane;
     bit generated;
     int requester;
     int id;
+    int round;
   } lane_answer_t;
 
   // Mix a DECERR answer into a target lane that holds memory Bs of other IDs, and check that the
   // lane keeps the order in which the answers were recorded
   task lane_order_decerr_and_memory_b();
     int target = env.node(1, 1);
-    int readers[3];
     int rounds = 32;
+    int own_ids = 7;
     int decerr_id = 8'h10;
+    int offset;
+    int arrival_delay = -1;
+    int arrivals;
+    int waited;
+    int applied;
+    longint arrived_cycle;
+    longint release_cycle;
+    bit arrived;
     mar_axi_txn writes[$];
     mar_axi_txn unmapped;
-    int applied;
-    int waited;
-    readers = '{env.node(0, 0), env.node(2, 0), env.node(0, 2)};
     env.managers[target].max_writes = 32;
     mar_probe::lane_events[target].delete();
     mar_probe::lane_log_on = 1;
 
-    // Load the target's response lanes with read data and its injection link with write data
-    env.progress($sformatf("tiles %0d, %0d and %0d read from tile %0d, which writes to tile %0d", readers[0],
-                           readers[1], readers[2], target, env.node(2, 2)));
+    // Keep one request lane of the target's node full of write data on one ID. The own writes and
+    // the unmapped write then take the other lane, so their responses share one response lane,
+    // and the write requests take every other flit of the injection link from the responses. No
+    // other tile sends to the target, so a DECERR request is taken off the ejection link as it
+    // arrives.
+    env.progress($sformatf("tile %0d writes to tile %0d on one ID, and no other tile sends to it", target,
+                           env.node(2, 2)));
     feeding = 1;
-    foreach (readers[index])
-      start_feed(readers[index], 0, mar_ref_model::tile_address(target, 40'h6_0000 + 40'(index) * 40'h2000), 1, 2, 15);
-    start_feed(target, 1, mar_ref_model::tile_address(env.node(2, 2), 40'h7_0000), 8'h20, 2, 15);
+    start_feed(target, 1, mar_ref_model::tile_address(env.node(2, 2), 40'h7_0000), 8'h20, 1, 15);
     env.mesh_cycles(300);
 
-    env.progress($sformatf("%0d rounds: eight own writes with held Bs, released around an unmapped write of ID 0x%0h",
-                           rounds, decerr_id));
+    env.progress($sformatf("%0d rounds: %0d own writes with held Bs, released around the arrival of an unmapped write of ID 0x%0h",
+                           rounds, own_ids, decerr_id));
     for (int round = 0; round < rounds; round++) begin
-      // Hold the Bs of eight own writes, one per ID, until all are applied and due
+      // Hold the Bs of the own writes, one per ID, until all are applied and due. Seven writes
+      // leave room for the DECERR even when every write takes the same lane.
       env.memories[target].hold_b = 1;
       applied = env.memories[target].write_bursts;
       writes.delete();
-      for (int id = 1; id <= 8; id++) begin
+      for (int id = 1; id <= own_ids; id++) begin
         writes.push_back(make(1, 8'(id), mar_ref_model::tile_address(target, 40'h8_0000 + 40'(round * 8 + id) * 40'h40),
                               0, 4));
         env.managers[target].submit(writes[$]);
       end
       waited = 0;
-      while (env.memories[target].write_bursts < applied + 8 && waited < 5000) begin
+      while (env.memories[target].write_bursts < applied + own_ids && waited < 5000) begin
         env.mesh_cycles(1);
         waited++;
       end
-      if (waited >= 5000) mar_log::error($sformatf("round %0d: the memory applied %0d of 8 writes in 5000 cycles", round,
-                                                   env.memories[target].write_bursts - applied));
+      if (waited >= 5000) mar_log::error($sformatf("round %0d: the memory applied %0d of %0d writes in 5000 cycles", round,
+                                                   env.memories[target].write_bursts - applied, own_ids));
       env.mesh_cycles(env.memories[target].latency + 4);
 
-      // Move the release of the Bs from 16 cycles before the unmapped AW to 15 after it
+      // Release the Bs from 20 to 5 cycles before the DECERR request arrives, because a released B
+      // crosses into the mesh clock before the target takes it. The release is timed from the AW
+      // handshake with the arrival delay of the round before, and the first round only measures it.
+      offset = round % 16 - 20;
+      if (arrival_delay < 0) offset = 0;
+      arrivals = count_lane_events(target, MAR_LANE_DECODE_ERROR);
       unmapped = make(1, 8'(decerr_id), 40'h20_0000_0000 + 40'(round * 64), 0, 4);
-      if (round < rounds / 2) begin
-        env.memories[target].hold_b = 0;
-        env.mesh_cycles(rounds / 2 - round);
-        env.managers[target].submit(unmapped);
-      end else begin
-        env.managers[target].submit(unmapped);
-        waited = 0;
-        while (!unmapped.issued && waited < 5000) begin
-          env.mesh_cycles(1);
-          waited++;
+      env.managers[target].submit(unmapped);
+      arrived = 0;
+      release_cycle = -1;
+      waited = 0;
+      while (env.memories[target].hold_b && waited < 5000) begin
+        env.mesh_cycles(1);
+        waited++;
+        if (!arrived && count_lane_events(target, MAR_LANE_DECODE_ERROR) > arrivals) begin
+          arrived = 1;
+          arrived_cycle = mar_probe::mesh_cycle;
+          if (offset >= 0) release_cycle = arrived_cycle + offset;
         end
-        env.mesh_cycles(round - rounds / 2);
+        if (!arrived && offset < 0 && release_cycle < 0 && unmapped.issued)
+          release_cycle = unmapped.issue_cycle + arrival_delay + offset;
+        if (release_cycle >= 0 && mar_probe::mesh_cycle >= release_cycle) env.memories[target].hold_b = 0;
+      end
+      if (env.memories[target].hold_b) begin
+        mar_log::error($sformatf("round %0d: the DECERR request did not reach the target in 5000 cycles", round));
         env.memories[target].hold_b = 0;
       end
+      while (!arrived && waited < 5000) begin
+        env.mesh_cycles(1);
+        waited++;
+        if (count_lane_events(target, MAR_LANE_DECODE_ERROR) > arrivals) begin
+          arrived = 1;
+          arrived_cycle = mar_probe::mesh_cycle;
+        end
+      end
+      if (arrived && unmapped.issued) arrival_delay = int'(arrived_cycle - unmapped.issue_cycle);
       foreach (writes[index]) wait_done(writes[index]);
       wait_done(unmapped);
       if (unmapped.bresp != `MAR_RESP_DECERR)
@@ -4805,12 +4830,21 @@ class mar_tests;
     feeding = 0;
     drain();
     mar_probe::lane_log_on = 0;
-    check_lane_order(target, decerr_id);
+    check_lane_order(target);
   endtask
 
-  // Pair the write responses a target sent with the answers behind them, and check each lane's order
-  function void check_lane_order(int target, int decerr_id);
-    int settle = 4;
+  function int count_lane_events(int target, mar_lane_kind_e kind);
+    int count = 0;
+    foreach (mar_probe::lane_events[target][index])
+      if (mar_probe::lane_events[target][index].kind == kind) count++;
+    return count;
+  endfunction
+
+  // Pair the write responses a target sent with the answers behind them, and check each lane's order.
+  // A memory B is answered in the cycle after the target takes it on its m_axi port, and a DECERR in
+  // the cycle after its request is on the ejection link. Every ID of the target has one write open
+  // at a time, so no answer waits behind an older write of its ID.
+  function void check_lane_order(int target);
     longint memory_bs[int][$];
     longint decerr_heads[int][$];
     lane_answer_t answers[$];
@@ -4819,16 +4853,16 @@ class mar_tests;
     int reached = 0;
     int generated = 0;
     int per_lane[2] = '{0, 0};
+    int most_together = 0;
     longint waited_most = 0;
-    int generated_shown = 0;
 
     // Pair each write response with its answer, in order per requester and AXI ID
     foreach (mar_probe::lane_events[target][index]) begin
       mar_lane_event_t entry = mar_probe::lane_events[target][index];
       int key = entry.requester * 256 + entry.id;
       case (entry.kind)
-        MAR_LANE_MEMORY_B: memory_bs[key].push_back(entry.cycle);
-        MAR_LANE_DECODE_ERROR: decerr_heads[key].push_back(entry.cycle);
+        MAR_LANE_MEMORY_B: memory_bs[key].push_back(entry.cycle + 1);
+        MAR_LANE_DECODE_ERROR: decerr_heads[key].push_back(entry.cycle + 1);
         default: begin
           answer.left = entry.cycle;
           answer.lane = entry.lane;
@@ -4842,7 +4876,7 @@ class mar_tests;
               continue;
             end
             answer.answered = decerr_heads[key].pop_front();
-            answer.settled = answer.left;
+            answer.round = generated;
             generated++;
           end else begin
             if (!memory_bs.exists(key) || memory_bs[key].size() == 0) begin
@@ -4851,9 +4885,9 @@ class mar_tests;
               continue;
             end
             answer.answered = memory_bs[key].pop_front();
-            answer.settled = answer.answered + settle;
-            if (answer.left - answer.answered > waited_most) waited_most = answer.left - answer.answered;
+            answer.round = -1;
           end
+          if (answer.left - answer.answered > waited_most) waited_most = answer.left - answer.answered;
           per_lane[answer.lane]++;
           answers.push_back(answer);
         end
@@ -4868,57 +4902,65 @@ class mar_tests;
         mar_log::error($sformatf("tile %0d: %0d decode-error writes of tile %0d ID 0x%0h never answered", target,
                                  decerr_heads[key].size(), key / 256, key % 256));
 
-    // Memory Bs leave a lane in handshake order, and after a DECERR only if settled after its request arrived
+    // Within a lane, answers leave in the cycle order of their answers, and a memory B before a
+    // DECERR answered in the same cycle
     foreach (answers[first]) begin
       foreach (answers[second]) begin
         lane_answer_t earlier = answers[first];
         lane_answer_t later = answers[second];
-        if (earlier.lane != later.lane || earlier.generated || later.left >= earlier.left) continue;
-        if (later.generated ? earlier.settled < later.answered : earlier.answered < later.answered) begin
+        string earlier_kind = earlier.generated ? "DECERR" : "memory B";
+        string later_kind = later.generated ? "DECERR" : "memory B";
+        if (earlier.lane != later.lane || later.left <= earlier.left) continue;
+        if (later.answered < earlier.answered ||
+            (later.answered == earlier.answered && !later.generated && earlier.generated)) begin
           order_errors++;
-          mar_log::error($sformatf("tile %0d lane %0d: the memory B of ID 0x%0h answered in cycle %0d left in cycle %0d, after the %s of ID 0x%0h answered in cycle %0d, which left in cycle %0d",
-                                   target, earlier.lane, earlier.id, earlier.answered, earlier.left,
-                                   later.generated ? "DECERR" : "memory B", later.id, later.answered, later.left));
+          mar_log::error($sformatf("tile %0d lane %0d: the %s of ID 0x%0h answered in cycle %0d left in cycle %0d, before the %s of ID 0x%0h answered in cycle %0d, which left in cycle %0d",
+                                   target, earlier.lane, earlier_kind, earlier.id, earlier.answered, earlier.left,
+                                   later_kind, later.id, later.answered, later.left));
         end
       end
     end
 
-    // Count the DECERRs that shared their lane with two or more settled memory Bs at one time
+    // Count the DECERRs that were queued in their lane with two or more memory Bs at one time
     foreach (answers[index]) begin
       lane_answer_t decerr = answers[index];
       int most = 0;
+      int ahead = 0;
+      int behind = 0;
+      string order = "";
       if (!decerr.generated) continue;
       foreach (answers[moment]) begin
-        longint time_point = answers[moment].generated ? decerr.answered : answers[moment].settled;
+        longint time_point = answers[moment].answered;
         int together = 0;
-        if (time_point < decerr.answered || time_point >= decerr.left) continue;
+        if (answers[moment].lane != decerr.lane || time_point < decerr.answered || time_point >= decerr.left) continue;
         foreach (answers[other])
           if (!answers[other].generated && answers[other].lane == decerr.lane &&
-              answers[other].settled <= time_point && time_point < answers[other].left)
+              answers[other].answered <= time_point && time_point < answers[other].left)
             together++;
         if (together > most) most = together;
       end
       if (most >= 2) reached++;
+      if (most > most_together) most_together = most;
 
-      // Show the lane around the first DECERRs
-      if (generated_shown < 6) begin
-        string around = "";
-        generated_shown++;
-        foreach (answers[other])
-          if (!answers[other].generated && answers[other].lane == decerr.lane && answers[other].left > decerr.answered - 100 &&
-              answers[other].answered < decerr.left + 100)
-            around = {around, $sformatf(" %0d-%0d", answers[other].answered - decerr.answered,
-                                        answers[other].left - decerr.answered)};
-        env.progress($sformatf("DECERR on lane %0d left %0d cycles after its request arrived, memory Bs of the lane taken and sent at%s",
-                               decerr.lane, decerr.left - decerr.answered, around));
-      end
+      // Show the lane's answers and departures around the DECERR, in cycles from its answer
+      foreach (answers[other])
+        if (!answers[other].generated && answers[other].lane == decerr.lane &&
+            answers[other].left > decerr.answered - 100 && answers[other].answered < decerr.left + 100) begin
+          order = {order, $sformatf(" %0d-%0d", answers[other].answered - decerr.answered,
+                                    answers[other].left - decerr.answered)};
+          if (answers[other].answered <= decerr.answered) ahead++;
+          else behind++;
+        end
+      env.progress($sformatf("round %0d: DECERR on lane %0d left %0d cycles after its answer, %0d memory Bs of the lane answered at or before it and %0d after, at most %0d queued with it, memory Bs answered and sent at%s",
+                             decerr.round, decerr.lane, decerr.left - decerr.answered, ahead, behind, most, order));
     end
 
     env.progress($sformatf("tile %0d sent %0d write responses on lane 0 and %0d on lane 1, %0d of them DECERR",
                            target, per_lane[0], per_lane[1], generated));
-    env.progress($sformatf("a memory B waited at most %0d cycles in the target", waited_most));
-    env.progress($sformatf("%0d DECERRs shared their lane with two or more memory Bs of other IDs, %0d answers out of order",
-                           reached, order_errors));
+    env.progress($sformatf("an answer waited at most %0d cycles in the target, and at most %0d memory Bs were queued with a DECERR",
+                           waited_most, most_together));
+    env.progress($sformatf("%0d of %0d DECERRs were queued in their lane with two or more memory Bs of other IDs, %0d answers out of order",
+                           reached, generated, order_errors));
     if (generated == 0) mar_log::error("no DECERR left the target, so the case was not reached");
     else if (reached == 0)
       mar_log::error("no DECERR was in one lane with two memory Bs of other IDs at once, so the case was not reached");
