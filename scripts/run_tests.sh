@@ -18,6 +18,7 @@ case "$set_name" in
       "rob|bash dv/rob/run.sh"
       "cdc|bash dv/cdc/run.sh"
       "tgt|bash dv/tgt/run.sh"
+      "link|bash dv/link/run.sh"
     )
     ;;
   top)

@@ -632,6 +632,7 @@ function automatic void sender_forward();
     if (fields.seq != 4'(tm_new)) error($sformatf("new flit with SEQ %0d, expected %0d", fields.seq, tm_new % 16));
     else if (tm_new >= tm_presented_count) error("flit sent that was never presented");
     else if (!same_flit(fields, tm_presented[tm_new])) error($sformatf("flit %0d sent with other contents", tm_new));
+    else if (presented_cycle[tm_new] == cycle - 1) sent_after_write++;
     tm_new++;
     tm_cursor++;
     if (tm_presented.exists(tm_new - 40)) begin

@@ -604,7 +604,7 @@ task automatic replay_with_new_grant();
   drain();
   expect_applied("first of four", 8);
   expect_at_least("new flits presented during a replay", new_during_replay, 1);
-  expect_at_least("replayed flits sent the cycle after their write", sent_after_write, 1);
+  expect_at_least("flits sent from the buffer the cycle after their write", sent_after_write, 1);
   expect_equal("flits accepted", accepted_total, 40);
   end_test();
 endtask
@@ -677,6 +677,8 @@ task automatic run_all(string only);
   if (only == "" || only == "sequence_wrap") sequence_wrap();
   if (only == "" || only == "stuck_bits_failure") stuck_bits_failure("stuck_bits_failure", 8);
   if (only == "" || only == "stuck_bits_failure_threshold_3") stuck_bits_failure("stuck_bits_failure_threshold_3", 3);
+  if (only == "" || only == "stuck_bits_failure_threshold_15")
+    stuck_bits_failure("stuck_bits_failure_threshold_15", 15);
   if (only == "" || only == "mesh_reset_during_replay") mesh_reset_during_replay();
   if (only == "" || only == "first_cycle_after_reset") first_cycle_after_reset();
   if (only == "" || only == "control_bit_errors_full_vcs") control_bit_errors_full_vcs();
