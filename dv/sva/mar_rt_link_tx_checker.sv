@@ -113,7 +113,7 @@ module mar_rt_link_tx_checker (
 
   // Check one flipped word per armed injection
   a_inject_once :
-  assert property (@(posedge clk) disable iff (!rst_n) inject_done |-> inject_arm);
+  assert property (@(posedge clk) disable iff (!rst_n) inject_done |-> past_valid && $past(inject_arm));
   a_inject_single :
   assert property (@(posedge clk) disable iff (!rst_n) inject_done |=> !inject_done);
 

@@ -143,7 +143,8 @@ module mar_rt_link_tx (
 
   assign congestion = reverse_good ? reverse_congestion : congestion_reg;
 
-  // Number new flits and track the acknowledgement
+  // Number new flits and track the acknowledgement. A request whose acknowledgement is the
+  // number on the link this cycle needs no rewind, because the link already resumes there.
   assign next_seq_next = next_seq_reg + {{(SEQ_W - 1) {1'b0}}, s_flit_valid};
 
   always @(posedge clk) begin
@@ -158,7 +159,7 @@ module mar_rt_link_tx (
         ack_seq_reg   <= reverse_ack;
         served_rq_reg <= reverse_rq;
       end
-      rewind_reg <= reverse_good && (reverse_rq != served_rq_reg);
+      rewind_reg <= reverse_good && (reverse_rq != served_rq_reg) && (reverse_ack != word_seq);
     end
   end
 
