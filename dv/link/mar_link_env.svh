@@ -140,6 +140,7 @@ bit [4:0] tm_cong_before;
 int tm_cong_known;
 int replays_started;
 int replays_with_wrap;
+int replay_restarts;
 int new_during_replay;
 int sent_after_write;
 longint presented_cycle[int];
@@ -274,6 +275,7 @@ function automatic void default_controls();
   grant_cycles = 0;
   replays_started = 0;
   replays_with_wrap = 0;
+  replay_restarts = 0;
   new_during_replay = 0;
   sent_after_write = 0;
   overflow_count = 0;
@@ -578,6 +580,7 @@ function automatic void sender_reverse(rev_fields_t word);
   else tm_ack = ack;
 
   if (word.rq != tm_last_rq) begin
+    if (tm_cursor < tm_new) replay_restarts++;
     tm_last_rq = word.rq;
     tm_pending = 1;
     tm_pending_from = tm_ack;

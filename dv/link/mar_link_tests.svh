@@ -202,8 +202,15 @@ task automatic random_traffic(string name, int seed, int flits, int forward, int
   send_flits(flits, flits * 20);
   drain(4000);
   expect_equal("flits accepted", accepted_total, granted_total);
-  if (forward > 0) expect_at_least("forward words flipped", random_fwd_errors, 1);
-  if (reverse > 0) expect_at_least("reverse words flipped", random_rev_errors, 1);
+  if (forward > 0) begin
+    expect_at_least("forward words flipped", random_fwd_errors, 10);
+    expect_at_least("corrected words", rm_corrected, 1);
+    expect_at_least("uncorrectable words", rm_uncorrectable, 1);
+  end
+  if (reverse > 0) begin
+    expect_at_least("reverse words flipped", random_rev_errors, 10);
+    expect_at_least("uncorrectable reverse words", model_reverse_uncorrectable, 1);
+  end
   if (forward == 0 && reverse == 0) begin
     expect_equal("replay requests", rm_requests, 0);
     expect_equal("cycles with ready low", ready_low_cycles, 0);
@@ -283,6 +290,53 @@ task automatic errors_during_replay();
   expect_applied("later replayed copy", 1);
   expect_at_least("replays started", replays_started, 2);
   expect_at_least("replay requests", rm_requests, 2);
+  end_test();
+endtask
+
+// A request that reaches the sender while it replays restarts the replay
+task automatic replay_restart();
+  fwd_fault fault;
+  start_test("replay_restart", 30);
+  for (int i = 0; i < 3; i++) begin
+    add_fwd("trigger", bits2(33, 34), 1, -1, -1, 60, 1);
+    fwd_faults[$].want_replay = 0;
+    fault = new();
+    fault.label = "second replayed copy";
+    fault.pattern = bits2(290, 292);
+    fault.want_replay = 1;
+    fault.skip = 1;
+    fwd_faults.push_back(fault);
+  end
+  send_flits(800, 10000);
+  drain();
+  expect_applied("trigger", 3);
+  expect_applied("second replayed copy", 3);
+  expect_at_least("requests that reached the sender during a replay", replay_restarts, 1);
+  end_test();
+endtask
+
+// Random errors in both directions with a mesh reset every few hundred cycles
+task automatic random_with_resets();
+  int resets = 0;
+  start_test("random_with_resets", 31);
+  fwd_rate = 1000;
+  rev_rate = 1000;
+  sink_bp_percent = 20;
+  sink_in_order = 0;
+  for (int round = 0; round < 6; round++) begin
+    src_budget = 100000;
+    src_enable = 1;
+    step(300 + rnd_below(400));
+    progress("reset");
+    src_budget = 0;
+    for (int v = 0; v < 4; v++) src_remaining[v] = 0;
+    mesh_reset(1 + rnd_below(3));
+    resets++;
+  end
+  send_flits(500, 10000);
+  drain();
+  expect_equal("mesh resets", resets, 6);
+  expect_at_least("forward words flipped", random_fwd_errors, 10);
   end_test();
 endtask
 
@@ -658,18 +712,20 @@ task automatic run_all(string only);
   if (only == "" || only == "random_clean_backpressure")
     random_traffic("random_clean_backpressure", 102, 3000, 0, 0, 40);
   if (only == "" || only == "random_forward_1_in_1000")
-    random_traffic("random_forward_1_in_1000", 103, 4000, 100, 0, 20);
+    random_traffic("random_forward_1_in_1000", 103, 20000, 100, 0, 20);
   if (only == "" || only == "random_forward_1_in_100")
-    random_traffic("random_forward_1_in_100", 104, 3000, 1000, 0, 20);
+    random_traffic("random_forward_1_in_100", 104, 5000, 1000, 0, 20);
   if (only == "" || only == "random_reverse_1_in_1000")
-    random_traffic("random_reverse_1_in_1000", 105, 4000, 0, 100, 20);
+    random_traffic("random_reverse_1_in_1000", 105, 20000, 0, 100, 20);
   if (only == "" || only == "random_reverse_1_in_100")
-    random_traffic("random_reverse_1_in_100", 106, 3000, 0, 1000, 20);
-  if (only == "" || only == "random_both_1_in_100") random_traffic("random_both_1_in_100", 107, 3000, 1000, 1000, 30);
+    random_traffic("random_reverse_1_in_100", 106, 5000, 0, 1000, 20);
+  if (only == "" || only == "random_both_1_in_100") random_traffic("random_both_1_in_100", 107, 5000, 1000, 1000, 30);
   if (only == "" || only == "single_errors") single_errors();
   if (only == "" || only == "double_errors") double_errors();
   if (only == "" || only == "errors_during_replay") errors_during_replay();
   if (only == "" || only == "back_to_back_errors") back_to_back_errors();
+  if (only == "" || only == "replay_restart") replay_restart();
+  if (only == "" || only == "random_with_resets") random_with_resets();
   if (only == "" || only == "lost_acknowledgement") lost_acknowledgement();
   if (only == "" || only == "lost_credit_word") lost_credit_word();
   if (only == "" || only == "replay_request_timeout") replay_request_timeout();
