@@ -16,6 +16,7 @@ class fwd_fault;
   int want_vc = -1;
   int want_seq = -1;
   longint want_cycle = -1;
+  bit want_quiet = 0;
   int skip = 0;
   int count = 1;
   bit [FWD_W-1:0] pattern;
@@ -38,6 +39,7 @@ endclass
 
 // Test status
 bit trace = $test$plusargs("trace");
+int seed_offset = 0;
 int test_errors;
 int passed;
 int failed;
@@ -486,6 +488,7 @@ function automatic void forward_channel();
     if (fault.want_replay >= 0) match &= fields.valid && replay == fault.want_replay[0];
     if (fault.want_vc >= 0) match &= fields.valid && fields.vc == 2'(fault.want_vc);
     if (fault.want_seq >= 0) match &= fields.seq == 4'(fault.want_seq);
+    if (fault.want_quiet) match &= !rm_wait && !tm_pending && tm_cursor == tm_new;
     if (!match) continue;
     if (fault.skip > 0) begin
       fault.skip--;

@@ -110,6 +110,7 @@ module mar_link_pair_tb;
       cycle_loop();
     join_none
     if (!$value$plusargs("test=%s", only)) only = "";
+    if (!$value$plusargs("seed_offset=%d", seed_offset)) seed_offset = 0;
     run_all(only);
     $display("link: %0d passed, %0d failed", passed, failed);
     $finish;

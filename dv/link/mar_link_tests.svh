@@ -19,7 +19,7 @@ endtask
 task automatic start_test(string name, int seed);
   test_name = name;
   test_errors = 0;
-  rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
+  rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed) ^ (64'(seed_offset) << 20);
   default_controls();
   $display("RUN  %s", name);
   test_start_cycle = cycle;
@@ -199,6 +199,7 @@ task automatic random_traffic(string name, int seed, int flits, int forward, int
   sink_bp_percent = backpressure;
   sink_in_order = backpressure == 0;
   src_max_len = 9;
+  if (forward > 0 || reverse > 0) src_grant_percent = 80;
   send_flits(flits, flits * 20);
   drain(4000);
   expect_equal("flits accepted", accepted_total, granted_total);
@@ -257,11 +258,12 @@ task automatic double_errors();
   add_fwd("VALID and VC of a flit", bits2(`MAR_FWD_VALID, 289), 1, -1, -1, 20);
   add_fwd("VALID and SEQ of an idle word", bits2(`MAR_FWD_VALID, 296), 0, -1, -1, 20);
   add_fwd("single-flit packet data checks", bits2(304, 312), 1, 1, 1, 5);
+  foreach (fwd_faults[i]) fwd_faults[i].want_quiet = 1;
   send_flits(1500, 20000);
   drain();
   foreach (fwd_faults[i]) error($sformatf("case not reached: %s", fwd_faults[i].label));
   expect_equal("uncorrectable words", rm_uncorrectable, 7);
-  expect_at_least("replay requests", rm_requests, 7);
+  expect_equal("replay requests", rm_requests, 7);
   expect_equal("link failures", rm_fail_events, 0);
   end_test();
 endtask
@@ -312,6 +314,20 @@ task automatic replay_restart();
   expect_applied("trigger", 3);
   expect_applied("second replayed copy", 3);
   expect_at_least("requests that reached the sender during a replay", replay_restarts, 1);
+  end_test();
+endtask
+
+// Random errors in both directions with a failure threshold of one request
+task automatic random_threshold_1();
+  start_test("random_threshold_1", 32);
+  fail_threshold = 4'd1;
+  fwd_rate = 1000;
+  rev_rate = 1000;
+  sink_bp_percent = 20;
+  src_grant_percent = 80;
+  send_flits(3000, 60000);
+  drain();
+  expect_at_least("link failures", rm_fail_events, 5);
   end_test();
 endtask
 
@@ -726,6 +742,7 @@ task automatic run_all(string only);
   if (only == "" || only == "back_to_back_errors") back_to_back_errors();
   if (only == "" || only == "replay_restart") replay_restart();
   if (only == "" || only == "random_with_resets") random_with_resets();
+  if (only == "" || only == "random_threshold_1") random_threshold_1();
   if (only == "" || only == "lost_acknowledgement") lost_acknowledgement();
   if (only == "" || only == "lost_credit_word") lost_credit_word();
   if (only == "" || only == "replay_request_timeout") replay_request_timeout();
