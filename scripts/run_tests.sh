@@ -19,6 +19,7 @@ case "$set_name" in
       "cdc|bash dv/cdc/run.sh"
       "tgt|bash dv/tgt/run.sh"
       "ecc|bash dv/ecc/run.sh"
+      "link|bash dv/link/run.sh"
     )
     ;;
   top)
