@@ -958,9 +958,10 @@ named by its test task, which runs at two or more nodes.
      - Low
      - The router fields give the bound once, as 32,761 cycles in the
        network, and the arbitration section refers to it. The route checker
-       fails a packet at that bound only in tests whose stimulus cannot hold
-       a packet so long. A test that stalls a memory for longer checks
-       delivery and data, and leaves the arbitration order free.
+       now fails a packet at 32,761 cycles, the specification's bound. No
+       test stalls a memory that long (the longest hold is 17,500 cycles in
+       ``slow_memory_read_stamp``). A test that stalls a memory for longer
+       must check delivery and data, and leave the arbitration order free.
      - Router ``age_key_table`` for the key of every TIME. A top-level test
        must hold one packet between 32,761 and 32,767 cycles after an
        injection at a router time of 7 modulo 8, and one for more than
@@ -1030,10 +1031,12 @@ named by its test task, which runs at two or more nodes.
        the reset threshold, as the link failure section states. At a
        threshold of 15, one double error gives one request and no failure.
      - Low
-     - Keep the rule and correct the sentence. Ending a wait clears the
-       requests for E, so separate errors never add up to a failure, and a
-       single uncorrectable word reports one only when ``FAIL_THRESH`` is
-       1. The error injection table gives the outcome at a threshold of 1.
-     - None yet. A top-level test must flip two bits of one code of an idle
-       word with ``LINK_INJECT`` at ``FAIL_THRESH`` 1 and 15, and check
-       ``ERR_STATUS``, ``LINK_STATUS`` and ``irq`` for each.
+     - The rule is kept and the sentence corrected. Ending a wait clears
+       the requests for E, so separate errors never add up to a failure,
+       and the receiver section now states that a single uncorrectable word
+       on a quiet link reports a failure only when ``FAIL_THRESH`` is 1.
+     - Link-pair ``random_threshold_1`` and
+       ``stuck_bits_failure_threshold_15`` check the receiver's outcome at
+       both thresholds. No top-level test flips an idle word with
+       ``LINK_INJECT`` at ``FAIL_THRESH`` 1 and checks ``ERR_STATUS`` and
+       ``irq``.

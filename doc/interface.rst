@@ -592,8 +592,10 @@ flit that is corrupted again. An uncorrectable word during a wait raises no
 request and does not restart the timer.
 
 Ending the wait clears the wait flag and the requests for E. A wait that a
-good idle word ends is not counted toward a link failure, so errors on a
-quiet link never report one.
+good idle word ends is not counted toward a link failure, so a single
+uncorrectable word on a quiet link raises one request and reports no
+failure at any ``FAIL_THRESH`` of 2 or more. At a threshold of 1 that one
+request reaches the threshold, and the failure is reported.
 
 A flit lost to a miscorrected word, for example one whose VALID was
 cleared by a three-bit error, is found by the next good word: a later flit
@@ -1012,9 +1014,10 @@ Age                Age key
 
 For example, ages 64 to 95 have age key 12, ages 96 to 127 age key 13 and
 ages 128 to 191 age key 14. The largest age key, 29, holds ages 24,576 to
-32,767. An age wraps to 0 after 32,767, so a packet held in the network
-that long, for example behind a memory that holds AWREADY low for tens of
-thousands of cycles, ranks as a young packet once more. It is still
+32,767. A packet held in the network past the bound given under `Router
+fields`_, for example behind a memory that holds AWREADY low for tens of
+thousands of cycles, wraps to a small age and ranks as a young packet once
+more. It is still
 delivered, and the order among such packets is free.
 
 The key of a packet with PRIO = 0 is its age key. A packet with PRIO = 1

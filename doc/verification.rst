@@ -231,9 +231,9 @@ figures of this format.
 Age range and target lane order
 -------------------------------
 
-``TIME`` counts mesh time in units of 8 cycles, so an age is exact for
-32,768 cycles, and the route checker fails a packet that stays that long in
-the network. Two tests cover the target's write response order and the
+``TIME`` counts mesh time in units of 8 cycles, so an age is exact for a
+packet that has been in the network fewer than 32,761 cycles, and the route
+checker fails a packet that stays that long. Two tests cover the target's write response order and the
 stamp of a response whose read was held at the memory.
 
 ==============================  ================================================
@@ -258,7 +258,8 @@ cycle after the DECERR request arrived left ahead of the DECERR, and no
 other order error was seen.
 
 Over ``SEED_OFFSET`` 1 to 10, ``tile_reset_lengths_slow`` passed 10 of 10
-runs with the 32,768-cycle bound. The longest time in the network was 8,826
+runs with a 32,768-cycle bound, which the checker has since tightened to
+the specification's 32,761. The longest time in the network was 8,826
 cycles (offset 10), and three runs went past 4,096 cycles (6,482, 5,424 and
 8,826). ``slow_target_network_time``, which is offset 3, passes.
 

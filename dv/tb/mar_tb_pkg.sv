@@ -4,10 +4,12 @@
 
 package mar_tb_pkg;
 
-  // Count TIME in units of 2**MAR_TIME_UNIT_W mesh cycles. An age is exact only while a packet has
-  // been in the network for fewer cycles than the full range of TIME.
-  localparam int MAR_TIME_UNIT_W = 3;
-  localparam longint MAR_NETWORK_TIME_LIMIT = longint'(1) << (`MAR_TIME_W + MAR_TIME_UNIT_W);
+  // Count TIME in units of 2**MAR_TIME_UNIT_W mesh cycles. An age runs up to one unit less a cycle
+  // ahead of the time spent, so it is exact only while a packet has been in the network for fewer
+  // cycles than the range of TIME less that lead.
+  localparam int MAR_TIME_UNIT_W = `MAR_TIME_SHIFT;
+  localparam longint MAR_NETWORK_TIME_LIMIT = (longint'(1) << (`MAR_TIME_W + MAR_TIME_UNIT_W)) -
+      ((longint'(1) << MAR_TIME_UNIT_W) - 1);
 
   // Count errors from classes and bound checkers
   class mar_log;
