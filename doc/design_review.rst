@@ -1008,15 +1008,21 @@ named by its test task, which runs at two or more nodes.
        that the text calls fixed cannot be predicted, and the top-level test
        assumes a slack of 4 cycles that the text does not give.
      - Medium
-     - State the answer cycles as events inside the target (the B leaving
-       the crossing, the packet taken from the ejection buffer) and say that
-       the ports do not show them. At the ports, the lane order of
-       responses of different ``m_axi`` IDs is then free, and the order per
-       ID stays as stated. The same-cycle rule is checked at the ports of
-       the target unit.
+     - The specification now gives each answer cycle from a signal that
+       the testbench observes in the node. A B is answered in the cycle
+       after its handshake on the mesh side of the ``m_axi`` B crossing. A
+       generated answer comes in the cycle after the target takes its head
+       from the ejection buffer, which is the second cycle after the head
+       is on the ejection link when no older flit of its VC is in the
+       target, the write has an entry and a place in its response lane,
+       and the other lane does not have the turn. The order rules and the
+       design are unchanged. The top-level ports still do not show these
+       cycles, so the order across ``m_axi`` IDs is checked on the internal
+       links and the crossing.
      - Target write table ``decerr_and_b_same_cycle`` at the unit ports.
-       Top-level ``lane_order_decerr_and_memory_b`` must check the order per
-       ID, and the other orders only as the corrected text allows.
+       Top-level ``lane_order_decerr_and_memory_b`` checks the full lane
+       order with the stated cycles, from the ejection link and the mesh
+       side of the B crossing.
    * - R17-4
      - ``FAIL_THRESH`` is 1, and ``LINK_INJECT`` flips two bits of one code
        in an idle word of a quiet link. The uncorrectable word starts a

@@ -1216,10 +1216,19 @@ never holds the responses of the other. When both lanes have a flit and a
 credit, the target sends from the two lanes in turn, one flit each.
 
 Within a lane, write responses leave in the order they are answered. A B
-from the memory is answered in the cycle after its handshake on ``m_axi``,
-and a DECERR or SLVERR that the target generates is answered in the cycle
-after its write packet is taken off the ejection link. When a B and a
-generated answer are answered in the same cycle, the B leaves first. A
+from the memory is answered in the cycle after its handshake on the mesh
+side of the ``m_axi`` B crossing. A DECERR or SLVERR that the target
+generates is answered in the cycle after the target takes the head of its
+write packet from its ejection buffer. The target takes at most one request
+head per cycle, from the two lanes in turn when both have a head that can
+go. The head of such a write is taken at the earliest in the cycle after it
+is on the ejection link. It is taken in that cycle when no older flit of
+its VC is still in the target, a write entry and a place in the response
+lane of the write are free (16 and 8, as in the table above), and the turn
+does not go to a head of the other lane. Its answer is then given in the
+second cycle after the head is on the ejection link. Otherwise the head is
+taken in the first later cycle in which these conditions hold. When a B and
+a generated answer are answered in the same cycle, the B leaves first. A
 response never passes an older write of its ``m_axi`` ID, so one that is
 answered while an older write of its ID is still unanswered waits. The
 SLVERR answers that a tile reset gives to the writes left at its memory wait

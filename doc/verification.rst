@@ -248,14 +248,15 @@ slow_memory_read_stamp          The ``TIME`` of a response whose read the memory
                                 with ``+TXN_STAMP``
 ==============================  ================================================
 
-``lane_order_decerr_and_memory_b`` takes a B as answered in the cycle after
-the target takes it on its own ``m_axi`` port, on the mesh side of the
-crossing, and a DECERR in the cycle after its request is on the ejection
-link. In 24 of its 32 rounds the DECERR was queued in its lane with two to
-five memory Bs. The test fails and is a known failure, because the target
-answers the DECERR one cycle later than that. In 12 rounds a B taken one
-cycle after the DECERR request arrived left ahead of the DECERR, and no
-other order error was seen.
+``lane_order_decerr_and_memory_b`` takes the answer cycles given in the
+interface specification (section Limits). A B is answered in the cycle after
+its handshake on the mesh side of the target's ``m_axi`` B crossing, and a
+DECERR in the second cycle after its request head is on the ejection link.
+The second figure applies because no other request is in the target when
+the DECERR request arrives. The test passes. In 24 of its 32 rounds the
+DECERR was queued in its lane with two to five memory Bs. In 12 rounds a B
+was answered in the same cycle as the DECERR and left ahead of it, and no
+answer left out of order.
 
 Over ``SEED_OFFSET`` 1 to 10, ``tile_reset_lengths_slow`` passed 10 of 10
 runs with the 32,768-cycle bound. The longest time in the network was 8,826

@@ -4754,6 +4754,12 @@ class mar_tests;
     if (pairs == 0) mar_log::error("no pair of groups was seen, so the case was not reached");
   endtask
 
+  // Answer cycles of the target, counted from the B handshake on the mesh side of its m_axi
+  // crossing and from the cycle a DECERR request head is on its ejection link. The DECERR figure
+  // holds only while the head is taken from the ejection buffer in the cycle after it arrives.
+  localparam int memory_b_answer_delay = 1;
+  localparam int decerr_answer_delay = 2;
+
   // One write response of a target lane, with the cycle it was answered and the cycle it left
   typedef struct {
     longint answered;
@@ -4789,8 +4795,8 @@ class mar_tests;
     // Keep one request lane of the target's node full of write data on one ID. The own writes and
     // the unmapped write then take the other lane, so their responses share one response lane,
     // and the write requests take every other flit of the injection link from the responses. No
-    // other tile sends to the target, so a DECERR request is taken off the ejection link as it
-    // arrives.
+    // other tile sends to the target and the own writes are taken before the DECERR request
+    // arrives, so its head is taken from the ejection buffer in the cycle after it arrives.
     env.progress($sformatf("tile %0d writes to tile %0d on one ID, and no other tile sends to it", target,
                            env.node(2, 2)));
     feeding = 1;
@@ -4874,9 +4880,8 @@ class mar_tests;
   endfunction
 
   // Pair the write responses a target sent with the answers behind them, and check each lane's order.
-  // A memory B is answered in the cycle after the target takes it on its m_axi port, and a DECERR in
-  // the cycle after its request is on the ejection link. Every ID of the target has one write open
-  // at a time, so no answer waits behind an older write of its ID.
+  // Every ID of the target has one write open at a time, so no answer waits behind an older write
+  // of its ID.
   function void check_lane_order(int target);
     longint memory_bs[int][$];
     longint decerr_heads[int][$];
@@ -4894,8 +4899,8 @@ class mar_tests;
       mar_lane_event_t entry = mar_probe::lane_events[target][index];
       int key = entry.requester * 256 + entry.id;
       case (entry.kind)
-        MAR_LANE_MEMORY_B: memory_bs[key].push_back(entry.cycle + 1);
-        MAR_LANE_DECODE_ERROR: decerr_heads[key].push_back(entry.cycle + 1);
+        MAR_LANE_MEMORY_B: memory_bs[key].push_back(entry.cycle + memory_b_answer_delay);
+        MAR_LANE_DECODE_ERROR: decerr_heads[key].push_back(entry.cycle + decerr_answer_delay);
         default: begin
           answer.left = entry.cycle;
           answer.lane = entry.lane;
