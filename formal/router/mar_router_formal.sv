@@ -19,6 +19,7 @@ module mar_router_formal (
     input wire [`MAR_PORTS*`MAR_VC_W-1:0] ret_vc,
     input wire [`MAR_DIRS*`MAR_CONG_W-1:0] ret_congestion,
 
+    input wire [    `MAR_DIRS-1:0] start_mesh_edge,
     input wire [ `MAR_COORD_W-1:0] start_node_x,
     input wire [ `MAR_COORD_W-1:0] start_node_y,
     input wire [`MAR_THRESH_W-1:0] start_threshold,
@@ -54,6 +55,7 @@ module mar_router_formal (
   assign rst_n = started_reg;
 
   // Take node, threshold and watched input VC during reset and keep them
+  reg [    `MAR_DIRS-1:0] mesh_edge_reg;
   reg [ `MAR_COORD_W-1:0] node_x_reg;
   reg [ `MAR_COORD_W-1:0] node_y_reg;
   reg [`MAR_THRESH_W-1:0] threshold_reg;
@@ -62,6 +64,7 @@ module mar_router_formal (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      mesh_edge_reg <= start_mesh_edge;
       node_x_reg <= start_node_x;
       node_y_reg <= start_node_y;
       threshold_reg <= start_threshold;
@@ -80,7 +83,6 @@ module mar_router_formal (
   // Router under test
   wire [            `MAR_PORTS-1:0] s_credit_valid;
   wire [  `MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc;
-  wire [ `MAR_DIRS*`MAR_CONG_W-1:0] s_congestion;
   wire [            `MAR_PORTS-1:0] m_flit_valid;
   wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc;
   wire [            `MAR_PORTS-1:0] m_flit_head;
@@ -88,38 +90,205 @@ module mar_router_formal (
   wire [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data;
   reg  [`MAR_PORTS*`MAR_FLIT_W-1:0] in_data;
 
+  wire [ `MAR_DIRS*`MAR_FWD_W-1:0] s_link_word;
+  wire [ `MAR_DIRS*`MAR_REV_W-1:0] s_link_reverse;
+  wire [ `MAR_DIRS*`MAR_FWD_W-1:0] m_link_word;
+  wire [ `MAR_DIRS*`MAR_REV_W-1:0] m_link_reverse;
+
+  // Flits as they enter the router, after the pipeline of each upstream sender
+  wire [            `MAR_PORTS-1:0] enter_valid;
+  wire [  `MAR_PORTS*`MAR_VC_W-1:0] enter_vc;
+  wire [            `MAR_PORTS-1:0] enter_head;
+  wire [            `MAR_PORTS-1:0] enter_tail;
+  wire [ `MAR_PORTS*`MAR_SET_W-1:0] enter_set;
+  wire [`MAR_PORTS*`MAR_MODE_W-1:0] enter_mode;
+  wire [            `MAR_PORTS-1:0] enter_strict;
+  wire [            `MAR_PORTS-1:0] enter_path;
+  wire [            `MAR_PORTS-1:0] enter_prio;
+
   mar_router dut (
       .clk(clk),
       .rst_n(rst_n),
       .node_x(node_x_reg),
       .node_y(node_y_reg),
+      .mesh_edge(mesh_edge_reg),
       .cfg_threshold(threshold_reg),
-      .s_flit_valid(in_valid),
-      .s_flit_vc(in_vc),
-      .s_flit_head(in_head),
-      .s_flit_tail(in_tail),
-      .s_flit_data(in_data),
-      .s_credit_valid(s_credit_valid),
-      .s_credit_vc(s_credit_vc),
-      .s_congestion(s_congestion),
-      .m_flit_valid(m_flit_valid),
-      .m_flit_vc(m_flit_vc),
-      .m_flit_head(m_flit_head),
-      .m_flit_tail(m_flit_tail),
-      .m_flit_data(m_flit_data),
-      .m_credit_valid(ret_valid),
-      .m_credit_vc(ret_vc),
-      .m_congestion(ret_congestion)
+      .s_flit_valid(enter_valid[`MAR_PORT_LOCAL]),
+      .s_flit_vc(enter_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
+      .s_flit_head(enter_head[`MAR_PORT_LOCAL]),
+      .s_flit_tail(enter_tail[`MAR_PORT_LOCAL]),
+      .s_flit_data(in_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W]),
+      .s_credit_valid(s_credit_valid[`MAR_PORT_LOCAL]),
+      .s_credit_vc(s_credit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
+      .m_flit_valid(m_flit_valid[`MAR_PORT_LOCAL]),
+      .m_flit_vc(m_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
+      .m_flit_head(m_flit_head[`MAR_PORT_LOCAL]),
+      .m_flit_tail(m_flit_tail[`MAR_PORT_LOCAL]),
+      .m_flit_data(m_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W]),
+      .m_credit_valid(ret_valid[`MAR_PORT_LOCAL]),
+      .m_credit_vc(ret_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W]),
+      .s_link_word(s_link_word),
+      .s_link_reverse(s_link_reverse),
+      .m_link_word(m_link_word),
+      .m_link_reverse(m_link_reverse),
+      .cfg_link_fail_threshold(`MAR_LINK_FAIL_RESET),
+      .cfg_inject_arm({`MAR_DIRS{1'b0}}),
+      .cfg_inject_bit_a({`MAR_FWD_BIT_W{1'b0}}),
+      .cfg_inject_bit_b({`MAR_FWD_BIT_W{1'b0}}),
+      .cfg_inject_two(1'b0),
+      .link_word_corrected(),
+      .link_replay_requested(),
+      .link_word_uncorrectable(),
+      .link_failed(),
+      .link_fail_event(),
+      .link_expected_seq(),
+      .link_inject_done(),
+      .link_reverse_uncorrectable()
   );
+
+  // Link peers on the mesh ports, with clean channels
+  reg [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] up_return;
+
+  genvar p;
+  genvar v;
+  genvar j;
+  generate
+    for (p = 1; p < `MAR_PORTS; p = p + 1) begin : g_peer
+      localparam DIR = p - 1;
+
+      // Delay each granted flit by two cycles, as the router does
+      reg [1:0] valid_reg;
+      reg [`MAR_VC_W-1:0] vc_reg[0:1];
+      reg [1:0] head_reg;
+      reg [1:0] tail_reg;
+      reg [`MAR_SET_W-1:0] set_reg[0:1];
+      reg [`MAR_MODE_W-1:0] mode_reg[0:1];
+      reg [1:0] strict_reg;
+      reg [1:0] path_reg;
+      reg [1:0] prio_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 2'b00;
+        end else begin
+          valid_reg <= {valid_reg[0], in_valid[p]};
+        end
+        vc_reg[0] <= in_vc[p*`MAR_VC_W+:`MAR_VC_W];
+        vc_reg[1] <= vc_reg[0];
+        head_reg <= {head_reg[0], in_head[p]};
+        tail_reg <= {tail_reg[0], in_tail[p]};
+        set_reg[0] <= in_set[p*`MAR_SET_W+:`MAR_SET_W];
+        set_reg[1] <= set_reg[0];
+        mode_reg[0] <= in_mode[p*`MAR_MODE_W+:`MAR_MODE_W];
+        mode_reg[1] <= mode_reg[0];
+        strict_reg <= {strict_reg[0], in_strict[p]};
+        path_reg <= {path_reg[0], in_path[p]};
+        prio_reg <= {prio_reg[0], in_prio[p]};
+      end
+
+      wire ready;
+      wire [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] credit_return;
+
+      mar_rt_link_tx u_tx (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_flit_valid(enter_valid[p]),
+          .s_flit_vc(enter_vc[p*`MAR_VC_W+:`MAR_VC_W]),
+          .s_flit_head(enter_head[p]),
+          .s_flit_tail(enter_tail[p]),
+          .s_flit_data(in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
+          .flit_granted(in_valid[p]),
+          .ready(ready),
+          .credit_return(credit_return),
+          .congestion(),
+          .inject_arm(1'b0),
+          .inject_bit_a({`MAR_FWD_BIT_W{1'b0}}),
+          .inject_bit_b({`MAR_FWD_BIT_W{1'b0}}),
+          .inject_two(1'b0),
+          .inject_done(),
+          .reverse_uncorrectable(),
+          .m_link_word(s_link_word[DIR*`MAR_FWD_W+:`MAR_FWD_W]),
+          .m_link_reverse(s_link_reverse[DIR*`MAR_REV_W+:`MAR_REV_W])
+      );
+
+      mar_rt_link_rx u_rx (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_link_word(m_link_word[DIR*`MAR_FWD_W+:`MAR_FWD_W]),
+          .s_link_reverse(m_link_reverse[DIR*`MAR_REV_W+:`MAR_REV_W]),
+          .m_flit_valid(m_flit_valid[p]),
+          .m_flit_vc(m_flit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
+          .m_flit_head(m_flit_head[p]),
+          .m_flit_tail(m_flit_tail[p]),
+          .m_flit_data(m_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
+          .slot_freed(ret_valid[p]),
+          .slot_freed_vc(ret_vc[p*`MAR_VC_W+:`MAR_VC_W]),
+          .congestion(ret_congestion[DIR*`MAR_CONG_W+:`MAR_CONG_W]),
+          .fail_threshold(`MAR_LINK_FAIL_RESET),
+          .word_corrected(),
+          .replay_requested(),
+          .word_uncorrectable(),
+          .link_failed(),
+          .link_fail_event(),
+          .expected_seq()
+      );
+
+      assign enter_valid[p] = valid_reg[1];
+      assign enter_vc[p*`MAR_VC_W+:`MAR_VC_W] = vc_reg[1];
+      assign enter_head[p] = head_reg[1];
+      assign enter_tail[p] = tail_reg[1];
+      assign enter_set[p*`MAR_SET_W+:`MAR_SET_W] = set_reg[1];
+      assign enter_mode[p*`MAR_MODE_W+:`MAR_MODE_W] = mode_reg[1];
+      assign enter_strict[p] = strict_reg[1];
+      assign enter_path[p] = path_reg[1];
+      assign enter_prio[p] = prio_reg[1];
+      assign s_credit_valid[p] = dut.in_credit_valid[p];
+      assign s_credit_vc[p*`MAR_VC_W+:`MAR_VC_W] = dut.in_credit_vc[p*`MAR_VC_W+:`MAR_VC_W];
+
+      always @(*) begin
+        up_return[p*`MAR_NUM_VC*`MAR_CREDIT_W+:`MAR_NUM_VC*`MAR_CREDIT_W] = credit_return;
+      end
+
+      // Grant only while the sender has room
+      always @(*) begin
+        if (in_valid[p]) begin
+          assume (ready);
+        end
+      end
+    end
+  endgenerate
+
+  // Take the local port directly, with its credit wire
+  assign enter_valid[`MAR_PORT_LOCAL] = in_valid[`MAR_PORT_LOCAL];
+  assign enter_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W] = in_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W];
+  assign enter_head[`MAR_PORT_LOCAL] = in_head[`MAR_PORT_LOCAL];
+  assign enter_tail[`MAR_PORT_LOCAL] = in_tail[`MAR_PORT_LOCAL];
+  assign enter_set[`MAR_PORT_LOCAL*`MAR_SET_W+:`MAR_SET_W] = in_set[`MAR_PORT_LOCAL*`MAR_SET_W+:`MAR_SET_W];
+  assign enter_mode[`MAR_PORT_LOCAL*`MAR_MODE_W+:`MAR_MODE_W] = in_mode[`MAR_PORT_LOCAL*`MAR_MODE_W+:`MAR_MODE_W];
+  assign enter_strict[`MAR_PORT_LOCAL] = in_strict[`MAR_PORT_LOCAL];
+  assign enter_path[`MAR_PORT_LOCAL] = in_path[`MAR_PORT_LOCAL];
+  assign enter_prio[`MAR_PORT_LOCAL] = in_prio[`MAR_PORT_LOCAL];
+
+  integer r;
+
+  always @(*) begin
+    up_return[`MAR_NUM_VC*`MAR_CREDIT_W-1:0] = {(`MAR_NUM_VC * `MAR_CREDIT_W) {1'b0}};
+    for (r = 0; r < `MAR_NUM_VC; r = r + 1) begin
+      up_return[r*`MAR_CREDIT_W+:`MAR_CREDIT_W] = {{(`MAR_CREDIT_W - 1) {1'b0}},
+          s_credit_valid[`MAR_PORT_LOCAL] && (s_credit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W] == r)};
+    end
+  end
 
   // Upstream senders and downstream receivers
   reg [COUNT_W-1:0] up_credit_reg[0:VCS-1];
   reg [COUNT_W-1:0] down_held_reg[0:VCS-1];
   reg [VCS-1:0] open_reg;
+  reg [VCS-1:0] granted_open_reg;
   reg [SEQ_W-1:0] sent_seq_reg;
   reg [SEQ_W-1:0] seen_seq_reg;
   reg [1:0] granted_reg;
 
+  wire [VCS-1:0] flit_granted;
   wire [VCS-1:0] flit_in;
   wire [VCS-1:0] credit_out;
   wire [VCS-1:0] flit_out;
@@ -128,21 +297,20 @@ module mar_router_formal (
   wire [`MAR_PORTS-1:0] watched_out;
   wire watch_grant;
 
-  genvar p;
-  genvar v;
-  genvar j;
   generate
     for (p = 0; p < `MAR_PORTS; p = p + 1) begin : g_port
       wire [  `MAR_VC_W-1:0] vc;
+      wire [  `MAR_VC_W-1:0] enter;
       wire [ `MAR_SET_W-1:0] set;
       wire [ `MAR_SET_W-1:0] own_port;
       wire [`MAR_FLIT_W-1:0] out_data;
 
       assign vc = in_vc[p*`MAR_VC_W+:`MAR_VC_W];
+      assign enter = enter_vc[p*`MAR_VC_W+:`MAR_VC_W];
       assign set = in_set[p*`MAR_SET_W+:`MAR_SET_W];
       assign own_port = (p == `MAR_PORT_LOCAL) ? {`MAR_SET_W{1'b0}} : (`MAR_SET_W'(1) << p);
       assign out_data = m_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W];
-      assign watched_in[p] = (watch_port_reg == p) && (vc == watch_vc_reg);
+      assign watched_in[p] = (watch_port_reg == p) && (enter == watch_vc_reg);
       assign watched_out[p] = m_flit_valid[p] && out_data[WATCH_BIT];
 
       // Build the flit from its router fields and the watch tag
@@ -150,11 +318,11 @@ module mar_router_formal (
 
       always @(*) begin
         flit = {`MAR_FLIT_W{1'b0}};
-        flit[`MAR_RT_SET] = set;
-        flit[`MAR_RT_MODE] = in_mode[p*`MAR_MODE_W+:`MAR_MODE_W];
-        flit[`MAR_RT_STRICT] = in_strict[p];
-        flit[`MAR_RT_PATH] = in_path[p];
-        flit[`MAR_RT_PRIO] = in_prio[p];
+        flit[`MAR_RT_SET] = enter_set[p*`MAR_SET_W+:`MAR_SET_W];
+        flit[`MAR_RT_MODE] = enter_mode[p*`MAR_MODE_W+:`MAR_MODE_W];
+        flit[`MAR_RT_STRICT] = enter_strict[p];
+        flit[`MAR_RT_PATH] = enter_path[p];
+        flit[`MAR_RT_PRIO] = enter_prio[p];
         flit[WATCH_BIT] = watched_in[p];
         flit[SEQ_LSB+:SEQ_W] = watched_in[p] ? sent_seq_reg : {SEQ_W{1'b0}};
         in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W] = flit;
@@ -175,33 +343,38 @@ module mar_router_formal (
       for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
         localparam J = p * `MAR_NUM_VC + v;
 
-        assign flit_in[J] = in_valid[p] && (vc == v);
+        assign flit_granted[J] = in_valid[p] && (vc == v);
+        assign flit_in[J] = enter_valid[p] && (enter == v);
         assign credit_out[J] = s_credit_valid[p] && (s_credit_vc[p*`MAR_VC_W+:`MAR_VC_W] == v);
         assign flit_out[J] = m_flit_valid[p] && (m_flit_vc[p*`MAR_VC_W+:`MAR_VC_W] == v);
         assign credit_in[J] = ret_valid[p] && (ret_vc[p*`MAR_VC_W+:`MAR_VC_W] == v);
 
         // Send only on a credit, one packet at a time per VC
         always @(*) begin
-          if (flit_in[J]) begin
+          if (flit_granted[J]) begin
             assume (up_credit_reg[J] != {COUNT_W{1'b0}});
-            assume (in_head[p] != open_reg[J]);
+            assume (in_head[p] != granted_open_reg[J]);
           end
           if (credit_in[J]) begin
             assume (down_held_reg[J] != {COUNT_W{1'b0}});
           end
         end
 
-        // Count credits at both ends
+        // Count credits at both ends, and keep the packet state at the grant and at the router
         always @(posedge clk) begin
           if (!rst_n) begin
             up_credit_reg[J] <= DEPTH;
             down_held_reg[J] <= {COUNT_W{1'b0}};
             open_reg[J] <= 1'b0;
+            granted_open_reg[J] <= 1'b0;
           end else begin
-            up_credit_reg[J] <= up_credit_reg[J] - flit_in[J] + credit_out[J];
+            up_credit_reg[J] <= up_credit_reg[J] - flit_granted[J] + up_return[J*`MAR_CREDIT_W+:`MAR_CREDIT_W];
             down_held_reg[J] <= down_held_reg[J] + flit_out[J] - credit_in[J];
             if (flit_in[J]) begin
-              open_reg[J] <= !in_tail[p];
+              open_reg[J] <= !enter_tail[p];
+            end
+            if (flit_granted[J]) begin
+              granted_open_reg[J] <= !in_tail[p];
             end
           end
         end
@@ -233,7 +406,7 @@ module mar_router_formal (
       seen_seq_reg <= {SEQ_W{1'b0}};
       granted_reg  <= 2'b00;
     end else begin
-      if (|(in_valid & watched_in)) begin
+      if (|(enter_valid & watched_in)) begin
         sent_seq_reg <= sent_seq_reg + 1'b1;
       end
       if (|watched_out) begin
@@ -256,6 +429,9 @@ module mar_router_formal (
       wire [VCS-1:0] holder;
       wire [COUNT_W-1:0] in_flight;
       wire [COUNT_W-1:0] buffered;
+      wire [COUNT_W-1:0] down_returned;
+      wire [COUNT_W-1:0] up_granted;
+      wire [COUNT_W-1:0] up_returned;
 
       // Input VCs that own this output VC
       for (v = 0; v < VCS; v = v + 1) begin : g_holder
@@ -267,6 +443,36 @@ module mar_router_formal (
           + (dut.u_swa.flit_valid_reg[OUT_PORT] && (dut.u_swa.flit_vc_reg[OUT_PORT*`MAR_VC_W+:`MAR_VC_W] == OUT_VC));
       assign buffered = {1'b0, dut.vc_count[j*`MAR_CREDIT_W+:`MAR_CREDIT_W]};
 
+      // Count the credits on each reverse word that the sender has not yet added, and the
+      // flits granted upstream that have not reached the router. A local input frees its slot
+      // on the credit wire instead.
+      if (OUT_PORT == `MAR_PORT_LOCAL) begin : g_local
+        assign down_returned = {COUNT_W{1'b0}};
+        assign up_granted = {COUNT_W{1'b0}};
+        assign up_returned = {{(COUNT_W - 1) {1'b0}}, credit_out[j]};
+      end else begin : g_mesh
+        wire [`MAR_CREDIT_W-1:0] down_wire;
+        wire [`MAR_CREDIT_W-1:0] up_wire;
+
+        assign down_wire = g_peer[OUT_PORT].u_rx.credit_count_reg[OUT_VC*`MAR_CREDIT_W+:`MAR_CREDIT_W]
+            - dut.g_link[OUT_PORT].u_tx.last_credit_reg[OUT_VC*`MAR_CREDIT_W+:`MAR_CREDIT_W];
+        assign up_wire = dut.g_link[OUT_PORT].u_rx.credit_count_reg[OUT_VC*`MAR_CREDIT_W+:`MAR_CREDIT_W]
+            - g_peer[OUT_PORT].u_tx.last_credit_reg[OUT_VC*`MAR_CREDIT_W+:`MAR_CREDIT_W];
+        assign down_returned = {1'b0, down_wire};
+        assign up_returned = {1'b0, up_wire};
+        assign up_granted = (g_peer[OUT_PORT].valid_reg[0] && (g_peer[OUT_PORT].vc_reg[0] == OUT_VC))
+            + (g_peer[OUT_PORT].valid_reg[1] && (g_peer[OUT_PORT].vc_reg[1] == OUT_VC));
+
+`ifdef INVARIANTS
+        always @(posedge clk) begin
+          if (rst_n) begin
+            assert (down_wire <= 1);
+            assert (up_wire <= 1);
+          end
+        end
+`endif
+      end
+
       always @(posedge clk) begin
         if (rst_n) begin
 `ifdef INVARIANTS
@@ -275,8 +481,8 @@ module mar_router_formal (
           assert (!dut.sent_vc[j] || busy[j] || dut.u_vca.allocated[j]);
 `endif
 `ifdef CREDIT
-          assert ({1'b0, dut.credit_reg[j]} + in_flight + down_held_reg[j] == DEPTH);
-          assert (up_credit_reg[j] + buffered + credit_out[j] == DEPTH);
+          assert ({1'b0, dut.credit_reg[j]} + down_returned + in_flight + down_held_reg[j] == DEPTH);
+          assert (up_credit_reg[j] + up_returned + up_granted + buffered == DEPTH);
 `endif
         end
       end
@@ -394,6 +600,71 @@ module mar_router_formal (
 `endif
 
 `ifdef INVARIANTS
+  // Keep every link clean, in step and out of replay
+  generate
+    for (p = 1; p < `MAR_PORTS; p = p + 1) begin : g_hold_link
+      localparam [`MAR_SET_W-1:0] OWN_PORT = `MAR_SET_W'(1) << p;
+
+      wire [`MAR_LINK_SEQ_W-1:0] in_unacked;
+      wire [`MAR_LINK_SEQ_W-1:0] out_unacked;
+
+      assign in_unacked = g_peer[p].u_tx.next_seq_reg - g_peer[p].u_tx.ack_seq_reg;
+      assign out_unacked = dut.g_link[p].u_tx.next_seq_reg - dut.g_link[p].u_tx.ack_seq_reg;
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert (g_peer[p].u_tx.next_seq_reg == dut.g_link[p].u_rx.expected_reg);
+          assert (in_unacked <= 1);
+          assert (g_peer[p].u_tx.served_rq_reg == dut.g_link[p].u_rx.rq_reg);
+          assert (!g_peer[p].u_tx.replay_reg && !g_peer[p].u_tx.rewind_reg);
+          assert (!g_peer[p].u_tx.inject_armed_reg && g_peer[p].u_tx.ready_reg);
+          assert (!dut.g_link[p].u_rx.waiting_reg && !dut.g_link[p].u_rx.failed_reg);
+          assert (dut.g_link[p].u_rx.requests_reg == 0);
+
+          assert (dut.g_link[p].u_tx.next_seq_reg == g_peer[p].u_rx.expected_reg);
+          assert (out_unacked <= 1);
+          assert (dut.g_link[p].u_tx.served_rq_reg == g_peer[p].u_rx.rq_reg);
+          assert (!dut.g_link[p].u_tx.replay_reg && !dut.g_link[p].u_tx.rewind_reg);
+          assert (!dut.g_link[p].u_tx.inject_armed_reg && dut.g_link[p].u_tx.ready_reg);
+          assert (!g_peer[p].u_rx.waiting_reg && !g_peer[p].u_rx.failed_reg);
+          assert (g_peer[p].u_rx.requests_reg == 0);
+        end
+      end
+
+      // Keep the flits granted upstream legal and their packets contiguous
+      for (j = 0; j < 2; j = j + 1) begin : g_stage
+        always @(posedge clk) begin
+          if (rst_n && g_peer[p].valid_reg[j] && g_peer[p].head_reg[j]) begin
+            assert (legal_set(g_peer[p].set_reg[j], OWN_PORT));
+            assert (g_peer[p].mode_reg[j] != 2'd3);
+          end
+        end
+      end
+
+      for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_stage_vc
+        localparam J = p * `MAR_NUM_VC + v;
+
+        wire older;
+        wire newer;
+        wire open_older;
+        wire open_newer;
+
+        assign older = g_peer[p].valid_reg[1] && (g_peer[p].vc_reg[1] == v);
+        assign newer = g_peer[p].valid_reg[0] && (g_peer[p].vc_reg[0] == v);
+        assign open_older = older ? !g_peer[p].tail_reg[1] : open_reg[J];
+        assign open_newer = newer ? !g_peer[p].tail_reg[0] : open_older;
+
+        always @(posedge clk) begin
+          if (rst_n) begin
+            assert (!older || (g_peer[p].head_reg[1] != open_reg[J]));
+            assert (!newer || (g_peer[p].head_reg[0] != open_older));
+            assert (granted_open_reg[J] == open_newer);
+          end
+        end
+      end
+    end
+  endgenerate
+
   // Keep the values taken during reset in their ranges
   always @(posedge clk) begin
     if (rst_n) begin
