@@ -136,7 +136,7 @@ module mar_regs_checker (
 
   // LINK_STATUS follows the router one cycle late
   link_status_live :
-  assert property (@(posedge clk) disable iff (!rst_n) link_failed_reg == $past(link_failed));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> link_failed_reg == $past(link_failed));
 
   // Every link failure sets LINK_FAIL, which rises for no other reason
   link_fail_flagged :
@@ -146,13 +146,15 @@ module mar_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(link_fail_logged_reg) |-> $past(link_fail_event != '0, 3));
 
-  // The log count saturates and drops only on a clear
+  // The log count saturates and drops only on a clear. The cycle after a mesh reset is left
+  // out, because $past still holds the count from before the reset there.
   log_count_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(err_count_reg) == LOG_COUNT_MAX && !$past(clear_log) |-> err_count_reg == LOG_COUNT_MAX);
+      $past(rst_n) && $past(err_count_reg) == LOG_COUNT_MAX && !$past(clear_log) |->
+      err_count_reg == LOG_COUNT_MAX);
   log_count_drops_on_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_count_reg < $past(err_count_reg) |-> $past(clear_log));
+      $past(rst_n) && err_count_reg < $past(err_count_reg) |-> $past(clear_log));
 
   // Link counts step by one per event, saturate and never wrap
   // The previous values are kept in flops here, because $past inside this generate loop
