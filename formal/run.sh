@@ -13,11 +13,13 @@ mkdir -p "$build"
 # Proof name, sby file and task, longest first
 proofs=(
   "router_credit_order router/router.sby credit_order"
+  "link_pair link/link.sby pair"
   "rob_order rob/rob.sby order"
   "router_cover router/router.sby cover"
   "rob_progress rob/rob.sby progress"
   "rob_bound rob/rob.sby bound"
   "rob_cover rob/rob.sby cover"
+  "link_cover link/link.sby cover"
   "vca_fair router/allocators.sby vca_fair"
   "vca_wait router/allocators.sby vca_wait"
   "vc_release router/input.sby release"

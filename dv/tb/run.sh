@@ -220,7 +220,7 @@ internal_probes() {
 unit_checkers() {
   local checker
   [ -n "${TB_SOURCES:-}" ] && return
-  for checker in $(cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker); do
+  for checker in $(cd "$root" && ls dv/sva/*_checker.sv | grep -v -e mar_route_checker -e mar_link_checker -e mar_link_pair_checker); do
     [[ " $(library_checkers) " == *" $checker "* ]] || echo -n "$checker "
   done
 }
