@@ -17,7 +17,7 @@ echo "link: building $top in $out/$top"
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${TB_VFLAGS:-} \
   +incdir+rtl/include +incdir+dv/link rtl/common/mar_ecc_enc.v rtl/common/mar_ecc_dec.v \
   rtl/common/mar_ram_tp_model.v rtl/common/mar_ram_tp.v rtl/router/mar_rt_link_tx.v rtl/router/mar_rt_link_rx.v \
-  dv/sva/mar_rt_link_tx_checker.sv dv/sva/mar_rt_link_rx_checker.sv dv/link/$top.sv \
+  dv/sva/mar_rt_link_tx_checker.sv dv/sva/mar_rt_link_rx_checker.sv dv/sva/mar_link_pair_checker.sv dv/link/$top.sv \
   --top-module $top -Mdir "$out/$top" > "$out/$top.build.log" 2>&1; then
   tail -40 "$out/$top.build.log"
   echo "FAIL $top: build failed, see $out/$top.build.log"
