@@ -945,6 +945,24 @@ named by its test task, which runs at two or more nodes.
      - Medium
      - A wait ends when the expected flit decodes clean or corrected.
      - Link-pair ``stuck_bit_with_transient`` (planned)
+   * - R16-5
+     - With responses stamped by their transaction, a memory that holds a
+       read for more than 16,384 cycles returns it with most of the
+       stamp's range used. The response then has little range left for its
+       wait in the network before its age wraps and it ranks as a young
+       packet.
+     - Low
+     - Transaction stamps were built with the clamp (the source router
+       keeps a response's request stamp while it is at most 2,048 units
+       old) and measured with ``make perf``. The lowest dual-path transpose
+       tile rose from 0.147 to 0.171, but the transpose mean fell from
+       0.239 to 0.206 and the uniform write mean from 0.337 to 0.324 (0.343
+       to 0.327 over 16 IDs), so they were not adopted. A response keeps
+       its own injection stamp, and the row's case does not arise.
+     - Top-level ``slow_memory_read_stamp`` (a read held 17,500 cycles,
+       whose response carries its own injection stamp) and router
+       ``age_key_table``. The ``make perf`` figures are in the verification
+       guide, section Transaction age
    * - R17-1
      - A head enters from the injection link at router time 7, so TIME is
        0, and still waits in a router 32,762 cycles later, at router time 1.
@@ -984,7 +1002,9 @@ named by its test task, which runs at two or more nodes.
        cycles is 4,500 units old, which the 12-bit TIME shows as 404, so
        the clamp leaves the response 3,232 cycles old instead of 16,384.
      - Medium
-     - Before the clamp is adopted, the router fields must say who writes a
+     - The clamp was measured and not adopted (row R16-5), so a response
+       keeps its own injection stamp and this case does not arise. Had it
+       been adopted, the router fields would have to say who writes a
        response's TIME and against which time the clamp is taken, and give
        a response's age and its bound of 16,377 cycles in the network. The
        route checker must check a response's TIME against the clamp and
@@ -992,10 +1012,9 @@ named by its test task, which runs at two or more nodes.
        count the wait of each held request itself, saturating at 2,048
        units, or the text must state that a wait of 4,096 units or more is
        taken modulo.
-     - Top-level ``slow_memory_read_stamp`` holds a read for 17,500 cycles
-       only. A top-level test must hold a read for more than 32,768 cycles
-       and keep a clamped response more than 16,377 cycles in the network.
-       It is not yet written.
+     - None, as the clamp is not in the design. Top-level
+       ``slow_memory_read_stamp`` checks that a held read's response carries
+       its own injection stamp.
    * - R17-3
      - A memory write X of one ID and a DECERR write Y of another ID share
        response lane 0 of a target. The B of X is taken on ``m_axi`` in the
