@@ -433,6 +433,7 @@ package mar_tb_pkg;
     endfunction
   endclass
 
+  `include "mar_link_fault.svh"
   `include "mar_perf.svh"
   `include "mar_axi_txn.svh"
   `include "mar_ref_model.svh"
@@ -443,5 +444,6 @@ package mar_tb_pkg;
   `include "mar_perf_report.svh"
   `include "mar_tests.svh"
   `include "mar_tests_axi_rules.svh"
+  `include "mar_tests_links.svh"
 
 endpackage

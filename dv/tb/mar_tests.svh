@@ -1,10 +1,12 @@
 // Directed and random tests
 
 typedef class mar_axi_rule_tests;
+typedef class mar_link_tests;
 
 class mar_tests;
   mar_env env;
   mar_axi_rule_tests axi_rules;
+  mar_link_tests link_tests;
   int nodes;
   int idle_limit = 200000;
   string label = "";
@@ -16,6 +18,7 @@ class mar_tests;
     this.env = env;
     nodes = env.nodes;
     axi_rules = new(this);
+    link_tests = new(this);
   endfunction
 
   // Build transactions
@@ -212,6 +215,11 @@ class mar_tests;
       "exclusive_shapes": axi_rules.exclusive_shapes();
       "split_boundary_sweep": axi_rules.split_boundary_sweep();
       "crossing_read_bursts": axi_rules.crossing_read_bursts();
+      "link_errors_random": link_tests.random_errors(40, 30);
+      "link_errors_random_full": link_tests.random_errors(12, 20);
+      "link_inject_apb": link_tests.inject_apb();
+      "link_failure_irq": link_tests.failure_irq();
+      "link_errors_mesh_reset": link_tests.errors_mesh_reset();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);

@@ -96,11 +96,16 @@ quick_tests=(
   "exclusive_shapes 3 exclusive_shapes"
   "split_boundary_sweep 3 split_boundary_sweep"
   "crossing_read_bursts 3 crossing_read_bursts"
+  "link_errors_random_3x3 3 link_errors_random +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
+  "link_inject_apb 3 link_inject_apb"
+  "link_failure_irq 3 link_failure_irq"
+  "link_errors_mesh_reset 3 link_errors_mesh_reset +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
   "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
   "smoke_rw_6x6 6 smoke_rw"
   "random_full_6x6 6 random_full"
+  "link_errors_random_6x6 6 link_errors_random_full +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
 )
 perf_tests=(
   "perf_latency 6 perf_latency"
@@ -180,29 +185,35 @@ library_checkers() {
 }
 
 # Design sources of one mesh size: the shipped file list with the library units
-# left out, or the gate-level sources given in TB_SOURCES
+# and the link channel left out, or the gate-level sources given in TB_SOURCES.
+# The testbench compiles its own corrupting link channel in place of the product one.
 rtl_sources() {
   local size=$1
   local entry module file
-  local -a skipped=()
+  local -a skipped=(mar_link_channel.v)
   if [ -n "${TB_SOURCES:-}" ]; then
     echo "$TB_SOURCES"
     return
   fi
-  if ! use_libraries; then
-    echo "-f rtl/mesh.f"
-    return
+  if use_libraries; then
+    for entry in "${library_units[@]}"; do
+      skipped+=("${entry%%|*}.v")
+    done
   fi
-  for entry in "${library_units[@]}"; do
-    skipped+=("${entry%%|*}.v")
-  done
   while read -r file; do
     [[ " ${skipped[*]} " == *" $(basename "$file") "* ]] || echo "$file"
   done < <(grep -v -e '^#' -e '^$' "$root/rtl/mesh.f")
+  use_libraries || return 0
   for entry in "${library_units[@]}"; do
     module=${entry%%|*}
     echo "$(library_folder "$size")/$module/${module}_shim.sv $(library_folder "$size")/$module/lib${module}_lib.a"
   done
+}
+
+# The corrupting link channel, which a gate-level build leaves out because its netlist
+# holds the product channel
+link_channel() {
+  [ -n "${TB_SOURCES:-}" ] || echo "dv/tb/mar_link_channel_fault.sv"
 }
 
 # Probes bound inside the interface, which a gate-level build leaves out
@@ -356,7 +367,7 @@ build_mesh() {
     +incdir+rtl/include -GMESH_X="$size" -GMESH_Y="$size" \
     --top-module mar_tb_top -Mdir "$dir" -o mar_tb \
     $(rtl_sources "$size") \
-    dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv \
+    dv/tb/mar_axi_if.sv dv/tb/mar_apb_if.sv dv/tb/mar_reset_if.sv dv/tb/mar_tb_pkg.sv $(link_channel) \
     dv/sva/mar_route_checker.sv dv/sva/mar_link_checker.sv dv/tb/mar_binds.sv \
     dv/tb/mar_perf_probe.sv dv/tb/mar_lane_probe.sv $(internal_probes) \
     $(unit_checkers) \
