@@ -378,6 +378,26 @@ package mar_tb_pkg;
       group_restarts.delete();
     endfunction
 
+    // Join the two ends of every mesh link, named as in mar_link_fault, with each flit as
+    // {VC, HEAD, TAIL, payload}
+    static logic [`MAR_VC_W+2+`MAR_FLIT_W-1:0] link_sent_flits[256][$];
+    static logic [`MAR_VC_W+2+`MAR_FLIT_W-1:0] link_accepted_flits[256][$];
+    static longint link_sent[256][`MAR_NUM_VC];
+    static longint link_accepted[256][`MAR_NUM_VC];
+    static longint link_freed[256][`MAR_NUM_VC];
+    static longint link_added[256][`MAR_NUM_VC];
+
+    static function void clear_link(int link);
+      link_sent_flits[link].delete();
+      link_accepted_flits[link].delete();
+      for (int vc = 0; vc < `MAR_NUM_VC; vc++) begin
+        link_sent[link][vc] = 0;
+        link_accepted[link][vc] = 0;
+        link_freed[link][vc] = 0;
+        link_added[link][vc] = 0;
+      end
+    endfunction
+
     static function void clear_counts();
       foreach (out_flits[node, port, class_index]) begin
         out_flits[node][port][class_index] = 0;

@@ -231,8 +231,8 @@ class mar_link_tests;
     int far_x;
     int far_y;
     int far;
-    bit [31:0] before;
-    bit [31:0] after;
+    bit [31:0] count_before;
+    bit [31:0] count_after;
     bit [31:0] status;
     bit [31:0] info;
     bit [31:0] second;
@@ -246,7 +246,7 @@ class mar_link_tests;
     place = $sformatf("tile %0d %s output, %s", tile, direction_names[direction], what);
     value = inject_value(1, enable_a, bit_a, enable_b, bit_b, direction);
     if (!edge_output) begin
-      read_checked(far, count_offset(opposite(direction)), before);
+      read_checked(far, count_offset(opposite(direction)), count_before);
       write_expect(far, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
     end
 
@@ -284,14 +284,14 @@ class mar_link_tests;
     if (edge_output) return;
 
     // Check the neighbour's counts and log
-    read_checked(far, count_offset(opposite(direction)), after);
+    read_checked(far, count_offset(opposite(direction)), count_after);
     read_checked(far, `MAR_REG_ERR_STATUS, status);
     read_checked(far, `MAR_REG_ERR_INFO, info);
-    if (int'(after[15:0]) - int'(before[15:0]) != expect_corrected ||
-        int'(after[31:16]) - int'(before[31:16]) != expect_requests)
+    if (int'(count_after[15:0]) - int'(count_before[15:0]) != expect_corrected ||
+        int'(count_after[31:16]) - int'(count_before[31:16]) != expect_requests)
       mar_log::error($sformatf("%s: tile %0d %s input counted %0d corrected and %0d requests, expected %0d and %0d",
-                               place, far, direction_names[opposite(direction)], after[15:0] - before[15:0],
-                               after[31:16] - before[31:16], expect_corrected, expect_requests));
+                               place, far, direction_names[opposite(direction)], count_after[15:0] - count_before[15:0],
+                               count_after[31:16] - count_before[31:16], expect_corrected, expect_requests));
     if (expect_requests > 0) begin
       if (status[0] != 1 || status[5:4] != `MAR_ERR_TYPE_FWD_WORD || status[3:1] != 0 || status[6] ||
           status[31:16] != 0 || info != 32'(opposite(direction)) << 16)
