@@ -213,4 +213,86 @@ module mar_link_checker (
     end
   end
 
+  // Name the mesh links at both ends of this router as mar_link_fault does
+  function automatic int link_into(int port);
+    return mar_link_fault::index(int'(node_x), int'(node_y), port - 1);
+  endfunction
+
+  function automatic int link_out_of(int port);
+    int direction = port - 1;
+    int next_x = int'(node_x) + int'(direction == `MAR_DIR_EAST) - int'(direction == `MAR_DIR_WEST);
+    int next_y = int'(node_y) + int'(direction == `MAR_DIR_NORTH) - int'(direction == `MAR_DIR_SOUTH);
+    return mar_link_fault::index(next_x, next_y, (direction + 2) % `MAR_DIRS);
+  endfunction
+
+  // Record both ends of every mesh link: flits sent for the first time and credits added at
+  // the outputs, flits accepted and slots freed at the inputs
+  always @(posedge clk) begin
+    for (int port = 1; port < `MAR_PORTS; port++) begin
+      if (edge_port(port)) continue;
+      if (!rst_n) begin
+        mar_probe::clear_link(link_into(port));
+        mar_probe::clear_link(link_out_of(port));
+      end else if (armed && mar_probe::checkers_on) begin
+        automatic int sent_vc = int'(m_flit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+        automatic int taken_vc = int'(s_flit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+        automatic int freed_vc = int'(s_credit_vc[port*`MAR_VC_W+:`MAR_VC_W]);
+        if (m_flit_valid[port]) begin
+          mar_probe::link_sent_flits[link_out_of(port)].push_back(
+              {m_flit_vc[port*`MAR_VC_W+:`MAR_VC_W], m_flit_head[port], m_flit_tail[port],
+               m_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W]});
+          mar_probe::link_sent[link_out_of(port)][sent_vc]++;
+        end
+        for (int vc = 0; vc < `MAR_NUM_VC; vc++)
+          mar_probe::link_added[link_out_of(port)][vc] +=
+              longint'(m_credit_return[(port*`MAR_NUM_VC+vc)*`MAR_CREDIT_W+:`MAR_CREDIT_W]);
+        if (s_flit_valid[port]) begin
+          mar_probe::link_accepted_flits[link_into(port)].push_back(
+              {s_flit_vc[port*`MAR_VC_W+:`MAR_VC_W], s_flit_head[port], s_flit_tail[port],
+               s_flit_data[port*`MAR_FLIT_W+:`MAR_FLIT_W]});
+          mar_probe::link_accepted[link_into(port)][taken_vc]++;
+        end
+        if (s_credit_valid[port]) mar_probe::link_freed[link_into(port)][freed_vc]++;
+      end
+    end
+  end
+
+  // Check each input link between the edges, once both ends have recorded the cycle: every
+  // accepted flit is the oldest one sent, and per VC the flits in flight and the credits
+  // freed and not yet added each lie between 0 and the VC depth
+  always @(negedge clk) begin
+    if (rst_n && armed && mar_probe::checkers_on) begin
+      for (int port = 1; port < `MAR_PORTS; port++) begin
+        automatic int link;
+        if (edge_port(port)) continue;
+        link = link_into(port);
+        while (mar_probe::link_accepted_flits[link].size() > 0) begin
+          automatic logic [`MAR_VC_W+2+`MAR_FLIT_W-1:0] taken = mar_probe::link_accepted_flits[link].pop_front();
+          automatic logic [`MAR_VC_W+2+`MAR_FLIT_W-1:0] sent;
+          if (mar_probe::link_sent_flits[link].size() == 0) begin
+            mar_log::error($sformatf("router (%0d,%0d) input %0d: accepted a flit that was never sent", node_x,
+                                     node_y, port));
+            continue;
+          end
+          sent = mar_probe::link_sent_flits[link].pop_front();
+          if (taken != sent)
+            mar_log::error($sformatf("router (%0d,%0d) input %0d: accepted VC %0d head %0d tail %0d payload 0x%0h, the oldest flit sent was VC %0d head %0d tail %0d payload 0x%0h",
+                                     node_x, node_y, port, taken[`MAR_FLIT_W+2+:`MAR_VC_W], taken[`MAR_FLIT_W+1],
+                                     taken[`MAR_FLIT_W], taken[`MAR_FLIT_W-1:0], sent[`MAR_FLIT_W+2+:`MAR_VC_W],
+                                     sent[`MAR_FLIT_W+1], sent[`MAR_FLIT_W], sent[`MAR_FLIT_W-1:0]));
+        end
+        for (int vc = 0; vc < `MAR_NUM_VC; vc++) begin
+          automatic longint in_flight = mar_probe::link_sent[link][vc] - mar_probe::link_accepted[link][vc];
+          automatic longint owed = mar_probe::link_freed[link][vc] - mar_probe::link_added[link][vc];
+          if (in_flight < 0 || in_flight > `MAR_VC_DEPTH)
+            mar_log::error($sformatf("router (%0d,%0d) input %0d VC %0d: %0d flits sent and not accepted", node_x,
+                                     node_y, port, vc, in_flight));
+          if (owed < 0 || owed > `MAR_VC_DEPTH)
+            mar_log::error($sformatf("router (%0d,%0d) input %0d VC %0d: %0d credits freed and not added by the sender",
+                                     node_x, node_y, port, vc, owed));
+        end
+      end
+    end
+  end
+
 endmodule
