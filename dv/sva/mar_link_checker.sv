@@ -275,6 +275,7 @@ module mar_link_checker (
             continue;
           end
           sent = mar_probe::link_sent_flits[link].pop_front();
+          mar_probe::link_flits_matched++;
           if (taken != sent)
             mar_log::error($sformatf("router (%0d,%0d) input %0d: accepted VC %0d head %0d tail %0d payload 0x%0h, the oldest flit sent was VC %0d head %0d tail %0d payload 0x%0h",
                                      node_x, node_y, port, taken[`MAR_FLIT_W+2+:`MAR_VC_W], taken[`MAR_FLIT_W+1],

@@ -386,6 +386,7 @@ package mar_tb_pkg;
     static longint link_accepted[256][`MAR_NUM_VC];
     static longint link_freed[256][`MAR_NUM_VC];
     static longint link_added[256][`MAR_NUM_VC];
+    static longint link_flits_matched = 0;
 
     static function void clear_link(int link);
       link_sent_flits[link].delete();

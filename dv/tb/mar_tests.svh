@@ -215,7 +215,7 @@ class mar_tests;
       "exclusive_shapes": axi_rules.exclusive_shapes();
       "split_boundary_sweep": axi_rules.split_boundary_sweep();
       "crossing_read_bursts": axi_rules.crossing_read_bursts();
-      "link_errors_random": link_tests.random_errors(40, 30);
+      "link_errors_random": link_tests.random_errors(120, 30);
       "link_errors_random_full": link_tests.random_errors(12, 20);
       "link_inject_apb": link_tests.inject_apb();
       "link_failure_irq": link_tests.failure_irq();

@@ -148,6 +148,10 @@ class mar_link_tests;
         end
     env.progress($sformatf("%s: %0d mesh inputs counted %0d corrected words and %0d replay requests", what, inputs,
                            counted_corrected, counted_requests));
+    env.progress($sformatf("%s: %0d accepted flits matched with the flits sent on their links", what,
+                           mar_probe::link_flits_matched));
+    if (mar_probe::link_flits_matched == 0)
+      mar_log::error($sformatf("%s: no accepted flit was matched with its sender, so the links were not checked", what));
 
     // Check that nothing failed and that every uncorrectable word reached the log
     for (int tile = 0; tile < nodes; tile++) begin
