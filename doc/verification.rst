@@ -229,6 +229,46 @@ isolated. That was close to the 4,096 cycles at which the 12-bit age of
 release 1.0 wrapped. Section Packet
 format without head flits gives the ``make perf`` figures of this format.
 
+Link protection
+---------------
+
+The top-level testbench compiles its own ``mar_link_channel`` in place of the
+product file, as the RAM models stand in for the macros. It flips one or two
+bits of the forward and reverse words of every mesh link at a rate that each
+test sets, records every flip, and predicts from the bit positions whether
+the receiver sees a corrected or an uncorrectable word. At the default rate
+of 0 the links are clean, so the other tests are unchanged. The Mesh
+testbench guide, section Link corruption, gives the rules by which the link
+counts are compared with that record, and the checks that join the two ends
+of each mesh link under the credit invariant of the interface
+specification, section Credit invariant.
+
+The link checker and the route checker read each mesh port through the
+decoded words and count a flit when a receiver would accept it, so a
+replayed or dropped copy is never counted. Each end of a link was checked
+against the invariant, but nothing joined the two ends, so a flit lost,
+accepted twice or accepted out of order on a link, or a credit added twice
+by a sender, was found only at the end of a test or not at all. The link
+checker now matches every accepted flit with the oldest flit sent on its
+link and bounds the flits in flight and the credits owed per VC in every
+cycle.
+
+==========================  =====================================================
+Test                        Result on the integrated design
+==========================  =====================================================
+link_errors_random_3x3      Pass. The counts matched the record on all 24 links
+link_errors_mesh_reset      Pass. 18 corrected and 8 uncorrectable forward words
+                            after the reset, all counted
+link_inject_apb             Pass. Every row of the outcomes table on the four
+                            outputs of the centre, idle and under traffic
+link_failure_irq            Fails (known failure). With the reset threshold the
+                            failure showed 116 cycles after the first bad word,
+                            with the log, ``LINK_FAIL``, ``irq`` and the
+                            recovery as specified. With ``FAIL_THRESH`` 1 the log
+                            captured TYPE 1 instead of the link failure
+link_errors_random_6x6      Not yet run to the end
+==========================  =====================================================
+
 Coverage
 --------
 
