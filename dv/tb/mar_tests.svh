@@ -216,7 +216,7 @@ class mar_tests;
       "split_boundary_sweep": axi_rules.split_boundary_sweep();
       "crossing_read_bursts": axi_rules.crossing_read_bursts();
       "link_errors_random": link_tests.random_errors(120, 30);
-      "link_errors_random_full": link_tests.random_errors(12, 20);
+      "link_errors_random_full": link_tests.random_errors(40, 20);
       "link_inject_apb": link_tests.inject_apb();
       "link_failure_irq": link_tests.failure_irq();
       "link_errors_mesh_reset": link_tests.errors_mesh_reset();
