@@ -248,15 +248,22 @@ decoded words and count a flit when a receiver would accept it, so a
 replayed or dropped copy is never counted. Each end of a link was checked
 against the invariant, but nothing joined the two ends, so a flit lost,
 accepted twice or accepted out of order on a link, or a credit added twice
-by a sender, was found only at the end of a test or not at all. The link
-checker now matches every accepted flit with the oldest flit sent on its
-link and bounds the flits in flight and the credits owed per VC in every
-cycle.
+by a sender, was found late by the framing checks or at the end of the
+test, if at all. The link checker now matches every accepted flit with the
+oldest flit sent on its link and bounds the flits in flight and the credits
+owed per VC in every cycle.
+
+The table gives the results of the link tests, with ``smoke_rw`` and
+``random_dp`` passing on the same build. A corrupted word is one with one
+or two bits flipped.
 
 ==========================  =====================================================
 Test                        Result on the integrated design
 ==========================  =====================================================
-link_errors_random_3x3      Pass. The counts matched the record on all 24 links
+link_errors_random_3x3      Pass. 87 corrected and 61 uncorrectable forward words
+                            and 145 corrupted reverse words on 24 links. Every
+                            count matched, with 61 requests, and 14,707 accepted
+                            flits matched their sender
 link_errors_mesh_reset      Pass. 18 corrected and 8 uncorrectable forward words
                             after the reset, all counted
 link_inject_apb             Pass. Every row of the outcomes table on the four
