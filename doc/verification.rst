@@ -273,7 +273,11 @@ link_failure_irq            Fails (known failure). With the reset threshold the
                             with the log, ``LINK_FAIL``, ``irq`` and the
                             recovery as specified. With ``FAIL_THRESH`` 1 the log
                             captured TYPE 1 instead of the link failure
-link_errors_random_6x6      Not yet run to the end
+link_errors_random_6x6      Pass in 68 s after a 646 s build. 178 corrected and
+                            93 uncorrectable forward words and 307 corrupted
+                            reverse words on 120 links. Every count matched,
+                            with 93 requests, and 37,186 accepted flits matched
+                            their sender
 ==========================  =====================================================
 
 Coverage
