@@ -99,8 +99,9 @@ class mar_link_driver;
       packet = pending[v][0];
       index = packet.flits_sent;
 
-      // Give a packet from a neighbor its chosen age on the link. TIME counts whole units, so
-      // round the age up to the one the router sees and keep that for the tests.
+      // Give a packet from a neighbor its chosen age on the link, counted from the cycle it
+      // reaches the router. TIME counts whole units, so round the age up to the one the router
+      // sees and keep that for the tests.
       if (index == 0 && packet.link_age >= 0 && port != `MAR_PORT_LOCAL) begin
         start = (mar_time_of(at) - packet.link_age) % (1 << `MAR_CYCLE_W);
         if (start < 0) start += 1 << `MAR_CYCLE_W;
