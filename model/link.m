@@ -10,9 +10,10 @@ const
   VALUE_RANGE: 8;
   ERROR_BUDGET: 3;
   FORWARD_DELAY: 2;
+  GRANT_DELAY: 2;
   REVERSE_DELAY: 2;
-  TIMEOUT: 5;
-  STALL_LIMIT: 4;
+  TIMEOUT: 7;
+  STALL_LIMIT: 8;
 
 type
   VcT: 0 .. NUM_VCS - 1;
@@ -38,6 +39,11 @@ type
     flit: FlitRec;
   end;
 
+  GrantRec: record
+    valid: boolean;
+    vc: VcT;
+  end;
+
   ReverseRec: record
     credit: array [VcT] of CumT;
     ack: SeqT;
@@ -48,12 +54,15 @@ var
   -- Sender
   send_next: SeqT;
   send_ack: SeqT;
-  send_pointer: SeqT;
   send_buffer: array [SeqT] of FlitRec;
   send_credit: array [VcT] of CreditT;
   send_seen: array [VcT] of CumT;
   send_rq: RqT;
+  send_rewind: boolean;
   send_value: array [VcT] of ValueT;
+  send_ready: boolean;
+  granted: array [1 .. GRANT_DELAY] of GrantRec;
+  replay: ForwardRec;
 
   -- Channels, oldest word first
   forward: array [1 .. FORWARD_DELAY] of ForwardRec;
@@ -106,12 +115,120 @@ begin
   return n;
 end;
 
+-- Count the flits of one VC that took a credit and wait in the grant pipeline
+function in_grant(vc: VcT): SeqCountT;
+var
+  n: SeqCountT;
+begin
+  n := 0;
+  for i: 1 .. GRANT_DELAY do
+    if granted[i].valid then
+      if granted[i].vc = vc then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function grants_in_flight(): SeqCountT;
+var
+  n: SeqCountT;
+begin
+  n := 0;
+  for i: 1 .. GRANT_DELAY do
+    if granted[i].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
 -- Sender side of one cycle
 
-procedure take_reverse(word: ReverseRec);
+-- Give the SEQ of the word that the sender drives in this cycle
+function link_seq(): SeqT;
+begin
+  if replay.valid then
+    return replay.seq;
+  end;
+  return send_next;
+end;
+
+-- Build the forward word from the registers. A replayed flit goes ahead of
+-- a new flit, which is still written into the replay buffer and goes out
+-- when the replay reaches it.
+function link_word(): ForwardRec;
+var
+  word: ForwardRec;
+  vc: VcT;
+begin
+  undefine word;
+  if replay.valid then
+    word := replay;
+  elsif granted[1].valid then
+    vc := granted[1].vc;
+    word.valid := true;
+    word.seq := send_next;
+    word.flit.vc := vc;
+    word.flit.value := send_value[vc];
+  else
+    word.valid := false;
+    word.seq := send_next;
+  end;
+  return word;
+end;
+
+procedure write_flit();
+var
+  vc: VcT;
+begin
+  if granted[1].valid then
+    assert distance(send_ack, send_next) < REPLAY_DEPTH "flit written into a full replay buffer";
+    vc := granted[1].vc;
+    send_buffer[send_next].vc := vc;
+    send_buffer[send_next].value := send_value[vc];
+    send_value[vc] := (send_value[vc] + 1) % VALUE_RANGE;
+    send_next := seq_plus(send_next, 1);
+  end;
+end;
+
+-- Read the replay buffer for the word of the next cycle. A rewind reads at
+-- the acknowledgement held now, which the word that carried the request
+-- wrote. A replay that an acknowledgement has overtaken resumes at that
+-- acknowledgement instead of reading a freed entry.
+function fetch_replay(): ForwardRec;
+var
+  next_word: ForwardRec;
+  fetch_seq: SeqT;
+begin
+  undefine next_word;
+  next_word.valid := false;
+  if send_rewind | replay.valid then
+    if send_rewind then
+      fetch_seq := send_ack;
+    else
+      fetch_seq := seq_plus(replay.seq, 1);
+      if distance(send_ack, fetch_seq) > distance(send_ack, send_next) then
+        fetch_seq := send_ack;
+      end;
+    end;
+    if fetch_seq != send_next then
+      assert held(fetch_seq) "replay read outside the replay buffer";
+      next_word.valid := true;
+      next_word.seq := fetch_seq;
+      next_word.flit := send_buffer[fetch_seq];
+    end;
+  end;
+  return next_word;
+end;
+
+-- Take a good reverse word and tell whether it asks for a rewind
+function take_reverse(word: ReverseRec; on_link: SeqT): boolean;
 var
   returned: CumT;
   freed: SeqCountT;
+  rewind: boolean;
 begin
   -- Add the credits returned since the last good word
   for vc: VcT do
@@ -131,11 +248,10 @@ begin
   end;
   send_ack := word.ack;
 
-  -- Rewind on a new request number
-  if word.rq != send_rq then
-    send_rq := word.rq;
-    send_pointer := word.ack;
-  end;
+  -- Skip a rewind to the number already on the link, where the link resumes
+  rewind := word.rq != send_rq & word.ack != on_link;
+  send_rq := word.rq;
+  return rewind;
 end;
 
 -- Receiver side of one cycle
@@ -244,7 +360,9 @@ begin
   end;
   send_next := distance(offset, send_next);
   send_ack := distance(offset, send_ack);
-  send_pointer := distance(offset, send_pointer);
+  if replay.valid then
+    replay.seq := distance(offset, replay.seq);
+  end;
   for i: 1 .. FORWARD_DELAY do
     forward[i].seq := distance(offset, forward[i].seq);
   end;
@@ -273,6 +391,11 @@ begin
         end;
       end;
     end;
+    if replay.valid then
+      if replay.flit.vc = vc then
+        replay.flit.value := (replay.flit.value + VALUE_RANGE - receive_value[vc]) % VALUE_RANGE;
+      end;
+    end;
     send_value[vc] := (send_value[vc] + VALUE_RANGE - receive_value[vc]) % VALUE_RANGE;
     receive_value[vc] := 0;
 
@@ -291,9 +414,16 @@ procedure clear_state();
 begin
   send_next := 0;
   send_ack := 0;
-  send_pointer := 0;
   undefine send_buffer;
   send_rq := 0;
+  send_rewind := false;
+  send_ready := true;
+  for i: 1 .. GRANT_DELAY do
+    granted[i].valid := false;
+    undefine granted[i].vc;
+  end;
+  undefine replay;
+  replay.valid := false;
   for vc: VcT do
     send_credit[vc] := VC_DEPTH;
     send_seen[vc] := 0;
@@ -331,7 +461,7 @@ begin
   clear_state();
 end;
 
--- Each choice of this ruleset is one cycle: the flit offered to the sender
+-- Each choice of this ruleset is one cycle: the flit granted to the output
 -- (on VC new_vc, when offer is set), the fate of the forward and reverse
 -- words that arrive, the flits read out of the receiver's VC buffers, and
 -- an early timeout.
@@ -339,6 +469,7 @@ ruleset offer: boolean; new_vc: VcT; fate: ForwardFateT; reverse_lost: boolean;
         read_0: boolean; read_1: boolean; early_timeout: boolean do
   rule "cycle"
     (offer | new_vc = 0)
+    & (!offer | send_ready & send_credit[new_vc] > 0)
     & (fate = INTACT | errors_left > 0)
     & (fate != VALID_CLEARED | forward[1].valid)
     & (!reverse_lost | errors_left > (fate = INTACT ? 0 : 1))
@@ -350,6 +481,8 @@ ruleset offer: boolean; new_vc: VcT; fate: ForwardFateT; reverse_lost: boolean;
     arriving: ForwardRec;
     word: ForwardRec;
     back: ReverseRec;
+    pending: SeqCountT;
+    rewind: boolean;
     was_waiting: boolean;
     quiet: boolean;
   begin
@@ -362,38 +495,43 @@ ruleset offer: boolean; new_vc: VcT; fate: ForwardFateT; reverse_lost: boolean;
       errors_left := errors_left - 1;
     end;
 
+    -- Count the room for the next grant with the acknowledgement held now
+    pending := distance(send_ack, send_next) + grants_in_flight() + (offer ? 1 : 0);
+
+    -- Drive the word of this cycle and store the flit that arrives
+    word := link_word();
+    write_flit();
+
+    -- Read the replay buffer for the next cycle
+    replay := fetch_replay();
+
     -- Take the reverse word
+    rewind := false;
     if !reverse_lost then
-      take_reverse(reverse[1]);
+      rewind := take_reverse(reverse[1], word.seq);
     end;
+    send_rewind := rewind;
     for i: 1 .. REVERSE_DELAY do
       if i < REVERSE_DELAY then
         reverse[i] := reverse[i + 1];
       end;
     end;
 
-    -- Write the offered flit into the replay buffer
-    if offer & send_credit[new_vc] > 0
-       & distance(send_ack, send_next) < REPLAY_DEPTH then
+    -- Take the credit of a grant and register the room for the next one
+    for i: 1 .. GRANT_DELAY do
+      if i < GRANT_DELAY then
+        granted[i] := granted[i + 1];
+      end;
+    end;
+    undefine granted[GRANT_DELAY];
+    granted[GRANT_DELAY].valid := offer;
+    if offer then
       send_credit[new_vc] := send_credit[new_vc] - 1;
-      send_buffer[send_next].vc := new_vc;
-      send_buffer[send_next].value := send_value[new_vc];
-      send_value[new_vc] := (send_value[new_vc] + 1) % VALUE_RANGE;
-      send_next := seq_plus(send_next, 1);
+      granted[GRANT_DELAY].vc := new_vc;
     end;
+    send_ready := pending < REPLAY_DEPTH;
 
-    -- Send the flit at the pointer, or an idle word
-    undefine word;
-    if send_pointer != send_next then
-      assert held(send_pointer) "replay pointer outside the replay buffer";
-      word.valid := true;
-      word.seq := send_pointer;
-      word.flit := send_buffer[send_pointer];
-      send_pointer := seq_plus(send_pointer, 1);
-    else
-      word.valid := false;
-      word.seq := send_next;
-    end;
+    -- Put the word on the link
     arriving := forward[1];
     for i: 1 .. FORWARD_DELAY do
       if i < FORWARD_DELAY then
@@ -456,18 +594,31 @@ invariant "replay buffer within its depth"
 invariant "receiver between the acknowledgement and the next flit"
   distance(send_ack, receive_expect) <= distance(send_ack, send_next);
 
-invariant "replay pointer within the replay buffer"
-  distance(send_ack, send_pointer) <= distance(send_ack, send_next);
+invariant "replayed flit among the last flits numbered"
+  replay.valid
+  -> distance(replay.seq, send_next) >= 1
+     & distance(replay.seq, send_next) <= REPLAY_DEPTH;
+
+invariant "acknowledgement never passes the replay"
+  replay.valid
+  -> distance(send_ack, seq_plus(replay.seq, 1)) <= distance(send_ack, send_next);
+
+invariant "ready only with room for one more grant"
+  send_ready -> distance(send_ack, send_next) + grants_in_flight() < REPLAY_DEPTH;
 
 invariant "credits conserved per VC"
   forall vc: VcT do
     send_credit[vc]
     + (receive_credit[vc] + CREDIT_RANGE - send_seen[vc]) % CREDIT_RANGE
-    + unaccepted(vc) + receive_count[vc] = VC_DEPTH
+    + in_grant(vc) + unaccepted(vc) + receive_count[vc] = VC_DEPTH
   end;
 
 cover "replay with a full replay buffer"
-  send_pointer != send_next & distance(send_ack, send_next) = REPLAY_DEPTH;
+  replay.valid & distance(send_ack, send_next) = REPLAY_DEPTH;
+
+cover "rewind to the number on the link"
+  reverse[1].rq != send_rq & reverse[1].ack = link_seq();
+
 
 cover "replay wait with a full VC buffer"
   receive_wait & receive_count[0] = VC_DEPTH;
