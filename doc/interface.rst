@@ -644,6 +644,19 @@ that carries it. A replayed flit is bit for bit the flit first sent and
 takes no credit, because its first sending took one. When nothing is left
 to send, the output drives idle words.
 
+The ACK and the credits of a good reverse word that arrives in cycle c take
+effect at the end of c. A new RQ takes effect as a rewind: the flit numbered
+ACK of that word is on the link in cycle c + 2. There is no rewind when that
+ACK equals the SEQ of the word on the link in cycle c, because the receiver
+then gets the flit it expects in that word or the idle word shows that
+nothing is missing. The buffer's room counts the flits granted to the output
+and still on their way to it, and it may be judged against the ACK of the
+cycle before, so the output stalls at most one cycle early.
+
+Once errors stop, a receiver that waits accepts its expected flit within
+17 cycles (the timeout of 16 plus one) of the last word that ended in
+error. The link retry model checks the same bound at its own sizes.
+
 During a replay the buffer is written and read in the same cycle, and a
 read of the slot written in the cycle before must return the new flit. A
 one-port buffer, or a read that misses the previous write, resends a stale
