@@ -233,8 +233,9 @@ Age range and target lane order
 
 ``TIME`` counts mesh time in units of 8 cycles, so an age is exact for a
 packet that has been in the network fewer than 32,761 cycles, and the route
-checker fails a packet that stays that long. Two tests cover the target's write response order and the
-stamp of a response whose read was held at the memory.
+checker fails a packet that stays that long. Two tests cover the target's
+write response order and the stamp of a response whose read was held at the
+memory.
 
 ==============================  ================================================
 Test                            What it checks
@@ -264,6 +265,47 @@ the specification's 32,761. The longest time in the network was 8,826
 cycles (offset 10), and three runs went past 4,096 cycles (6,482, 5,424 and
 8,826). ``slow_target_network_time``, which is offset 3, passes.
 
+
+Transaction age
+---------------
+
+A response can carry its request's ``TIME`` instead of its own injection
+time, so that every arbiter ranks packets by the age of their transaction.
+This was built with the source router keeping a response's request stamp
+while it is at most 2,048 units old, and measured against the same tree
+without it (commit 47fd9aa) with the ``make perf`` tests ``perf_latency``,
+``perf_transpose``, ``perf_transpose_oe``, ``perf_transpose_xy``,
+``perf_uniform`` and ``perf_uniform_16ids``, run alone through
+``dv/tb/run.sh`` with the perf settings.
+
+==============================  ==============  ===============
+Measurement                     Own stamp       Request stamp
+==============================  ==============  ===============
+Transpose, dual-path, lowest    0.147 (21)      0.171 (25)
+Transpose, dual-path, mean      0.239           0.206
+Transpose, odd-even, lowest     0.153 (21)      0.170 (32)
+Transpose, XY, lowest           0.219 (21)      0.231 (23)
+Uniform writes, 32 IDs, mean    0.337           0.324
+Uniform writes, 16 IDs, mean    0.343           0.327
+Zero-load latency               3h + 4          3h + 4
+==============================  ==============  ===============
+
+The round trip of the lowest dual-path tile, in mesh cycles (mean):
+
+==============  =======  =========  ===========  ========  =======  ==========
+Stamp           Request  Target     Inject wait  Response  Release  Round trip
+==============  =======  =========  ===========  ========  =======  ==========
+Own (tile 21)   708      419        146          150       39       1,462
+Request (25)    776      117        82           229       50       1,253
+==============  =======  =========  ===========  ========  =======  ==========
+
+The lowest tile differs between the two runs. With request stamps its wait
+for a target read slot fell (entry 354 cycles for tile 21 before, 48 for
+tile 25 after), while its request spent longer in the mesh (116 cycles
+before, 267 after), and the transpose mean fell. These runs do not show
+which arbiter takes the time. The uniform write mean fell too, so the change
+was not adopted, and a response keeps its own
+injection stamp. Design review row R16-5 records the decision.
 
 Link protection
 ---------------

@@ -25,10 +25,11 @@ Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerat
 | Router with eight-flit VC buffers, lookahead routing from the router fields in the strobe field, the odd-even admissible set and XY, strict and loose selection with fallback at every hop when the preferred output's free credits fall below `THRESH`, age-ranked VC and switch allocation, two stages plus one link cycle per hop | built, own testbench passes |
 | Request side with the address map, an ID remap of 32 entries per direction, 32 + 32 outstanding entries with their records in register files, same-ID stall, a PATH that alternates between groups started toward one destination, burst split with one B per split write, 128-to-256-bit packing and the two request lanes interleaved flit by flit on the injection link | built, own loopback testbench passes |
 | Reorder buffer of 4 KB in two RAM banks, taking read responses with or without a head flit at one flit per cycle, with slots reserved at issue, packet descriptors and slot lists in register files, release in order within each of 32 read groups, so that a split burst's R data leaves as one burst | built, own testbench passes |
-| Target side with a 4 KB write data store, read responses sent without a head flit when they carry two or more data flits, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, tested at the top level, and the write table's own test fails (see known issues) |
+| Target side with a 4 KB write data store, read responses sent without a head flit when they carry two or more data flits, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, own write table testbench passes, tested at the top level. Each response lane leaves in the order its writes were answered |
 | Clock crossings with ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake and tile isolation | built, own testbenches pass |
-| Registers (APB4) and QoS regulators | built, tested at the top level |
-| Ordering protocol models in Murphi (`make model`) | both pass |
+| Registers (APB4) and QoS regulators, with per-input link counts, link status, failure threshold and link error injection | built, tested at the top level |
+| Link protection on every mesh link: a control code and a data code (extended Hamming) on every link word, corrected before the buffer write, go-back-N retry from an 8-flit replay buffer per output, cumulative credits and acknowledgement in a protected reverse word, link failure status, error log entries and interrupt (`mar_rt_link_tx`, `mar_rt_link_rx`, `mar_ecc_enc`, `mar_ecc_dec`) | built, own link-pair testbench and proofs pass, tested at the top level with corruption on every mesh link. Not yet synthesized or laid out (see known issues) |
+| Protocol models in Murphi (`make model`): ordering, request pipeline and link retry | all three pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
 | Layout of each unit (`make pnr`) | every unit meets every check, with `mar_ni_req` laid out as its read and write halves only (see known issues) |
@@ -60,6 +61,8 @@ Every figure below names the make target that measured it, and rows that name no
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 5bca11d as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
 | Transpose reads of 256-byte blocks in dual-path, odd-even and XY mode, data flits per cycle (commit 5bca11d) | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.241 mean, missed. Odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
+| Transpose and uniform writes after the corrections to the age stamp, the held-flit count and the target lane order, before the link units (commit 47fd9aa) | 0.22 lowest transpose tile, 0.40 uniform mean | transpose dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean. Uniform writes 0.337 mean, 0.202 lowest (tile 10) over 32 IDs and 0.343 mean over 16 IDs, missed. Latency exactly 3h+4 | `make perf` tests `perf_latency`, `perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`, `perf_uniform`, `perf_uniform_16ids`, run alone through `dv/tb/run.sh` with the perf settings |
+| Responses stamped with their request's TIME (transaction age), clamped to 2,048 units old, on commit 47fd9aa | adopted only if the lowest transpose tile rises with the uniform mean and latency unchanged | transpose dual-path 0.171 lowest (tile 25) but 0.206 mean, odd-even 0.170 lowest, XY 0.231 lowest. Uniform writes 0.324 mean over 32 IDs, 0.327 over 16. Latency exactly 3h+4. The uniform mean fell, so the change was not adopted (verification guide, section Transaction age) | the same `make perf` tests |
 | Transpose in dual-path mode on the short window of `make test` | at least 0.22 | 0.145 lowest (tile 15), 0.240 mean, missed | `make test` (`target_transpose_6x6`) |
 | Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node (commit 5bca11d) | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
 | Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 5bca11d) | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
