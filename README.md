@@ -101,19 +101,22 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | The lowest tile reaches 0.147 of 0.22 in dual-path mode and 0.209 in XY mode (`make perf`). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
-| Uniform random write target missed | The mean reaches 0.338 of 0.40 in dual-path mode over 32 IDs and over 16, and 0.407 in XY mode (`make perf`). W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
+| Transpose target missed | The lowest tile reaches 0.147 of 0.22 in dual-path mode and 0.219 in XY mode (`make perf`, commit 47fd9aa). Responses stamped with their request's age raised it to 0.171 but lowered the uniform write mean, so that was not adopted. Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
+| Uniform random write target missed | The mean reaches 0.337 of 0.40 in dual-path mode over 32 IDs and 0.343 over 16 (`make perf`, commit 47fd9aa), and 0.407 in XY mode at release 1.0. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
 | Interface is about 1.8 times its planned cell count of about 95,000 | It synthesizes to 175,056 cells (`make synth`), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
-| A packet's age can wrap under a slow, busy target | `tile_reset_lengths_slow` keeps packets up to 3,971 cycles in the network, and with other seeds 3 of 10 runs go past the 4,096 cycles at which the 12-bit age wraps (known failure `slow_target_network_time`, up to 6,482 cycles). Every packet is still delivered, but a wrapped age ranks it as young (design review R13-1 and R15-2). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
-| Write responses of different IDs can leave a target's response lane out of memory order | The target releases answered writes by a round-robin arbiter among IDs, so a B the memory returned later can pass an earlier one of another ID. Order per ID holds, so `s_axi` sees correct order, but the specification's rule of memory order within a lane is not met (known failure `write_responses_in_memory_order`, design review R14-1). |
-| The mutant table has 19 control rows and 11 data rows | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
+| The mutant table has 19 control rows and 11 data rows, and no row in the link units | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
 | The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 read groups it has 15,061 cells and keeps +159 ps flop to flop before placement (`make synth`). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles (Formal proofs, section Wait bounds). A loose head, or one that older packets keep outranking, has no proved bound. |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
-| The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. |
-| A router's congestion measure can read low | The held flits of an output count every flit of an input VC allocated to it, including flits of a later packet queued behind the allocated packet's tail, where the specification subtracts only the allocated packet's flits. Only the loose choice and the report to the neighbour are affected, and no test yet sets the case up (design review R15-1). |
+| The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. The link retry model runs two VCs of depth 2, a 3-bit sequence number and a replay buffer of 3, and leaves out the codes, stuck bits, the buffer's ports, the failure counter, the registers and a miscorrected acknowledgement (model guide). |
+| Link protection is not yet synthesized, laid out or run at gate level | `make synth`, `make pnr` and `make gates` were not run on the RTL with the link units. Whether the reverse word fits the credit wire cycle (a five-cycle credit loop) and the decoder fits the link cycle before the buffer write is not measured. The figures in the tables above are from commit 7dce52f, before the link units. |
+| `make perf` was not run with the link units | The perf figures are from commit 47fd9aa, before the link units, and no throughput was measured with corrupted words (1 in 1,000). The link-pair testbench shows a link carrying one flit per cycle at zero error rate. |
+| At `FAIL_THRESH` 1 a link failure reaches the error log a cycle after the word that raised it | The uncorrectable word is captured first (TYPE 1) and the failure is only counted, where the specification's capture order gives TYPE 2 (known failure `link_failure_irq`). `LINK_STATUS`, `LINK_FAIL` and `irq` are correct. |
+| The link pair proof is bounded and rests on one assumption | `link_pair` passes to depth 14 and assumes that a word the receiver does not call uncorrectable carries the control fields as sent. That was proved for the reverse code but not for the 41-bit control code (Formal proofs guide, section Link harness). |
+| A three-way merge can settle at 0.300, 0.300 and 0.401 | With `TIME` in units of 8 cycles, ages of the three flows that fall in one key bucket tie to round robin, which favours the flow that arrives alone. Router `merge_fairness_centre` fails at (2,2), and 6 of 20 other seeds at (2,2) and 2 of 20 at (3,1) settle the same way (known failure, router testbench guide). |
+| The 290-cycle bound of `local_injection_centre` and `local_injection_edge` is not proved by a seed sweep | Both pass at their seeds, but 3 of seeds 21 to 40 wait 300 to 304 cycles. The cause is not traced (router testbench guide). |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it, and the design does not detect a shorter pulse than the specification's minimum. |
