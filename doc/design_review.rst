@@ -12,7 +12,7 @@ VC depth and the remap table, and rows R13-1 to R13-7 from the review of the
 specification and shared definitions written for that change. Row R14-1 was
 found by a read of the interface RTL before release, and rows R15-1 to R15-3
 by a read of the router RTL, a seed sweep of the top-level tests and a check
-of the specification against the RTL. Rows R16-1 to R16-4 come from the
+of the specification against the RTL. Rows R16-1 to R16-5 come from the
 review of the corrections after release 1.0 and of link-level ECC with
 retry. Rows R17-1 onward come from a review of the specification's
 corrections after release 1.0 and of its link protection section, which
