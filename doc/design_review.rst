@@ -911,7 +911,6 @@ named by its test task, which runs at two or more nodes.
        corrected in the link cycle, before the buffer write. Only the data
        field may be corrected on the buffer read.
      - Link-pair ``control_bit_errors_full_vcs`` with the credit checker
-       (planned)
    * - R16-2
      - An idle link takes a double-bit error from ``LINK_INJECT`` or at
        random. The receiver waits for a replay, the sender has nothing
@@ -924,7 +923,6 @@ named by its test task, which runs at two or more nodes.
        idle word with the expected number ends the wait without counting
        toward a failure, and one with a later number starts a wait.
      - Link-pair ``idle_double_error`` and ``last_flit_valid_cleared``
-       (planned)
    * - R16-3
      - Flits 20 to 23 are unacknowledged and flit 20 arrives uncorrectable.
        The sender replays 20 to 23 while flit 24 is granted and written
@@ -935,7 +933,7 @@ named by its test task, which runs at two or more nodes.
      - Medium
      - The replay buffer is a 1R1W register file or flops, and a read of
        the slot written in the cycle before returns the new flit.
-     - Link-pair ``replay_with_new_grant`` (planned)
+     - Link-pair ``replay_with_new_grant``
    * - R16-4
      - A data wire is stuck at 0, and the data code corrects every word
        that needs a 1 there. A transient second error starts a replay of a
@@ -944,7 +942,7 @@ named by its test task, which runs at two or more nodes.
        the link is reported failed although the code masks the fault.
      - Medium
      - A wait ends when the expected flit decodes clean or corrected.
-     - Link-pair ``stuck_bit_with_transient`` (planned)
+     - Link-pair ``stuck_bit_with_transient``
    * - R16-5
      - With responses stamped by their transaction, a memory that holds a
        read for more than 16,384 cycles returns it with most of the
