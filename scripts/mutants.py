@@ -304,7 +304,14 @@ def run_test(copy, test, plusargs, log, build=None, limit=1800, jobs=1):
     sections.append(("", "", "\n".join(current + [read_logs(line) for line in current])))
     with open(log, "w") as handle:
         handle.write("\n".join(text for state, name, text in sections))
-    return [section for section in sections if section[1] not in listed], process.returncode, timed_out
+
+    # A runner exits nonzero when any test fails, so count that status only when a test not
+    # listed as failing failed too
+    status = process.returncode
+    failed = [name for state, name, text in sections if state == "FAIL"]
+    if status != 0 and failed and all(name in listed for name in failed):
+        status = 0
+    return [section for section in sections if section[1] not in listed], status, timed_out
 
 
 def judge(note, log, sections, status, timed_out):
