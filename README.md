@@ -55,7 +55,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the yices, bitw
 
 ## Results
 
-Every figure below names the make target that measured it, and rows that name no commit come from the CI run on commit 12739c5, whose `rtl/`, `syn/` and `dv/` trees are those of commit 7dce52f. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
+Every figure below names the make target that measured it. Rows that name no commit come from the CI run on commit 314e9aa, which has the link units. The synthesis, gate-level and layout figures are from commit 7dce52f, before the corrections and the link units. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
@@ -68,13 +68,13 @@ Every figure below names the make target that measured it, and rows that name no
 | Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 5bca11d) | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
 | Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
 | Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 5bca11d) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
-| Unit testbenches and the top-level set (3x3 and 6x6) | | units 269 passed and 1 known failure (router 88, reorder buffer and loopback 41, clock crossing 140, and the target write table's `write_responses_in_memory_order`). Top level 83 passed and 2 known failures (`target_transpose_6x6`, `target_uniform_6x6`) | `make test` |
-| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 100.0% of lines (2,022 of 2,022), 99.1% of branches (5,212 of 5,257), all 12 cover properties and 69 cover points hit | `make coverage` |
-| SymbiYosys proofs | | 12 passed, among them the cycle bounds of a waiting strict head (see known issues) | `make formal` |
-| Murphi models (commit 455ad07, the models unchanged since) | | both pass: ordering 2,806,379 states, request pipeline 100,811 states | `make model` |
-| Mutant table | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI on eight cores | aiming at 30 minutes | passed in 14.7 minutes, 84 CPU-minutes. Lint 136 s, elab 23 s, test 572 s, coverage 6 s, mutants 164 s, formal 667 s beside them | `make ci` (from `.ci/run`) |
-| CI on two cores (commit dcb9abe) | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes | `make ci` (from `.ci/run`) |
+| Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 89 passed and 3 known failures (`target_transpose_6x6` at 0.149 lowest, `target_uniform_6x6` at 0.334 mean, `link_failure_irq`) | `make test` |
+| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,370 of 2,371), 95.9% of branches (6,032 of 6,291), link units and codes included, all 14 cover properties and 69 cover points hit | `make coverage` |
+| SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | `make formal` |
+| Murphi models | | all three pass: ordering 2,806,379 states and request pipeline 100,811 states (unchanged models), link retry 713,248 states in 143 s with two threads | `make model` |
+| Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| CI on eight cores (commit 314e9aa, mutants rerun on commit 1bd508f) | aiming at 30 minutes | lint 215 s, elab 31 s, test 859 s, coverage 6 s, mutants 190 s, formal 1,085 s beside them. The mutant stage failed in that run, because the router suite's known failure made its clean copy exit nonzero, and passed in 189 s after the runner was fixed | `make ci` (from `.ci/run`) |
+| CI on two cores (commit dcb9abe, before the link units) | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes. Not rerun since the link units, which add about 3 minutes of formal and 2 minutes of unit tests on eight cores | `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
 | 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
