@@ -55,7 +55,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the yices, bitw
 
 ## Results
 
-Every figure below names the make target that measured it. Rows that name no commit come from the CI run on commit 314e9aa, which has the link units. The synthesis, gate-level and layout figures are from commit 7dce52f, before the corrections and the link units. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
+Every figure below names the make target that measured it. Rows that name no commit come from the CI run on commit 10dedfc, which has the link units. The synthesis, gate-level and layout figures are from commit 7dce52f, before the corrections and the link units. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
@@ -73,7 +73,7 @@ Every figure below names the make target that measured it. Rows that name no com
 | SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | `make formal` |
 | Murphi models | | all three pass: ordering 2,806,379 states and request pipeline 100,811 states (unchanged models), link retry 713,248 states in 143 s with two threads | `make model` |
 | Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI on eight cores (commit 314e9aa, mutants rerun on commit 1bd508f) | aiming at 30 minutes | lint 215 s, elab 31 s, test 859 s, coverage 6 s, mutants 190 s, formal 1,085 s beside them. The mutant stage failed in that run, because the router suite's known failure made its clean copy exit nonzero, and passed in 189 s after the runner was fixed | `make ci` (from `.ci/run`) |
+| CI on eight cores (commit 10dedfc) | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | `make ci` (from `.ci/run`) |
 | CI on two cores (commit dcb9abe, before the link units) | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes. Not rerun since the link units, which add about 3 minutes of formal and 2 minutes of unit tests on eight cores | `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
 | Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
