@@ -734,9 +734,12 @@ of the node, so that you can exercise the whole path from software. DIR
 picks the output (0 north, 1 east, 2 south, 3 west), BIT_A and BIT_B are
 bit indices into the forward word (0 to 313), and EN_A and EN_B enable the
 two flips. A write with ARM set in its access phase at cycle t flips the
-word that the output drives in cycle t + 2, idle or not. ARM reads 1 in
-cycles t + 1 and t + 2 and 0 from cycle t + 3, and exactly one word is
-flipped per write. A write with ARM clear only stores the fields.
+word that the output drives in cycle t + 2, idle or not, and exactly one
+word is flipped per write. ARM reads 1 to a transfer whose access phase is
+in cycle t + 1 or t + 2, and 0 from cycle t + 3. A write whose access phase
+is in cycle t + 1 or t + 2 is therefore ignored with PSLVERR. This check
+follows the access phase, not the setup phase, so a write whose setup phase
+is in cycle t + 2 is taken. A write with ARM clear only stores the fields.
 
 ==========================================  ================================
 Flips                                       Outcome at the neighbor's input
