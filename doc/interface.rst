@@ -1781,10 +1781,15 @@ Pending changes
 A write to ``CTRL`` or to any address-map register (``TILE_BASE_LO`` to
 ``ILV_TILES``) is held pending, and ``STATUS.CHANGE_PENDING`` reads 1.
 While a change is pending, the request side accepts no new AW or AR, but it
-finishes the requests it has already accepted. The pending values apply
-together once ``STATUS.IDLE`` is 1, and ``CHANGE_PENDING`` then returns to
-0. A pending register reads back the pending value, and a second write while
-pending replaces it.
+finishes the requests it has already accepted. A request that ``s_axi`` has
+taken but the request side has not yet taken is decoded with the values in
+force when the request side takes it, and ``STATUS.IDLE`` does not count it.
+The pending values apply together in the first cycle after the write's
+access phase in which ``STATUS.IDLE`` is 1. From the next cycle they are in
+force, the request side accepts AW and AR again, and ``CHANGE_PENDING``
+reads 0. A pending register reads back the pending value, and a second write
+while pending replaces it. A write whose access phase is in the cycle in
+which a change applies does not join it but starts a new pending change.
 
 ``STATUS.IDLE`` covers only the requesting side of this tile. A requester
 that is idle has nothing in flight anywhere in the fabric.
