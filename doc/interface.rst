@@ -1543,12 +1543,26 @@ tiles keep sending does not delay the end of the isolation. SLVERR responses
 can still leave the target after the isolation ends, in group order with
 later responses.
 
+When nothing from before the reset is waiting, ``STATUS.ISOLATED`` reads 0
+at most 4 tile cycles plus 4 mesh cycles after the release of
+``tile_rst_n``, or 8 tile cycles plus 8 mesh cycles after its assertion,
+whichever is later.
+
 Both domains
 ------------
 
 A reset of both domains clears everything, and nothing is owed afterwards.
-``STATUS.ISOLATED`` reads 1 from the first cycle after it, until the tile has
-been out of reset long enough for its crossing to be clean.
+``STATUS.ISOLATED`` can read 1 after it until the tile has been out of reset
+long enough for its crossing to be clean. It reads 0 at most 6 tile cycles
+plus 8 mesh cycles after the later of the two releases.
+
+A request that reaches a tile that is still isolated is answered with
+SLVERR (see `Isolated tiles`_). The ports of a tile open only after its own
+isolation ends, but another tile can have a slower clock and still be
+isolated. Before a master that shares its tile's reset sends to another
+tile, it must therefore wait until 6 cycles of that tile's clock plus 8 mesh
+cycles have passed since the later release, or until ``STATUS.ISOLATED`` of
+that tile reads 0.
 
 Reset window
 ------------
