@@ -81,7 +81,9 @@ Signal          Direction  Width  Description
 
 All domains are timed at 425 MHz (2.353 ns). The tile clocks are asynchronous
 to the mesh clock and to each other, and they can run at any frequency up to
-425 MHz. The clocks must keep running while a reset is asserted.
+425 MHz. The clocks must keep running while a reset is asserted. A tile
+clock can stop while its tile is out of reset. Transfers of that tile wait,
+and requests toward it wait in the fabric, until the clock runs again.
 
 Every AXI channel of both ports crosses between its tile clock and the mesh
 clock through an asynchronous FIFO of eight entries, so a port takes at most
@@ -1469,6 +1471,10 @@ Reset                       Minimum length of the asserted input
 ==========================  ==================================================
 Power-on, both domains      16 cycles of the slower clock, both inputs
                             asserted together
+Both domains, later         The power-on length, counted while both inputs
+                            are asserted. Resets of the two domains that
+                            overlap count as a reset of both domains, even
+                            when they are asserted or released apart.
 One domain alone            Two rising edges of that domain's clock, or one
                             cycle when the input changes only away from those
                             edges (driven from that clock)
@@ -1477,8 +1483,7 @@ One domain alone            Two rising edges of that domain's clock, or one
 The power-on length is needed because the crossings reset their own
 handshake only while each side sees both domains in reset, and that view
 takes up to five cycles to form. The handshake then brings every crossing
-flop to a known state from any initial value. Any later reset of both
-domains together must also meet the power-on length.
+flop to a known state from any initial value.
 
 A reset of one domain alone is completed by the handshake however short it
 is, as long as that domain's own synchronizer samples it. The other domain
