@@ -1828,8 +1828,12 @@ DEPTH + 8 + T * RATE / 256 data flits through.
 Performance
 ===========
 
-The targets are measured in Verilator on the 6x6 mesh, with ideal tile
-memories of 40-cycle latency and with all tiles in dual-path mode.
+The targets are measured in Verilator on the 6x6 mesh with all tiles in
+dual-path mode. Each tile memory is ideal. It takes every request and W beat
+at once, answers a read 40 tile cycles after its AR handshake and a write 40
+tile cycles after its last W beat, and interleaves R data and reorders Bs
+across IDs. Every tile clock runs at the mesh frequency, each with a phase
+of its own.
 
 =====================  ================================================  ====================
 Measurement            Traffic                                           Target
@@ -1847,3 +1851,42 @@ The transpose figure counts the R data flits that reach each tile per cycle,
 over a window after a warm-up. The uniform figure counts the request flits (head
 and data) that the routers accept on the injection links, averaged over the
 tiles.
+
+The tests in the table below measure the figures. Every read and write is
+an INCR burst of 16 beats of 16 bytes, which is one aligned 256-byte block,
+with all strobes set and AxQOS 0, and RREADY and BREADY stay high. In the
+transpose tests tile (x, y) reads blocks of tile (5 - x, 5 - y) with ARID 0,
+1, 2 and 3 in turn. In the uniform tests each write goes to one of the other
+tiles, chosen uniformly at random, with the AWIDs of the table in turn, and
+its W beats are offered without waiting for its AW. A tile has at most the
+given number of transactions presented or outstanding on ``s_axi``, from
+the AR or AW to the RLAST beat or the B, and presents another one whenever
+it is below that number. The warm-up runs from the start of the traffic and
+the window follows it, both counted in mesh cycles. The seed is the
+simulator seed (``+verilator+seed``), which sets the random choices of the
+testbench and the initial values of the flops.
+
+=========================  =========  ===========  =======  =======  ======  =====
+Test                       Mode       Outstanding  AXI IDs  Warm-up  Window  Seed
+=========================  =========  ===========  =======  =======  ======  =====
+``perf_transpose``         dual-path  32 reads     0 to 3   5,000    12,000  23145
+``perf_transpose_oe``      odd-even   32 reads     0 to 3   5,000    12,000  65217
+``perf_transpose_xy``      XY         32 reads     0 to 3   5,000    12,000  910
+``perf_thresh_N``          dual-path  32 reads     0 to 3   2,000    5,000   See below
+``target_transpose_6x6``   dual-path  32 reads     0 to 3   2,000    3,000   2727
+``perf_uniform``           dual-path  32 writes    0 to 31  5,000    12,000  15703
+``perf_uniform_16ids``     dual-path  32 writes    0 to 15  5,000    12,000  64401
+``perf_uniform_oe``        odd-even   32 writes    0 to 31  5,000    12,000  22192
+``perf_uniform_xy``        XY         32 writes    0 to 31  5,000    12,000  99651
+``perf_uniform_xy_16ids``  XY         32 writes    0 to 15  5,000    12,000  42618
+``perf_uniform_3x3``       dual-path  32 writes    0 to 31  2,000    4,000   2345
+``target_uniform_6x6``     dual-path  32 writes    0 to 31  2,000    3,000   44523
+=========================  =========  ===========  =======  =======  ======  =====
+
+``perf_uniform_3x3`` runs on the 3x3 mesh. ``perf_thresh_N`` is
+``perf_transpose`` with ``THRESH`` set to N on every node, for N = 0, 4, 8,
+10, 12, 14 and 16, with seeds 7341, 95430, 92927, 25640, 65097, 49263 and
+94402. The latency tests (``perf_latency`` with seed 37646 and
+``target_latency_6x6`` with seed 1386) send one read of a single 16-byte
+beat with ARID 1 from tile (0, 0) to each tile in turn, each once the one
+before has completed.

@@ -55,19 +55,19 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the yices, bitw
 
 ## Results
 
-Every figure below names the make target that measured it. Rows that name no commit come from the CI run on commit 10dedfc, which has the link units. The synthesis, gate-level and layout figures are from commit 7dce52f, before the corrections and the link units. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs.
+Every figure below names the make target that measured it. Rows that name no commit come from the CI run on commit 10dedfc, which has the link units. The synthesis, gate-level and layout figures are from commit 7dce52f, before the corrections and the link units. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs. The interface specification, section Performance, gives the traffic behind each throughput figure, with the transactions outstanding per tile, the AXI IDs, the memory latency, the warm-up, the window and the seed of each test.
 
 | measurement | target | result | make target |
 | --- | --- | --- | --- |
 | Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 5bca11d as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks in dual-path, odd-even and XY mode, data flits per cycle (commit 5bca11d) | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.241 mean, missed. Odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
-| Transpose and uniform writes after the corrections to the age stamp, the held-flit count and the target lane order, before the link units (commit 47fd9aa) | 0.22 lowest transpose tile, 0.40 uniform mean | transpose dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean. Uniform writes 0.337 mean, 0.202 lowest (tile 10) over 32 IDs and 0.343 mean over 16 IDs, missed. Latency exactly 3h+4 | `make perf` tests `perf_latency`, `perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`, `perf_uniform`, `perf_uniform_16ids`, run alone through `dv/tb/run.sh` with the perf settings |
-| Responses stamped with their request's TIME (transaction age), clamped to 2,048 units old, on commit 47fd9aa | adopted only if the lowest transpose tile rises with the uniform mean and latency unchanged | transpose dual-path 0.171 lowest (tile 25) but 0.206 mean, odd-even 0.170 lowest, XY 0.231 lowest. Uniform writes 0.324 mean over 32 IDs, 0.327 over 16. Latency exactly 3h+4. The uniform mean fell, so the change was not adopted (verification guide, section Transaction age) | the same `make perf` tests |
-| Transpose in dual-path mode on the short window of `make test` | at least 0.22 | 0.145 lowest (tile 15), 0.240 mean, missed | `make test` (`target_transpose_6x6`) |
-| Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node (commit 5bca11d) | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
-| Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 5bca11d) | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
-| Uniform writes over 32 IDs on the short window of `make test` | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
-| Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 5bca11d) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
+| Transpose reads of 256-byte blocks in dual-path, odd-even and XY mode, data flits per cycle (commit 5bca11d), 32 reads outstanding per tile, 12,000-cycle window | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.241 mean, missed. Odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
+| Transpose and uniform writes after the corrections to the age stamp, the held-flit count and the target lane order, before the link units (commit 47fd9aa), 32 reads or 32 writes outstanding per tile, 12,000-cycle windows | 0.22 lowest transpose tile, 0.40 uniform mean | transpose dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean. Uniform writes 0.337 mean, 0.202 lowest (tile 10) over 32 IDs and 0.343 mean over 16 IDs, missed. Latency exactly 3h+4 | `make perf` tests `perf_latency`, `perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`, `perf_uniform`, `perf_uniform_16ids`, run alone through `dv/tb/run.sh` with the perf settings |
+| Responses stamped with their request's TIME (transaction age), clamped to 2,048 units old, on commit 47fd9aa, with the traffic of the row above | adopted only if the lowest transpose tile rises with the uniform mean and latency unchanged | transpose dual-path 0.171 lowest (tile 25) but 0.206 mean, odd-even 0.170 lowest, XY 0.231 lowest. Uniform writes 0.324 mean over 32 IDs, 0.327 over 16. Latency exactly 3h+4. The uniform mean fell, so the change was not adopted (verification guide, section Transaction age) | the same `make perf` tests |
+| Transpose in dual-path mode on the short window of `make test`, 32 reads outstanding per tile, 3,000-cycle window | at least 0.22 | 0.145 lowest (tile 15), 0.240 mean, missed | `make test` (`target_transpose_6x6`) |
+| Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node (commit 5bca11d), 32 reads outstanding per tile, 5,000-cycle window | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
+| Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 5bca11d), 32 writes outstanding per tile, 12,000-cycle window | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
+| Uniform writes over 32 IDs on the short window of `make test`, 32 writes outstanding per tile, 3,000-cycle window | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
+| Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 5bca11d), 32 writes outstanding per tile, 12,000-cycle window (4,000 on the 3x3 mesh) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
 | Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 89 passed and 3 known failures (`target_transpose_6x6` at 0.149 lowest, `target_uniform_6x6` at 0.334 mean, `link_failure_irq`) | `make test` |
 | Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,370 of 2,371), 95.9% of branches (6,032 of 6,291), link units and codes included, all 14 cover properties and 69 cover points hit | `make coverage` |
 | SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | `make formal` |
