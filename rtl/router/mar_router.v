@@ -96,7 +96,7 @@ module mar_router (
   wire [              `MAR_PORTS*`MAR_FLIT_W-1:0] out_flit_data;
   wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] out_credit_return;
   wire [                          `MAR_PORTS-1:0] out_ready;
-  wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report;
+  wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report_next;
   wire [               `MAR_DIRS*`MAR_CONG_W-1:0] link_congestion;
   wire [               `MAR_DIRS*`MAR_CONG_W-1:0] remote_measure;
 
@@ -276,7 +276,7 @@ module mar_router (
           .m_flit_data(in_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
           .slot_freed(in_credit_valid[p]),
           .slot_freed_vc(in_credit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
-          .congestion(report[DIR*`MAR_CONG_W+:`MAR_CONG_W]),
+          .congestion_next(report_next[DIR*`MAR_CONG_W+:`MAR_CONG_W]),
           .fail_threshold(cfg_link_fail_threshold),
           .word_corrected(link_word_corrected[DIR]),
           .replay_requested(link_replay_requested[DIR]),
@@ -300,7 +300,7 @@ module mar_router (
       .cfg_threshold(cfg_threshold),
       .credit_count(mesh_credit_count),
       .remote_measure(remote_measure),
-      .report(report),
+      .report_next(report_next),
       .vc_active(vc_active),
       .vc_out_port(vc_out_port),
       .front_count(front_count),

@@ -17,7 +17,7 @@ module mar_rt_link_rx (
 
     input wire                        slot_freed,
     input wire [       `MAR_VC_W-1:0] slot_freed_vc,
-    input wire [     `MAR_CONG_W-1:0] congestion,
+    input wire [     `MAR_CONG_W-1:0] congestion_next,
     input wire [`MAR_LINK_FAIL_W-1:0] fail_threshold,
 
     output wire                       word_corrected,
@@ -78,10 +78,28 @@ module mar_rt_link_rx (
   reg  [              FAIL_W-1:0] requests_reg;
   reg                             failed_reg;
   reg                             fail_event_reg;
+  reg                             word_corrected_reg;
+  reg                             replay_requested_reg;
+  reg                             word_uncorrectable_reg;
   reg  [`MAR_NUM_VC*CREDIT_W-1:0] credit_count_reg;
 
-  wire [        `MAR_RCODE_K-1:0] reverse_fields;
-  wire [          `MAR_RCODE_R:0] reverse_check;
+  wire [`MAR_NUM_VC*CREDIT_W-1:0] credit_count_next;
+  wire [         `MAR_NUM_VC-1:0] credit_freed;
+
+  wire [        `MAR_RCODE_K-1:0] held_fields;
+  reg  [        `MAR_RCODE_K-1:0] expected_step_fields;
+  reg  [        `MAR_RCODE_K-1:0] rq_step_fields;
+  wire [        `MAR_RCODE_K-1:0] reset_fields;
+  wire [        `MAR_RCODE_K-1:0] reverse_fields_next;
+  wire [          `MAR_RCODE_R:0] held_check;
+  wire [          `MAR_RCODE_R:0] expected_check_step;
+  wire [          `MAR_RCODE_R:0] rq_check_step;
+  wire [          `MAR_RCODE_R:0] credit_check_step     [0:`MAR_NUM_VC-1];
+  reg  [          `MAR_RCODE_R:0] freed_check_step;
+  wire [          `MAR_RCODE_R:0] reverse_check_next;
+  wire [          `MAR_RCODE_R:0] reset_check;
+  reg  [          `MAR_REV_W-1:0] reverse_reg;
+  integer                         vc_index;
 
   // Decode and correct both codes
   mar_ecc_dec #(
@@ -189,36 +207,131 @@ module mar_rt_link_rx (
     for (v = 0; v < `MAR_NUM_VC; v = v + 1) begin : g_vc
       localparam [`MAR_VC_W-1:0] VC_ID = v;
 
+      wire [CREDIT_W-1:0] count;
+      reg [`MAR_RCODE_K-1:0] step_fields;
+
+      assign count = credit_count_reg[v*CREDIT_W+:CREDIT_W];
+      assign credit_freed[v] = slot_freed && (slot_freed_vc == VC_ID);
+      assign credit_count_next[v*CREDIT_W+:CREDIT_W] = credit_freed[v] ? count + 1'b1 : count;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           credit_count_reg[v*CREDIT_W+:CREDIT_W] <= {CREDIT_W{1'b0}};
-        end else if (slot_freed && (slot_freed_vc == VC_ID)) begin
-          credit_count_reg[v*CREDIT_W+:CREDIT_W] <= credit_count_reg[v*CREDIT_W+:CREDIT_W] + 1'b1;
+        end else begin
+          credit_count_reg[v*CREDIT_W+:CREDIT_W] <= credit_count_next[v*CREDIT_W+:CREDIT_W];
         end
       end
+
+      // Precompute the check bits that a credit of this VC flips
+      always @(*) begin
+        step_fields = {`MAR_RCODE_K{1'b0}};
+        step_fields[v*CREDIT_W+:CREDIT_W] = count ^ (count + 1'b1);
+      end
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_RCODE_K),
+          .CHECK_W(`MAR_RCODE_R + 1)
+      ) u_credit_enc (
+          .data (step_fields),
+          .check(credit_check_step[v])
+      );
     end
   endgenerate
 
-  // Encode the reverse word from registers
-  assign reverse_fields[`MAR_REV_CREDIT] = credit_count_reg;
-  assign reverse_fields[`MAR_REV_ACK] = expected_reg;
-  assign reverse_fields[`MAR_REV_RQ] = rq_reg;
-  assign reverse_fields[`MAR_REV_CONG] = congestion;
+  // Encode the next reverse word. The code is linear, so the word is encoded from the held
+  // counts and the check bits that each advancing count flips are XORed in last, to keep
+  // the decoder and the switch grant off the encoder.
+  always @(*) begin
+    expected_step_fields = {`MAR_RCODE_K{1'b0}};
+    expected_step_fields[`MAR_REV_ACK] = expected_reg ^ (expected_reg + 1'b1);
+    rq_step_fields = {`MAR_RCODE_K{1'b0}};
+    rq_step_fields[`MAR_REV_RQ] = rq_reg ^ (rq_reg + 1'b1);
+  end
+
+  assign held_fields[`MAR_REV_CREDIT] = credit_count_reg;
+  assign held_fields[`MAR_REV_ACK] = expected_reg;
+  assign held_fields[`MAR_REV_RQ] = rq_reg;
+  assign held_fields[`MAR_REV_CONG] = congestion_next;
 
   mar_ecc_enc #(
       .DATA_W (`MAR_RCODE_K),
       .CHECK_W(`MAR_RCODE_R + 1)
-  ) u_reverse_enc (
-      .data (reverse_fields),
-      .check(reverse_check)
+  ) u_held_enc (
+      .data (held_fields),
+      .check(held_check)
   );
 
-  assign s_link_reverse = {reverse_check, reverse_fields};
+  mar_ecc_enc #(
+      .DATA_W (`MAR_RCODE_K),
+      .CHECK_W(`MAR_RCODE_R + 1)
+  ) u_expected_enc (
+      .data (expected_step_fields),
+      .check(expected_check_step)
+  );
+
+  mar_ecc_enc #(
+      .DATA_W (`MAR_RCODE_K),
+      .CHECK_W(`MAR_RCODE_R + 1)
+  ) u_rq_enc (
+      .data (rq_step_fields),
+      .check(rq_check_step)
+  );
+
+  // Pick the step of the one VC that takes a credit
+  always @(*) begin
+    freed_check_step = {(`MAR_RCODE_R + 1) {1'b0}};
+    for (vc_index = 0; vc_index < `MAR_NUM_VC; vc_index = vc_index + 1) begin
+      if (credit_freed[vc_index]) begin
+        freed_check_step = freed_check_step | credit_check_step[vc_index];
+      end
+    end
+  end
+
+  assign reverse_fields_next[`MAR_REV_CREDIT] = credit_count_next;
+  assign reverse_fields_next[`MAR_REV_ACK] = accept ? expected_reg + 1'b1 : expected_reg;
+  assign reverse_fields_next[`MAR_REV_RQ] = request ? rq_reg + 1'b1 : rq_reg;
+  assign reverse_fields_next[`MAR_REV_CONG] = congestion_next;
+
+  assign reverse_check_next = held_check
+      ^ (expected_check_step & {(`MAR_RCODE_R + 1) {accept}})
+      ^ (rq_check_step & {(`MAR_RCODE_R + 1) {request}})
+      ^ freed_check_step;
+
+  // Encode the reverse word of reset, which reports the full room
+  assign reset_fields[`MAR_REV_CREDIT] = {(`MAR_NUM_VC * CREDIT_W) {1'b0}};
+  assign reset_fields[`MAR_REV_ACK] = {SEQ_W{1'b0}};
+  assign reset_fields[`MAR_REV_RQ] = {RQ_W{1'b0}};
+  assign reset_fields[`MAR_REV_CONG] = `MAR_MEASURE_FULL;
+
+  mar_ecc_enc #(
+      .DATA_W (`MAR_RCODE_K),
+      .CHECK_W(`MAR_RCODE_R + 1)
+  ) u_reset_enc (
+      .data (reset_fields),
+      .check(reset_check)
+  );
+
+  // Register the reverse word and the events of the word just taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reverse_reg            <= {reset_check, reset_fields};
+      word_corrected_reg     <= 1'b0;
+      replay_requested_reg   <= 1'b0;
+      word_uncorrectable_reg <= 1'b0;
+    end else begin
+      reverse_reg            <= {reverse_check_next, reverse_fields_next};
+      word_corrected_reg     <= word_good && (control_corrected || data_corrected);
+      replay_requested_reg   <= request;
+      word_uncorrectable_reg <= !word_good;
+    end
+  end
+
+  assign s_link_reverse = reverse_reg;
 
   // Report the events and status
-  assign word_corrected = word_good && (control_corrected || data_corrected);
-  assign word_uncorrectable = !word_good;
-  assign replay_requested = request;
+  assign word_corrected = word_corrected_reg;
+  assign word_uncorrectable = word_uncorrectable_reg;
+  assign replay_requested = replay_requested_reg;
   assign link_failed = failed_reg;
   assign link_fail_event = fail_event_reg;
   assign expected_seq = expected_reg;

@@ -11,7 +11,7 @@ module mar_rt_route (
 
     input  wire [ `MAR_DIRS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] credit_count,
     input  wire [               `MAR_DIRS*`MAR_CONG_W-1:0] remote_measure,
-    output wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report,
+    output wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report_next,
     input  wire [              `MAR_PORTS*`MAR_NUM_VC-1:0] vc_active,
     input  wire [   `MAR_PORTS*`MAR_NUM_VC*`MAR_PORTS-1:0] vc_out_port,
     input  wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] front_count,
@@ -51,9 +51,6 @@ module mar_rt_route (
   reg         [       PAIRS*VARIANTS-1:0] oe_x_rsp_reg;
   reg         [       PAIRS*VARIANTS-1:0] dp_x_path0_rsp_reg;
   reg         [       PAIRS*VARIANTS-1:0] dp_x_path1_rsp_reg;
-  reg         [`MAR_DIRS*`MAR_CONG_W-1:0] report_reg;
-
-  assign report = report_reg;
 
   // Choose for one output pair: bit 0 takes X in odd-even mode, bit 1 sends a PATH 0 head
   // to X, bit 2 keeps a PATH 1 head on X. The free credits of the preferred output decide
@@ -121,16 +118,10 @@ module mar_rt_route (
       assign far[o] = (remote < measure[o*2+1]) ? remote : measure[o*2+1];
 
       // Report the class-1 room of this output, floored at zero, to the neighbor behind the
-      // opposite input
+      // opposite input. The receiver of that input registers it in its reverse word, and
+      // gives 16 in reset.
       assign room = (measure[o*2+1] > 0) ? measure[o*2+1][`MAR_CLASS_CREDIT_W-1:0] : {`MAR_CLASS_CREDIT_W{1'b0}};
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= `MAR_MEASURE_FULL;
-        end else begin
-          report_reg[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] <= room;
-        end
-      end
+      assign report_next[(OPPOSITE-1)*`MAR_CONG_W+:`MAR_CONG_W] = room;
     end
 
     // Register the choice for every output pair
