@@ -188,6 +188,8 @@ int inject_arm_cycles;
 bit inject_clear;
 bit [FWD_W-1:0] inject_flips;
 bit [4:0] congestion_before;
+bit rm_corrected_event;
+bit rm_uncorrectable_event;
 
 // Set every control and model to its reset value
 function automatic void clear_state();
@@ -227,6 +229,8 @@ function automatic void clear_state();
   rm_last_request = -100;
   rm_requests_before = rm_requests;
   rm_fail_events_before = rm_fail_events;
+  rm_corrected_event = 0;
+  rm_uncorrectable_event = 0;
   inject_request = 0;
   inject_arm_cycles = 0;
   inject_clear = 0;
@@ -661,8 +665,8 @@ function automatic void receiver_reverse_check(int e_before, bit [1:0] rq_before
   for (int v = 0; v < 4; v++)
     if (fields.credit[4*v+:4] != 4'(freed[v]))
       error($sformatf("reverse CREDIT of VC %0d is %0d, expected %0d", v, fields.credit[4*v+:4], 4'(freed[v])));
-  if (fields.cong != rx_congestion && fields.cong != congestion_before)
-    error($sformatf("reverse CONG %0d, congestion input %0d", fields.cong, rx_congestion));
+  if (cycle == reset_release_cycle ? fields.cong != `MAR_MEASURE_FULL : fields.cong != congestion_before)
+    error($sformatf("reverse CONG %0d, congestion input of the cycle before %0d", fields.cong, congestion_before));
 endfunction
 
 // Model and check the end of one cycle
@@ -689,16 +693,22 @@ function automatic void end_of_cycle();
                       m_flit_data != delivered.payload))
     error("accepted flit differs from the corrected word");
   if (accept) rm_e++;
-  if (word_corrected != (delivered.good && delivered.corrected)) error("word_corrected differs from the model");
-  if (word_uncorrectable != !delivered.good) error("word_uncorrectable differs from the model");
+
+  // Receiver events come from flops, all of them for the word of the cycle before
+  if (word_corrected != rm_corrected_event) error("word_corrected differs from the model");
+  if (word_uncorrectable != rm_uncorrectable_event) error("word_uncorrectable differs from the model");
+  rm_corrected_event = delivered.good && delivered.corrected;
+  rm_uncorrectable_event = !delivered.good;
   dut_corrected += word_corrected;
   dut_uncorrectable += word_uncorrectable;
   if (replay_requested) dut_request_cycles.push_back(cycle);
   dut_requests += replay_requested;
   dut_fail_events += link_fail_event;
   if (link_fail_event && dut_fail_cycle < 0) dut_fail_cycle = cycle;
-  lag_check("replay_requested", dut_requests, rm_requests_before, rm_requests);
-  lag_check("link_fail_event", dut_fail_events, rm_fail_events_before, rm_fail_events);
+  if (dut_requests != rm_requests_before)
+    error($sformatf("replay_requested count %0d, expected %0d", dut_requests, rm_requests_before));
+  if (dut_fail_events != rm_fail_events_before)
+    error($sformatf("link_fail_event count %0d, expected %0d", dut_fail_events, rm_fail_events_before));
   if (link_failed != rm_failed && link_failed != rm_failed_before)
     error($sformatf("link_failed %0d, model %0d", link_failed, rm_failed));
   if (!link_failed && dut_failed_before && link_failed_fall_cycle < 0) link_failed_fall_cycle = cycle;
@@ -768,6 +778,10 @@ task automatic cycle_loop();
       if (rst_n) begin
         if (replay_requested && dut_requests < rm_requests) dut_requests++;
         if (link_fail_event && dut_fail_events < rm_fail_events) dut_fail_events++;
+        if (word_corrected != rm_corrected_event || word_uncorrectable != rm_uncorrectable_event)
+          error("word event differs from the model at the reset");
+        dut_corrected += word_corrected;
+        dut_uncorrectable += word_uncorrectable;
         if (dut_requests != rm_requests || dut_fail_events != rm_fail_events)
           error("replay or failure count differs from the model at the reset");
       end

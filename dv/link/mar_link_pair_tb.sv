@@ -89,7 +89,7 @@ module mar_link_pair_tb;
       .m_flit_data(m_flit_data),
       .slot_freed(slot_freed),
       .slot_freed_vc(slot_freed_vc),
-      .congestion(rx_congestion),
+      .congestion_next(rx_congestion),
       .fail_threshold(fail_threshold),
       .word_corrected(word_corrected),
       .replay_requested(replay_requested),

@@ -110,7 +110,7 @@ module mar_router_tb;
         .m_flit_data(link.m_flit_data[p]),
         .slot_freed(link.m_credit_valid[p]),
         .slot_freed_vc(link.m_credit_vc[p]),
-        .congestion(link.m_congestion[p]),
+        .congestion_next(link.m_congestion[p]),
         .fail_threshold(`MAR_LINK_FAIL_RESET),
         .word_corrected(link.m_word_corrected[p]),
         .replay_requested(link.m_replay_requested[p]),

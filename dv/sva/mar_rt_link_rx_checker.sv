@@ -11,6 +11,7 @@ module mar_rt_link_rx_checker (
     input logic                  slot_freed,
     input logic [ `MAR_VC_W-1:0] slot_freed_vc,
     input logic [`MAR_REV_W-1:0] s_link_reverse,
+    input logic [`MAR_CONG_W-1:0] congestion_next,
 
     input logic                        replay_requested,
     input logic                        word_corrected,
@@ -34,10 +35,16 @@ module mar_rt_link_rx_checker (
   logic [`MAR_LINK_SEQ_W-1:0] shadow_expected;
   logic past_valid;
   logic request_past;
+  logic word_good_past;
+  logic fail_past;
+  logic [`MAR_CONG_W-1:0] congestion_past;
   logic [`MAR_LINK_RQ_W-1:0] rq_past;
   int since_request;
   int occupancy[`MAR_NUM_VC];
   logic [`MAR_CREDIT_W-1:0] freed[`MAR_NUM_VC];
+
+  // Count the request the word would raise toward the failure threshold
+  wire [`MAR_LINK_FAIL_W-1:0] requests_next = (requests_reg == '1) ? requests_reg : requests_reg + 1'b1;
 
   // Sort the word by its distance from the expected number
   wire [`MAR_LINK_SEQ_W-1:0] distance = fixed_word[`MAR_FWD_SEQ] - shadow_expected;
@@ -53,6 +60,9 @@ module mar_rt_link_rx_checker (
       shadow_expected <= '0;
       past_valid <= 1'b0;
       request_past <= 1'b0;
+      word_good_past <= 1'b1;
+      fail_past <= 1'b0;
+      congestion_past <= `MAR_MEASURE_FULL;
       rq_past <= '0;
       since_request <= 0;
       for (int v = 0; v < `MAR_NUM_VC; v++) begin
@@ -62,6 +72,9 @@ module mar_rt_link_rx_checker (
     end else begin
       past_valid <= 1'b1;
       request_past <= named_entry || named_timeout;
+      word_good_past <= word_good;
+      fail_past <= (named_entry || named_timeout) && !link_failed && requests_next >= fail_threshold;
+      congestion_past <= congestion_next;
       rq_past <= rq_reg;
       since_request <= (named_entry || named_timeout) ? 0 : since_request + 1;
       if (m_flit_valid) shadow_expected <= shadow_expected + 1'b1;
@@ -87,12 +100,16 @@ module mar_rt_link_rx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     past_valid |-> rq_reg == rq_past + {1'b0, request_past});
   a_request_event :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_requested == (named_entry || named_timeout));
+  assert property (@(posedge clk) disable iff (!rst_n) replay_requested == request_past);
 
-  // Check the events and the failure status
+  // Check the events of each word, all raised together from flops in the next cycle
   a_classes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(word_corrected && word_uncorrectable) && word_uncorrectable == !word_good);
+    !(word_corrected && word_uncorrectable) && word_uncorrectable == !word_good_past);
+  a_fail_event_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) link_fail_event == fail_past);
+  a_fail_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) link_fail_event |-> replay_requested);
   a_failed_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) link_failed |-> waiting_reg);
   a_fail_event :
@@ -105,6 +122,8 @@ module mar_rt_link_rx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     s_link_reverse[`MAR_REV_ACK] == expected_reg && s_link_reverse[`MAR_REV_RQ] == rq_reg
       && s_link_reverse[`MAR_REV_CREDIT] == credit_count_reg);
+  a_reverse_congestion :
+  assert property (@(posedge clk) disable iff (!rst_n) s_link_reverse[`MAR_REV_CONG] == congestion_past);
 
   genvar v;
   generate

@@ -110,7 +110,7 @@ module mar_link_formal (
       .m_flit_data(m_flit_data),
       .slot_freed(slot_freed),
       .slot_freed_vc(free_vc),
-      .congestion(congestion),
+      .congestion_next(congestion),
       .fail_threshold(`MAR_LINK_FAIL_RESET),
       .word_corrected(word_corrected),
       .replay_requested(replay_requested),
@@ -122,7 +122,9 @@ module mar_link_formal (
 
   // Keep the channel within the guarantee of the codes. A code that takes at most two
   // flips is corrected or reported, and a word of more flips is allowed only when the
-  // receiver reports it, because the outcome of a miscorrection is not defined.
+  // receiver finds it uncorrectable, because the outcome of a miscorrection is not defined.
+  // The receiver reports the word from a flop a cycle later, so its classification is
+  // read here.
   function automatic two_or_fewer_control(input [CONTROL_BITS-1:0] bits);
     reg [CONTROL_BITS-1:0] rest;
     begin
@@ -165,7 +167,7 @@ module mar_link_formal (
   assign reverse_fields_kept = u_tx.reverse_fields == s_link_reverse[`MAR_RCODE_DATA];
 
   always @(*) begin
-    assume ((forward_in_guarantee && forward_fields_kept) || word_uncorrectable);
+    assume ((forward_in_guarantee && forward_fields_kept) || !u_rx.word_good);
     assume ((reverse_in_guarantee && reverse_fields_kept) || reverse_uncorrectable);
   end
 
@@ -341,7 +343,7 @@ module mar_link_formal (
     if (rst_n && m_flit_valid && u_tx.replay_reg) begin
       replay_taken_reg <= 1'b1;
     end
-    if (rst_n && word_uncorrectable) begin
+    if (rst_n && !u_rx.word_good) begin
       bad_word_reg <= 1'b1;
     end
   end

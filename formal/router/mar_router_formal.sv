@@ -223,7 +223,7 @@ module mar_router_formal (
           .m_flit_data(m_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
           .slot_freed(ret_valid[p]),
           .slot_freed_vc(ret_vc[p*`MAR_VC_W+:`MAR_VC_W]),
-          .congestion(ret_congestion[DIR*`MAR_CONG_W+:`MAR_CONG_W]),
+          .congestion_next(ret_congestion[DIR*`MAR_CONG_W+:`MAR_CONG_W]),
           .fail_threshold(`MAR_LINK_FAIL_RESET),
           .word_corrected(),
           .replay_requested(),
