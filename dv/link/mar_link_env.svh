@@ -174,6 +174,7 @@ int dut_fail_events;
 int dut_corrected;
 int dut_uncorrectable;
 int dut_reverse_uncorrectable;
+bit reverse_bad_before;
 int model_reverse_uncorrectable;
 longint dut_request_cycles[$];
 longint link_failed_fall_cycle;
@@ -195,6 +196,7 @@ function automatic void clear_state();
   src_credit = '{default: DEPTH};
   pipe_a_valid = 0;
   pipe_b_valid = 0;
+  reverse_bad_before = 0;
   for (int v = 0; v < 4; v++) expected_flits[v].delete();
   src_directed.delete();
   granted = '{default: 0};
@@ -706,7 +708,8 @@ function automatic void end_of_cycle();
 
   // Sender: delivered reverse word, then the word it drives
   sender_reverse(reverse);
-  if (reverse_uncorrectable != !reverse.good) error("reverse_uncorrectable differs from the model");
+  if (reverse_uncorrectable != reverse_bad_before) error("reverse_uncorrectable differs from the model");
+  reverse_bad_before = !reverse.good;
   dut_reverse_uncorrectable += reverse_uncorrectable;
   sender_forward();
   for (int v = 0; v < 4; v++) begin
@@ -774,6 +777,7 @@ task automatic cycle_loop();
       rst_n = 0;
       clear_state();
       {s_flit_valid, s_flit_vc, s_flit_head, s_flit_tail, s_flit_data} = '0;
+      {next_flit_valid, next_flit_vc, next_flit_head, next_flit_tail, next_flit_data} = '0;
       flit_granted = 0;
       slot_freed = 0;
       freed_vc_this_cycle = -1;
@@ -797,6 +801,8 @@ task automatic cycle_loop();
     end
     pipe_b = pipe_a;
     pipe_b_valid = pipe_a_valid;
+    next_flit_valid = pipe_a_valid;
+    {next_flit_vc, next_flit_head, next_flit_tail, next_flit_data} = {pipe_a.vc, pipe_a.head, pipe_a.tail, pipe_a.payload};
     pipe_a_valid = 0;
     source_grant();
     if (!ready) ready_low_cycles++;

@@ -8,7 +8,14 @@ module mar_link_pair_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  // Sender ports
+  // Flit of the next link cycle, which the sender encodes a cycle ahead
+  logic next_flit_valid = 1'b0;
+  logic [1:0] next_flit_vc = '0;
+  logic next_flit_head = 1'b0;
+  logic next_flit_tail = 1'b0;
+  logic [`MAR_FLIT_W-1:0] next_flit_data = '0;
+
+  // Output stage and sender ports
   logic s_flit_valid = 1'b0;
   logic [1:0] s_flit_vc = '0;
   logic s_flit_head = 1'b0;
@@ -58,11 +65,11 @@ module mar_link_pair_tb;
   mar_rt_link_tx u_tx (
       .clk(clk),
       .rst_n(rst_n),
-      .s_flit_valid(s_flit_valid),
-      .s_flit_vc(s_flit_vc),
-      .s_flit_head(s_flit_head),
-      .s_flit_tail(s_flit_tail),
-      .s_flit_data(s_flit_data),
+      .s_flit_valid(next_flit_valid),
+      .s_flit_vc(next_flit_vc),
+      .s_flit_head(next_flit_head),
+      .s_flit_tail(next_flit_tail),
+      .s_flit_data(next_flit_data),
       .flit_granted(flit_granted),
       .ready(ready),
       .credit_return(credit_return),

@@ -8,7 +8,7 @@ module mar_router_tb;
   logic clk;
   mar_router_if link (.clk(clk));
 
-  localparam int LINK_AHEAD = 2;
+  localparam int LINK_AHEAD = 1;
 
   wire [`MAR_DIRS-1:0] mesh_edge;
   wire s_credit_valid;
@@ -55,8 +55,8 @@ module mar_router_tb;
     logic ahead_tail[LINK_AHEAD];
     logic [`MAR_FLIT_W-1:0] ahead_data[LINK_AHEAD];
 
-    // Delay each driven flit from its grant cycle to its link cycle, as a neighbour's
-    // stage 2 and output register do
+    // Delay each driven flit from its grant cycle to stage 2, where a neighbour's sender
+    // takes it for the next link cycle
     always_ff @(posedge clk) begin
       if (!link.rst_n) begin
         for (int s = 0; s < LINK_AHEAD; s++) ahead_valid[s] <= 1'b0;

@@ -14,7 +14,7 @@ module mar_link_pair_checker (
 
     input logic [`MAR_NUM_VC*`MAR_CREDIT_W-1:0] credit_return,
     input logic                                 reverse_uncorrectable,
-    input logic [                `MAR_FWD_W-1:0] tx_clean_word,
+    input logic [                `MAR_FWD_W-1:0] tx_clean_next,
     input logic [                `MAR_REV_W-1:0] m_link_reverse,
 
     input logic [`MAR_FWD_W-1:0] s_link_word,
@@ -42,6 +42,14 @@ module mar_link_pair_checker (
   int held[`MAR_NUM_VC];
   logic [`MAR_CREDIT_W-1:0] seen[`MAR_NUM_VC];
   logic in_guarantee;
+
+  // Keep the word the sender put on the link before its injected flips
+  logic [`MAR_FWD_W-1:0] tx_clean_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tx_clean_word <= '0;
+    else tx_clean_word <= tx_clean_next;
+  end
 
   // Sort the flips of each word against the codes' guarantee
   wire [`MAR_FWD_W-1:0] forward_flips = s_link_word ^ tx_clean_word;
@@ -120,5 +128,6 @@ endmodule
 
 bind mar_link_pair_tb mar_link_pair_checker u_pair_checker (
     .*,
-    .tx_clean_word(u_tx.clean_word)
+    .reverse_uncorrectable(u_tx.reverse_bad),
+    .tx_clean_next(u_tx.clean_next)
 );

@@ -13,11 +13,16 @@ module mar_router_checker (
     input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] s_flit_data,
     input logic [            `MAR_PORTS-1:0] s_credit_valid,
     input logic [  `MAR_PORTS*`MAR_VC_W-1:0] s_credit_vc,
-    input logic [            `MAR_PORTS-1:0] m_flit_valid,
-    input logic [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
-    input logic [            `MAR_PORTS-1:0] m_flit_head,
-    input logic [            `MAR_PORTS-1:0] m_flit_tail,
-    input logic [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data,
+    input logic                              local_flit_valid,
+    input logic [              `MAR_VC_W-1:0] local_flit_vc,
+    input logic                              local_flit_head,
+    input logic                              local_flit_tail,
+    input logic [            `MAR_FLIT_W-1:0] local_flit_data,
+    input logic [             `MAR_DIRS-1:0] link_flit_valid,
+    input logic [   `MAR_DIRS*`MAR_VC_W-1:0] link_flit_vc,
+    input logic [             `MAR_DIRS-1:0] link_flit_head,
+    input logic [             `MAR_DIRS-1:0] link_flit_tail,
+    input logic [ `MAR_DIRS*`MAR_FLIT_W-1:0] link_flit_data,
     input logic [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] m_credit_return,
 
     input logic [                       `MAR_CREDIT_W-1:0] credit_reg   [`MAR_PORTS*`MAR_NUM_VC],
@@ -44,6 +49,30 @@ module mar_router_checker (
   localparam int VCS = `MAR_PORTS * `MAR_NUM_VC;
   localparam int DEPTH = `MAR_VC_DEPTH;
   localparam int HELD_W = $clog2(`MAR_PORTS * `MAR_LANES * `MAR_VC_DEPTH + 1);
+
+  // Rebuild the output stage of every port. A mesh sender takes its flit a cycle before
+  // the flit is on the link, so the checker holds that flit for the cycle it leaves.
+  logic [             `MAR_DIRS-1:0] stage_valid;
+  logic [   `MAR_DIRS*`MAR_VC_W-1:0] stage_vc;
+  logic [             `MAR_DIRS-1:0] stage_head;
+  logic [             `MAR_DIRS-1:0] stage_tail;
+  logic [ `MAR_DIRS*`MAR_FLIT_W-1:0] stage_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= link_flit_valid;
+    stage_vc   <= link_flit_vc;
+    stage_head <= link_flit_head;
+    stage_tail <= link_flit_tail;
+    stage_data <= link_flit_data;
+  end
+
+  // The local port is port 0
+  wire [            `MAR_PORTS-1:0] m_flit_valid = {stage_valid, local_flit_valid};
+  wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc = {stage_vc, local_flit_vc};
+  wire [            `MAR_PORTS-1:0] m_flit_head = {stage_head, local_flit_head};
+  wire [            `MAR_PORTS-1:0] m_flit_tail = {stage_tail, local_flit_tail};
+  wire [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data = {stage_data, local_flit_data};
 
   // Shadow counts kept from the ports alone
   int   link_credit[VCS];
@@ -342,11 +371,11 @@ bind mar_router mar_router_checker u_router_checker (
     .s_flit_data(in_flit_data),
     .s_credit_valid(in_credit_valid),
     .s_credit_vc(in_credit_vc),
-    .m_flit_valid(out_flit_valid),
-    .m_flit_vc(out_flit_vc),
-    .m_flit_head(out_flit_head),
-    .m_flit_tail(out_flit_tail),
-    .m_flit_data(out_flit_data),
+    .local_flit_valid(m_flit_valid),
+    .local_flit_vc(m_flit_vc),
+    .local_flit_head(m_flit_head),
+    .local_flit_tail(m_flit_tail),
+    .local_flit_data(m_flit_data),
     .m_credit_return(out_credit_return),
     .xbar_valid(u_swa.xbar_valid_reg),
     .xbar_vc(u_swa.xbar_vc_reg),

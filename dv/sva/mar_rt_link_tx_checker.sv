@@ -20,9 +20,13 @@ module mar_rt_link_tx_checker (
     input logic [                `MAR_FWD_W-1:0] m_link_word,
 
     input logic [`MAR_LINK_SEQ_W-1:0] next_seq_reg,
+    input logic [`MAR_LINK_SEQ_W-1:0] next_seq_next,
     input logic [`MAR_LINK_SEQ_W-1:0] ack_seq_reg,
+    input logic                       flit_valid_reg,
     input logic                       replay_reg,
-    input logic [`MAR_LINK_SEQ_W-1:0] replay_seq_reg
+    input logic [`MAR_LINK_SEQ_W-1:0] replay_seq_reg,
+    input logic                       fetch,
+    input logic [`MAR_LINK_SEQ_W-1:0] fetch_seq
 );
 
   localparam int SEQS = 1 << `MAR_LINK_SEQ_W;
@@ -36,6 +40,16 @@ module mar_rt_link_tx_checker (
   logic past_valid;
   int outstanding[`MAR_NUM_VC];
 
+  // Keep the flit handed over for the link cycle that follows
+  logic leaving_valid;
+  logic [ENTRY_W-1:0] leaving_flit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) leaving_valid <= 1'b0;
+    else leaving_valid <= s_flit_valid;
+    leaving_flit <= {s_flit_vc, s_flit_tail, s_flit_head, s_flit_data};
+  end
+
   // Mirror the flits first sent, by number
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -45,8 +59,8 @@ module mar_rt_link_tx_checker (
     end else begin
       past_valid <= 1'b1;
       granted_delay <= {granted_delay[0], flit_granted};
-      if (s_flit_valid) begin
-        shadow_flit[shadow_next] <= {s_flit_vc, s_flit_tail, s_flit_head, s_flit_data};
+      if (leaving_valid) begin
+        shadow_flit[shadow_next] <= leaving_flit;
         shadow_next <= shadow_next + 1'b1;
       end
     end
@@ -58,13 +72,14 @@ module mar_rt_link_tx_checker (
       for (int v = 0; v < `MAR_NUM_VC; v++) outstanding[v] <= 0;
     end else begin
       for (int v = 0; v < `MAR_NUM_VC; v++) begin
-        outstanding[v] <= outstanding[v] + int'(s_flit_valid && (s_flit_vc == v))
+        outstanding[v] <= outstanding[v] + int'(leaving_valid && (leaving_flit[ENTRY_W-1-:`MAR_VC_W] == v))
             - int'(credit_return[v*`MAR_CREDIT_W+:`MAR_CREDIT_W]);
       end
     end
   end
 
   wire [`MAR_LINK_SEQ_W-1:0] occupancy = next_seq_reg - ack_seq_reg;
+  wire [`MAR_LINK_SEQ_W-1:0] early_window = next_seq_next - ack_seq_reg;
   // An acknowledgement can pass a flit after it is read, so the read is checked against the
   // acknowledgement of its own cycle
   logic [`MAR_LINK_SEQ_W-1:0] ack_past;
@@ -84,24 +99,34 @@ module mar_rt_link_tx_checker (
   a_buffer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= REPLAY);
   a_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_flit_valid |-> occupancy < REPLAY);
+  assert property (@(posedge clk) disable iff (!rst_n) leaving_valid |-> occupancy < REPLAY);
+  a_valid_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_valid_reg == leaving_valid);
+
+  // Check that a word written a cycle early never takes a slot that can still be read
+  a_early_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_flit_valid |-> early_window < REPLAY);
+  a_early_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_flit_valid && fetch |-> fetch_seq[`MAR_LINK_REPLAY_W-1:0] != next_seq_next[`MAR_LINK_REPLAY_W-1:0]);
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n) ready |-> 32'(occupancy) + in_flight < REPLAY);
   a_grant_ready :
   assert property (@(posedge clk) disable iff (!rst_n) flit_granted |-> ready);
   a_grant_arrives :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> s_flit_valid == granted_delay[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> s_flit_valid == granted_delay[0]);
 
   // Check the number of every new flit and idle word
   a_new_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !replay_reg && !inject_done |-> word_seq == shadow_next && m_link_word[`MAR_FWD_VALID] == s_flit_valid);
+    !replay_reg && !inject_done |-> word_seq == shadow_next && m_link_word[`MAR_FWD_VALID] == leaving_valid);
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !replay_reg && !s_flit_valid && !inject_done |-> word_entry == '0);
+    !replay_reg && !leaving_valid && !inject_done |-> word_entry == '0);
   a_new_flit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !replay_reg && s_flit_valid && !inject_done |-> word_entry == {s_flit_vc, s_flit_tail, s_flit_head, s_flit_data});
+    !replay_reg && leaving_valid && !inject_done |-> word_entry == leaving_flit);
 
   // Check that a replayed flit is the flit first sent under its number
   a_replay_in_buffer :

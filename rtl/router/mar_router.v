@@ -89,11 +89,11 @@ module mar_router (
   wire [              `MAR_PORTS*`MAR_FLIT_W-1:0] in_flit_data;
   wire [                          `MAR_PORTS-1:0] in_credit_valid;
   wire [                `MAR_PORTS*`MAR_VC_W-1:0] in_credit_vc;
-  wire [                          `MAR_PORTS-1:0] out_flit_valid;
-  wire [                `MAR_PORTS*`MAR_VC_W-1:0] out_flit_vc;
-  wire [                          `MAR_PORTS-1:0] out_flit_head;
-  wire [                          `MAR_PORTS-1:0] out_flit_tail;
-  wire [              `MAR_PORTS*`MAR_FLIT_W-1:0] out_flit_data;
+  wire [                           `MAR_DIRS-1:0] link_flit_valid;
+  wire [                 `MAR_DIRS*`MAR_VC_W-1:0] link_flit_vc;
+  wire [                           `MAR_DIRS-1:0] link_flit_head;
+  wire [                           `MAR_DIRS-1:0] link_flit_tail;
+  wire [               `MAR_DIRS*`MAR_FLIT_W-1:0] link_flit_data;
   wire [`MAR_PORTS*`MAR_NUM_VC*`MAR_CREDIT_W-1:0] out_credit_return;
   wire [                          `MAR_PORTS-1:0] out_ready;
   wire [               `MAR_DIRS*`MAR_CONG_W-1:0] report;
@@ -142,11 +142,6 @@ module mar_router (
   assign s_credit_valid = in_credit_valid[`MAR_PORT_LOCAL];
   assign s_credit_vc = in_credit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W];
 
-  assign m_flit_valid = out_flit_valid[`MAR_PORT_LOCAL];
-  assign m_flit_vc = out_flit_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W];
-  assign m_flit_head = out_flit_head[`MAR_PORT_LOCAL];
-  assign m_flit_tail = out_flit_tail[`MAR_PORT_LOCAL];
-  assign m_flit_data = out_flit_data[`MAR_PORT_LOCAL*`MAR_FLIT_W+:`MAR_FLIT_W];
   assign out_ready[`MAR_PORT_LOCAL] = 1'b1;
 
   // Turn the local credit wire into a count per VC
@@ -245,11 +240,11 @@ module mar_router (
       mar_rt_link_tx u_tx (
           .clk(clk),
           .rst_n(rst_n),
-          .s_flit_valid(out_flit_valid[p]),
-          .s_flit_vc(out_flit_vc[p*`MAR_VC_W+:`MAR_VC_W]),
-          .s_flit_head(out_flit_head[p]),
-          .s_flit_tail(out_flit_tail[p]),
-          .s_flit_data(out_flit_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
+          .s_flit_valid(link_flit_valid[DIR]),
+          .s_flit_vc(link_flit_vc[DIR*`MAR_VC_W+:`MAR_VC_W]),
+          .s_flit_head(link_flit_head[DIR]),
+          .s_flit_tail(link_flit_tail[DIR]),
+          .s_flit_data(link_flit_data[DIR*`MAR_FLIT_W+:`MAR_FLIT_W]),
           .flit_granted(granted),
           .ready(out_ready[p]),
           .credit_return(out_credit_return[p*`MAR_NUM_VC*`MAR_CREDIT_W+:`MAR_NUM_VC*`MAR_CREDIT_W]),
@@ -351,11 +346,16 @@ module mar_router (
       .read_data(read_data),
       .next_set(next_set),
       .out_fields(out_fields),
-      .m_flit_valid(out_flit_valid),
-      .m_flit_vc(out_flit_vc),
-      .m_flit_head(out_flit_head),
-      .m_flit_tail(out_flit_tail),
-      .m_flit_data(out_flit_data)
+      .m_flit_valid(m_flit_valid),
+      .m_flit_vc(m_flit_vc),
+      .m_flit_head(m_flit_head),
+      .m_flit_tail(m_flit_tail),
+      .m_flit_data(m_flit_data),
+      .link_flit_valid(link_flit_valid),
+      .link_flit_vc(link_flit_vc),
+      .link_flit_head(link_flit_head),
+      .link_flit_tail(link_flit_tail),
+      .link_flit_data(link_flit_data)
   );
 
 endmodule

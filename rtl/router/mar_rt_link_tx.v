@@ -34,14 +34,19 @@ module mar_rt_link_tx (
   localparam RQ_W = `MAR_LINK_RQ_W;
   localparam CREDIT_W = `MAR_CREDIT_W;
 
-  // Replay buffer entry: {vc, tail, head, payload}
-  localparam E_HEAD = `MAR_FLIT_W;
-  localparam E_TAIL = E_HEAD + 1;
-  localparam E_VC = E_TAIL + 1;
-  localparam ENTRY_W = E_VC + `MAR_VC_W;
-
   // Forward word below its check bits
   localparam RAW_W = `MAR_CCODE_K + `MAR_DCODE_K;
+
+  // Find the lookahead set in the raw word
+  function [RAW_W-1:0] set_mask;
+    input integer unused;
+    begin
+      set_mask = {RAW_W{1'b0}};
+      set_mask[`MAR_RT_SET] = {`MAR_SET_W{1'b1}};
+    end
+  endfunction
+
+  localparam [RAW_W-1:0] SET_MASK = set_mask(0);
 
   // Room left for one more granted flit
   localparam [SEQ_W-1:0] LAST_ROOM = `MAR_LINK_REPLAY - 1;
@@ -63,6 +68,8 @@ module mar_rt_link_tx (
 
   reg  [`MAR_NUM_VC*CREDIT_W-1:0] last_credit_reg;
   reg  [         `MAR_CONG_W-1:0] congestion_reg;
+  reg                             reverse_bad_reg;
+  reg                             flit_valid_reg;
   reg  [               SEQ_W-1:0] next_seq_reg;
   wire [               SEQ_W-1:0] next_seq_next;
   reg  [               SEQ_W-1:0] ack_seq_reg;
@@ -70,14 +77,10 @@ module mar_rt_link_tx (
   reg                             rewind_reg;
   reg                             replay_reg;
   reg  [               SEQ_W-1:0] replay_seq_reg;
-  reg                             bypass_reg;
-  reg  [             ENTRY_W-1:0] bypass_entry_reg;
   reg                             granted_reg;
   reg                             ready_reg;
 
-  wire [             ENTRY_W-1:0] new_entry;
-  wire [             ENTRY_W-1:0] read_entry;
-  wire [             ENTRY_W-1:0] replay_entry;
+  wire [               SEQ_W-1:0] word_seq;
   wire [               SEQ_W-1:0] resume_seq;
   wire                            resume_in_buffer;
   wire [               SEQ_W-1:0] fetch_seq;
@@ -85,19 +88,18 @@ module mar_rt_link_tx (
   wire [               SEQ_W-1:0] occupancy;
   wire [               SEQ_W-1:0] pending;
 
-  wire                            word_valid;
-  wire [               SEQ_W-1:0] word_seq;
-  wire [             ENTRY_W-1:0] word_entry;
-  wire [               RAW_W-1:0] raw_word;
-  wire [          `MAR_CCODE_R:0] control_check;
+  reg  [               RAW_W-1:0] raw_word;
+  wire [          `MAR_CCODE_R:0] control_check_base;
+  wire [          `MAR_CCODE_R:0] control_check_set;
   wire [          `MAR_DCODE_R:0] data_check;
-  wire [          `MAR_FWD_W-1:0] clean_word;
-  wire [          `MAR_FWD_W-1:0] flip_mask;
-
+  wire [          `MAR_FWD_W-1:0] new_word;
+  wire [          `MAR_FWD_W-1:0] stored_word;
+  wire [          `MAR_FWD_W-1:0] clean_next;
+  wire [          `MAR_FWD_W-1:0] flip_next;
+  wire                            inject_take;
+  reg  [          `MAR_FWD_W-1:0] replay_word_reg  [0:`MAR_LINK_REPLAY-1];
+  reg  [          `MAR_FWD_W-1:0] link_word_reg;
   reg                             inject_armed_reg;
-  reg  [      `MAR_FWD_BIT_W-1:0] inject_bit_a_reg;
-  reg  [      `MAR_FWD_BIT_W-1:0] inject_bit_b_reg;
-  reg                             inject_two_reg;
 
   // Decode the reverse word
   mar_ecc_dec #(
@@ -118,7 +120,6 @@ module mar_rt_link_tx (
   assign reverse_ack = reverse_fields[`MAR_REV_ACK];
   assign reverse_rq = reverse_fields[`MAR_REV_RQ];
   assign reverse_congestion = reverse_fields[`MAR_REV_CONG];
-  assign reverse_uncorrectable = reverse_bad;
 
   // Return the credits that a good word adds to each VC
   genvar v;
@@ -143,18 +144,32 @@ module mar_rt_link_tx (
 
   assign congestion = reverse_good ? reverse_congestion : congestion_reg;
 
+  // Report a bad reverse word from a flop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reverse_bad_reg <= 1'b0;
+    end else begin
+      reverse_bad_reg <= reverse_bad;
+    end
+  end
+
+  assign reverse_uncorrectable = reverse_bad_reg;
+
   // Number new flits and track the acknowledgement. A request whose acknowledgement is the
   // number on the link this cycle needs no rewind, because the link already resumes there.
-  assign next_seq_next = next_seq_reg + {{(SEQ_W - 1) {1'b0}}, s_flit_valid};
+  assign next_seq_next = next_seq_reg + {{(SEQ_W - 1) {1'b0}}, flit_valid_reg};
+  assign word_seq = replay_reg ? replay_seq_reg : next_seq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_seq_reg  <= {SEQ_W{1'b0}};
-      ack_seq_reg   <= {SEQ_W{1'b0}};
-      served_rq_reg <= {RQ_W{1'b0}};
-      rewind_reg    <= 1'b0;
+      flit_valid_reg <= 1'b0;
+      next_seq_reg   <= {SEQ_W{1'b0}};
+      ack_seq_reg    <= {SEQ_W{1'b0}};
+      served_rq_reg  <= {RQ_W{1'b0}};
+      rewind_reg     <= 1'b0;
     end else begin
-      next_seq_reg <= next_seq_next;
+      flit_valid_reg <= s_flit_valid;
+      next_seq_reg   <= next_seq_next;
       if (reverse_good) begin
         ack_seq_reg   <= reverse_ack;
         served_rq_reg <= reverse_rq;
@@ -175,44 +190,15 @@ module mar_rt_link_tx (
     if (!rst_n) begin
       replay_reg <= 1'b0;
       replay_seq_reg <= {SEQ_W{1'b0}};
-      bypass_reg <= 1'b0;
     end else begin
       replay_reg <= fetch;
       replay_seq_reg <= fetch_seq;
-      bypass_reg <= fetch && s_flit_valid && (fetch_seq == next_seq_reg);
     end
   end
-
-  // Store every new flit at the slot of its number
-  assign new_entry = {s_flit_vc, s_flit_tail, s_flit_head, s_flit_data};
-
-  mar_ram_tp #(
-      .DEPTH (`MAR_LINK_REPLAY),
-      .WIDTH (ENTRY_W),
-      .ADDR_W(SLOT_W)
-  ) u_replay (
-      .clk       (clk),
-      .write     (s_flit_valid),
-      .write_addr(next_seq_reg[SLOT_W-1:0]),
-      .write_data(new_entry),
-      .read      (fetch),
-      .read_addr (fetch_seq[SLOT_W-1:0]),
-      .read_data (read_entry)
-  );
-
-  // Hold a flit that is read in the cycle it is written, because the buffer returns the old
-  // slot then
-  always @(posedge clk) begin
-    if (fetch && s_flit_valid && (fetch_seq == next_seq_reg)) begin
-      bypass_entry_reg <= new_entry;
-    end
-  end
-
-  assign replay_entry = bypass_reg ? bypass_entry_reg : read_entry;
 
   // Count the buffer and the flits granted on their way to it
   assign occupancy = next_seq_reg - ack_seq_reg;
-  assign pending = occupancy + {{(SEQ_W - 1) {1'b0}}, s_flit_valid} + {{(SEQ_W - 1) {1'b0}}, granted_reg};
+  assign pending = occupancy + {{(SEQ_W - 1) {1'b0}}, flit_valid_reg} + {{(SEQ_W - 1) {1'b0}}, granted_reg};
 
   // Register the room for one more grant. The count takes the acknowledgement of the
   // previous word, which is one flit pessimistic, to keep the decoder off this path.
@@ -228,25 +214,35 @@ module mar_rt_link_tx (
 
   assign ready = ready_reg;
 
-  // Choose the word on the link
-  assign word_valid = replay_reg || s_flit_valid;
-  assign word_seq = replay_reg ? replay_seq_reg : next_seq_reg;
-  assign word_entry = replay_reg ? replay_entry : (new_entry & {ENTRY_W{s_flit_valid}});
+  // Build the next new flit or idle word, numbered as the next new flit
+  always @(*) begin
+    raw_word = {RAW_W{1'b0}};
+    if (s_flit_valid) begin
+      raw_word[`MAR_FWD_PAYLOAD] = s_flit_data;
+      raw_word[`MAR_FWD_VALID] = 1'b1;
+      raw_word[`MAR_FWD_VC] = s_flit_vc;
+      raw_word[`MAR_FWD_HEAD] = s_flit_head;
+      raw_word[`MAR_FWD_TAIL] = s_flit_tail;
+    end
+    raw_word[`MAR_FWD_SEQ] = next_seq_next;
+  end
 
-  assign raw_word[`MAR_FWD_PAYLOAD] = word_entry[`MAR_FLIT_W-1:0];
-  assign raw_word[`MAR_FWD_VALID] = word_valid;
-  assign raw_word[`MAR_FWD_VC] = word_entry[E_VC+:`MAR_VC_W];
-  assign raw_word[`MAR_FWD_HEAD] = word_entry[E_HEAD];
-  assign raw_word[`MAR_FWD_TAIL] = word_entry[E_TAIL];
-  assign raw_word[`MAR_FWD_SEQ] = word_seq;
-
-  // Encode both codes
+  // Encode both codes. The lookahead set arrives last, so its share of the control check
+  // bits is encoded apart and added at the end, which the linear code allows.
   mar_ecc_enc #(
       .DATA_W (`MAR_CCODE_K),
       .CHECK_W(`MAR_CCODE_R + 1)
   ) u_control_enc (
-      .data (raw_word[`MAR_CCODE_DATA]),
-      .check(control_check)
+      .data (raw_word[`MAR_CCODE_DATA] & ~SET_MASK[`MAR_CCODE_DATA]),
+      .check(control_check_base)
+  );
+
+  mar_ecc_enc #(
+      .DATA_W (`MAR_CCODE_K),
+      .CHECK_W(`MAR_CCODE_R + 1)
+  ) u_set_enc (
+      .data (raw_word[`MAR_CCODE_DATA] & SET_MASK[`MAR_CCODE_DATA]),
+      .check(control_check_set)
   );
 
   mar_ecc_enc #(
@@ -257,36 +253,45 @@ module mar_rt_link_tx (
       .check(data_check)
   );
 
-  assign clean_word = {data_check, control_check, raw_word};
+  assign new_word = {data_check, control_check_base ^ control_check_set, raw_word};
 
-  // Take an injection request in the first cycle that it is armed
+  // Store each new flit's word at the slot of its number, the cycle before it leaves. The
+  // read of the next replayed word is combinational, which no register file macro offers, so
+  // this small array is built from flops here rather than behind the RAM wrapper.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      inject_armed_reg <= 1'b0;
-      inject_bit_a_reg <= {`MAR_FWD_BIT_W{1'b0}};
-      inject_bit_b_reg <= {`MAR_FWD_BIT_W{1'b0}};
-      inject_two_reg   <= 1'b0;
-    end else begin
-      inject_armed_reg <= inject_arm && !inject_armed_reg;
-      if (inject_arm && !inject_armed_reg) begin
-        inject_bit_a_reg <= inject_bit_a;
-        inject_bit_b_reg <= inject_bit_b;
-        inject_two_reg   <= inject_two;
-      end
+    if (s_flit_valid) begin
+      replay_word_reg[next_seq_next[SLOT_W-1:0]] <= new_word;
     end
   end
 
-  // Flip the armed bits after the encoders
+  assign stored_word = replay_word_reg[fetch_seq[SLOT_W-1:0]];
+  assign clean_next = fetch ? stored_word : new_word;
+
+  // Take an injection request in the first cycle that it is armed, and flip its bits in
+  // the word of the next cycle
+  assign inject_take = inject_arm && !inject_armed_reg;
+
   genvar b;
   generate
     for (b = 0; b < `MAR_FWD_W; b = b + 1) begin : g_flip
       localparam [`MAR_FWD_BIT_W-1:0] INDEX = b;
-      assign flip_mask[b] = inject_armed_reg &&
-          ((inject_bit_a_reg == INDEX) ^ (inject_two_reg && (inject_bit_b_reg == INDEX)));
+      assign flip_next[b] = inject_take && ((inject_bit_a == INDEX) ^ (inject_two && (inject_bit_b == INDEX)));
     end
   endgenerate
 
-  assign m_link_word = clean_word ^ flip_mask;
+  // Register the link word and the injection. The reset value is the idle word numbered 0,
+  // whose check bits are zero.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_word_reg <= {`MAR_FWD_W{1'b0}};
+      inject_armed_reg <= 1'b0;
+    end else begin
+      link_word_reg <= clean_next ^ flip_next;
+      inject_armed_reg <= inject_take;
+    end
+  end
+
+  assign m_link_word = link_word_reg;
   assign inject_done = inject_armed_reg;
 
 endmodule

@@ -24,11 +24,17 @@ module mar_rt_swa #(
     input  wire [ `MAR_PORTS*`MAR_SET_W-1:0] next_set,
     output wire [`MAR_PORTS*`MAR_STRB_W-1:0] out_fields,
 
-    output wire [            `MAR_PORTS-1:0] m_flit_valid,
-    output wire [  `MAR_PORTS*`MAR_VC_W-1:0] m_flit_vc,
-    output wire [            `MAR_PORTS-1:0] m_flit_head,
-    output wire [            `MAR_PORTS-1:0] m_flit_tail,
-    output wire [`MAR_PORTS*`MAR_FLIT_W-1:0] m_flit_data
+    output wire                   m_flit_valid,
+    output wire [  `MAR_VC_W-1:0] m_flit_vc,
+    output wire                   m_flit_head,
+    output wire                   m_flit_tail,
+    output wire [`MAR_FLIT_W-1:0] m_flit_data,
+
+    output wire [            `MAR_DIRS-1:0] link_flit_valid,
+    output wire [  `MAR_DIRS*`MAR_VC_W-1:0] link_flit_vc,
+    output wire [            `MAR_DIRS-1:0] link_flit_head,
+    output wire [            `MAR_DIRS-1:0] link_flit_tail,
+    output wire [`MAR_DIRS*`MAR_FLIT_W-1:0] link_flit_data
 );
 
   wire [`MAR_PORTS*`MAR_NUM_VC-1:0] in_grant;
@@ -55,11 +61,11 @@ module mar_rt_swa #(
   reg [`MAR_PORTS*`MAR_VC_W-1:0] xbar_vc_reg;
   reg [`MAR_PORTS-1:0] xbar_head_reg;
   reg [`MAR_PORTS-1:0] xbar_tail_reg;
-  reg [`MAR_PORTS-1:0] flit_valid_reg;
-  reg [`MAR_PORTS*`MAR_VC_W-1:0] flit_vc_reg;
-  reg [`MAR_PORTS-1:0] flit_head_reg;
-  reg [`MAR_PORTS-1:0] flit_tail_reg;
-  reg [`MAR_PORTS*`MAR_FLIT_W-1:0] flit_data_reg;
+  reg flit_valid_reg;
+  reg [`MAR_VC_W-1:0] flit_vc_reg;
+  reg flit_head_reg;
+  reg flit_tail_reg;
+  reg [`MAR_FLIT_W-1:0] flit_data_reg;
 
   genvar p;
   genvar o;
@@ -185,7 +191,6 @@ module mar_rt_swa #(
   // Register crossbar setting
   integer out_index;
   integer xbar_index;
-  integer load_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,21 +231,6 @@ module mar_rt_swa #(
     end
   endgenerate
 
-  // Load output registers with the next lookahead set
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flit_valid_reg <= {`MAR_PORTS{1'b0}};
-      flit_vc_reg <= {(`MAR_PORTS * `MAR_VC_W) {1'b0}};
-      flit_head_reg <= {`MAR_PORTS{1'b0}};
-      flit_tail_reg <= {`MAR_PORTS{1'b0}};
-    end else begin
-      flit_valid_reg <= xbar_valid_reg;
-      flit_vc_reg <= xbar_vc_reg;
-      flit_head_reg <= xbar_head_reg;
-      flit_tail_reg <= xbar_tail_reg;
-    end
-  end
-
   // Rewrite SET in heads only, because the strobe field of a later flit holds other fields
   reg [`MAR_FLIT_W-1:0] leaving_data[0:`MAR_PORTS-1];
   integer leave_index;
@@ -254,10 +244,23 @@ module mar_rt_swa #(
     end
   end
 
+  // Register the local output only
   always @(posedge clk) begin
-    for (load_index = 0; load_index < `MAR_PORTS; load_index = load_index + 1) begin
-      flit_data_reg[load_index*`MAR_FLIT_W+:`MAR_FLIT_W] <= leaving_data[load_index];
+    if (!rst_n) begin
+      flit_valid_reg <= 1'b0;
+      flit_vc_reg <= {`MAR_VC_W{1'b0}};
+      flit_head_reg <= 1'b0;
+      flit_tail_reg <= 1'b0;
+    end else begin
+      flit_valid_reg <= xbar_valid_reg[`MAR_PORT_LOCAL];
+      flit_vc_reg <= xbar_vc_reg[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W];
+      flit_head_reg <= xbar_head_reg[`MAR_PORT_LOCAL];
+      flit_tail_reg <= xbar_tail_reg[`MAR_PORT_LOCAL];
     end
+  end
+
+  always @(posedge clk) begin
+    flit_data_reg <= leaving_data[`MAR_PORT_LOCAL];
   end
 
   assign m_flit_valid = flit_valid_reg;
@@ -265,5 +268,16 @@ module mar_rt_swa #(
   assign m_flit_head = flit_head_reg;
   assign m_flit_tail = flit_tail_reg;
   assign m_flit_data = flit_data_reg;
+
+  // Hand each mesh sender the flit of its next link cycle, which it encodes and registers
+  generate
+    for (o = 1; o < `MAR_PORTS; o = o + 1) begin : g_link
+      assign link_flit_valid[o-1] = xbar_valid_reg[o];
+      assign link_flit_vc[(o-1)*`MAR_VC_W+:`MAR_VC_W] = xbar_vc_reg[o*`MAR_VC_W+:`MAR_VC_W];
+      assign link_flit_head[o-1] = xbar_head_reg[o];
+      assign link_flit_tail[o-1] = xbar_tail_reg[o];
+      assign link_flit_data[(o-1)*`MAR_FLIT_W+:`MAR_FLIT_W] = leaving_data[o];
+    end
+  endgenerate
 
 endmodule
