@@ -68,9 +68,13 @@ module mar_link_formal (
   wire [         SEQ_W-1:0]  expected_seq;
 
   wire                       flit_granted;
+  wire                       handover_valid;
+  wire [     `MAR_VC_W-1:0]  handover_vc;
+  reg  [   `MAR_FLIT_W-1:0]  handover_data;
   wire                       s_flit_valid;
   wire [     `MAR_VC_W-1:0]  s_flit_vc;
-  reg  [   `MAR_FLIT_W-1:0]  s_flit_data;
+  reg                        s_flit_head;
+  reg                        s_flit_tail;
   wire                       slot_freed;
 
   assign s_link_word = m_link_word ^ forward_flips;
@@ -79,11 +83,11 @@ module mar_link_formal (
   mar_rt_link_tx u_tx (
       .clk(clk),
       .rst_n(rst_n),
-      .s_flit_valid(s_flit_valid),
-      .s_flit_vc(s_flit_vc),
+      .s_flit_valid(handover_valid),
+      .s_flit_vc(handover_vc),
       .s_flit_head(send_head),
       .s_flit_tail(send_tail),
-      .s_flit_data(s_flit_data),
+      .s_flit_data(handover_data),
       .flit_granted(flit_granted),
       .ready(ready),
       .credit_return(credit_return),
@@ -166,7 +170,7 @@ module mar_link_formal (
 
   always @(*) begin
     assume ((forward_in_guarantee && forward_fields_kept) || word_uncorrectable);
-    assume ((reverse_in_guarantee && reverse_fields_kept) || reverse_uncorrectable);
+    assume ((reverse_in_guarantee && reverse_fields_kept) || u_tx.reverse_bad);
   end
 
   // Source and sink state per VC
@@ -176,7 +180,7 @@ module mar_link_formal (
   reg [TAG_W-1:0] sent_tag_reg[0:VCS-1];
   reg [TAG_W-1:0] taken_tag_reg[0:VCS-1];
 
-  // Grants on their way to the output register
+  // Grants on their way to the link, handed to the sender a cycle before they leave
   reg [1:0] granted_reg;
   reg [`MAR_VC_W-1:0] granted_vc_reg[0:1];
 
@@ -195,13 +199,15 @@ module mar_link_formal (
   // Grant on a credit when the sender is ready, and free a held slot at any time
   assign flit_granted = rst_n && grant_request && ready && (grant_credit != {COUNT_W{1'b0}});
   assign slot_freed = rst_n && free_request && (free_held != {COUNT_W{1'b0}});
+  assign handover_valid = granted_reg[0];
+  assign handover_vc = granted_vc_reg[0];
   assign s_flit_valid = granted_reg[1];
   assign s_flit_vc = granted_vc_reg[1];
 
   // Number the flits of each VC in the payload, which is otherwise free
   always @(*) begin
-    s_flit_data = send_payload;
-    s_flit_data[TAG_LSB+:TAG_W] = sent_tag_reg[s_flit_vc];
+    handover_data = send_payload;
+    handover_data[TAG_LSB+:TAG_W] = sent_tag_reg[handover_vc];
   end
 
   always @(posedge clk) begin
@@ -216,10 +222,12 @@ module mar_link_formal (
     end
     granted_vc_reg[0] <= grant_vc;
     granted_vc_reg[1] <= granted_vc_reg[0];
+    s_flit_head <= send_head;
+    s_flit_tail <= send_tail;
     if (s_flit_valid) begin
       sent_vc_reg[sent_seq_reg]   <= s_flit_vc;
-      sent_head_reg[sent_seq_reg] <= send_head;
-      sent_tail_reg[sent_seq_reg] <= send_tail;
+      sent_head_reg[sent_seq_reg] <= s_flit_head;
+      sent_tail_reg[sent_seq_reg] <= s_flit_tail;
     end
   end
 
@@ -233,7 +241,7 @@ module mar_link_formal (
       wire [CREDIT_W-1:0] returned;
 
       assign granted_here = flit_granted && (grant_vc == v);
-      assign sent_here = s_flit_valid && (s_flit_vc == v);
+      assign sent_here = handover_valid && (handover_vc == v);
       assign taken_here = m_flit_valid && (m_flit_vc == v);
       assign freed_here = slot_freed && (free_vc == v);
       assign returned = credit_return[v*CREDIT_W+:CREDIT_W];
@@ -288,13 +296,15 @@ module mar_link_formal (
 
   assign sending_expected = s_flit_valid && (expected_seq == sent_seq_reg);
   assign expected_vc = sending_expected ? s_flit_vc : sent_vc_reg[expected_seq];
-  assign expected_head = sending_expected ? send_head : sent_head_reg[expected_seq];
-  assign expected_tail = sending_expected ? send_tail : sent_tail_reg[expected_seq];
+  assign expected_head = sending_expected ? s_flit_head : sent_head_reg[expected_seq];
+  assign expected_tail = sending_expected ? s_flit_tail : sent_tail_reg[expected_seq];
 
   // Properties
   wire [SEQ_W-1:0] replay_occupancy;
+  wire [SEQ_W-1:0] write_window;
 
   assign replay_occupancy = u_tx.next_seq_reg - u_tx.ack_seq_reg;
+  assign write_window = u_tx.next_seq_next - u_tx.ack_seq_reg;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -311,6 +321,9 @@ module mar_link_formal (
 `ifdef BOUND
       assert (replay_occupancy <= REPLAY);
       assert (!s_flit_valid || (replay_occupancy < REPLAY));
+      assert (!handover_valid || (write_window < REPLAY));
+      assert (!handover_valid || !u_tx.fetch
+          || (u_tx.fetch_seq[`MAR_LINK_REPLAY_W-1:0] != u_tx.next_seq_next[`MAR_LINK_REPLAY_W-1:0]));
       assert (!m_flit_valid || (held_reg[m_flit_vc] < DEPTH));
 `endif
     end
@@ -353,7 +366,7 @@ module mar_link_formal (
       cover (bad_word_reg && m_flit_valid);
       cover (replay_occupancy == REPLAY);
       cover (held_reg[0] == DEPTH);
-      cover (reverse_uncorrectable && (credit_reg[1] == 0));
+      cover (u_tx.reverse_bad && (credit_reg[1] == 0));
     end
   end
 `endif
