@@ -106,6 +106,18 @@ module mar_router_formal (
   wire [            `MAR_PORTS-1:0] enter_path;
   wire [            `MAR_PORTS-1:0] enter_prio;
 
+  // Flits a cycle before they enter, as each upstream sender takes them
+  wire [            `MAR_PORTS-1:0] ahead_valid;
+  wire [  `MAR_PORTS*`MAR_VC_W-1:0] ahead_vc;
+  wire [            `MAR_PORTS-1:0] ahead_head;
+  wire [            `MAR_PORTS-1:0] ahead_tail;
+  wire [ `MAR_PORTS*`MAR_SET_W-1:0] ahead_set;
+  wire [`MAR_PORTS*`MAR_MODE_W-1:0] ahead_mode;
+  wire [            `MAR_PORTS-1:0] ahead_strict;
+  wire [            `MAR_PORTS-1:0] ahead_path;
+  wire [            `MAR_PORTS-1:0] ahead_prio;
+  reg  [`MAR_PORTS*`MAR_FLIT_W-1:0] ahead_data;
+
   mar_router dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -192,11 +204,11 @@ module mar_router_formal (
       mar_rt_link_tx u_tx (
           .clk(clk),
           .rst_n(rst_n),
-          .s_flit_valid(enter_valid[p]),
-          .s_flit_vc(enter_vc[p*`MAR_VC_W+:`MAR_VC_W]),
-          .s_flit_head(enter_head[p]),
-          .s_flit_tail(enter_tail[p]),
-          .s_flit_data(in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
+          .s_flit_valid(ahead_valid[p]),
+          .s_flit_vc(ahead_vc[p*`MAR_VC_W+:`MAR_VC_W]),
+          .s_flit_head(ahead_head[p]),
+          .s_flit_tail(ahead_tail[p]),
+          .s_flit_data(ahead_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]),
           .flit_granted(in_valid[p]),
           .ready(ready),
           .credit_return(credit_return),
@@ -233,6 +245,15 @@ module mar_router_formal (
           .expected_seq()
       );
 
+      assign ahead_valid[p] = valid_reg[0];
+      assign ahead_vc[p*`MAR_VC_W+:`MAR_VC_W] = vc_reg[0];
+      assign ahead_head[p] = head_reg[0];
+      assign ahead_tail[p] = tail_reg[0];
+      assign ahead_set[p*`MAR_SET_W+:`MAR_SET_W] = set_reg[0];
+      assign ahead_mode[p*`MAR_MODE_W+:`MAR_MODE_W] = mode_reg[0];
+      assign ahead_strict[p] = strict_reg[0];
+      assign ahead_path[p] = path_reg[0];
+      assign ahead_prio[p] = prio_reg[0];
       assign enter_valid[p] = valid_reg[1];
       assign enter_vc[p*`MAR_VC_W+:`MAR_VC_W] = vc_reg[1];
       assign enter_head[p] = head_reg[1];
@@ -268,6 +289,15 @@ module mar_router_formal (
   assign enter_strict[`MAR_PORT_LOCAL] = in_strict[`MAR_PORT_LOCAL];
   assign enter_path[`MAR_PORT_LOCAL] = in_path[`MAR_PORT_LOCAL];
   assign enter_prio[`MAR_PORT_LOCAL] = in_prio[`MAR_PORT_LOCAL];
+  assign ahead_valid[`MAR_PORT_LOCAL] = 1'b0;
+  assign ahead_vc[`MAR_PORT_LOCAL*`MAR_VC_W+:`MAR_VC_W] = {`MAR_VC_W{1'b0}};
+  assign ahead_head[`MAR_PORT_LOCAL] = 1'b0;
+  assign ahead_tail[`MAR_PORT_LOCAL] = 1'b0;
+  assign ahead_set[`MAR_PORT_LOCAL*`MAR_SET_W+:`MAR_SET_W] = {`MAR_SET_W{1'b0}};
+  assign ahead_mode[`MAR_PORT_LOCAL*`MAR_MODE_W+:`MAR_MODE_W] = {`MAR_MODE_W{1'b0}};
+  assign ahead_strict[`MAR_PORT_LOCAL] = 1'b0;
+  assign ahead_path[`MAR_PORT_LOCAL] = 1'b0;
+  assign ahead_prio[`MAR_PORT_LOCAL] = 1'b0;
 
   integer r;
 
@@ -326,6 +356,24 @@ module mar_router_formal (
         flit[WATCH_BIT] = watched_in[p];
         flit[SEQ_LSB+:SEQ_W] = watched_in[p] ? sent_seq_reg : {SEQ_W{1'b0}};
         in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W] = flit;
+      end
+
+      // Build the flit a cycle ahead, numbered as it will be when it enters
+      reg [`MAR_FLIT_W-1:0] ahead_flit;
+      wire watched_ahead;
+
+      assign watched_ahead = (watch_port_reg == p) && (ahead_vc[p*`MAR_VC_W+:`MAR_VC_W] == watch_vc_reg);
+
+      always @(*) begin
+        ahead_flit = {`MAR_FLIT_W{1'b0}};
+        ahead_flit[`MAR_RT_SET] = ahead_set[p*`MAR_SET_W+:`MAR_SET_W];
+        ahead_flit[`MAR_RT_MODE] = ahead_mode[p*`MAR_MODE_W+:`MAR_MODE_W];
+        ahead_flit[`MAR_RT_STRICT] = ahead_strict[p];
+        ahead_flit[`MAR_RT_PATH] = ahead_path[p];
+        ahead_flit[`MAR_RT_PRIO] = ahead_prio[p];
+        ahead_flit[WATCH_BIT] = watched_ahead;
+        ahead_flit[SEQ_LSB+:SEQ_W] = watched_ahead ? sent_seq_reg + (|(enter_valid & watched_in)) : {SEQ_W{1'b0}};
+        ahead_data[p*`MAR_FLIT_W+:`MAR_FLIT_W] = ahead_flit;
       end
 
       // Send heads with a legal lookahead set and no U-turn
@@ -439,8 +487,18 @@ module mar_router_formal (
             && (((v >> 1) & 1) == ((OUT_VC >> 1) & 1)) && (dut.sa_lane[v] == (OUT_VC & 1));
       end
 
+      wire out_stage;
+
+      // Count the flit in the output stage from the local register or from the link word
+      if (OUT_PORT == `MAR_PORT_LOCAL) begin : g_local_stage
+        assign out_stage = dut.u_swa.flit_valid_reg && (dut.u_swa.flit_vc_reg == OUT_VC);
+      end else begin : g_link_stage
+        assign out_stage = dut.g_link[OUT_PORT].u_tx.flit_valid_reg
+            && (dut.g_link[OUT_PORT].u_tx.link_word_reg[`MAR_FWD_VC] == OUT_VC);
+      end
+
       assign in_flight = (dut.u_swa.xbar_valid_reg[OUT_PORT] && (dut.u_swa.xbar_vc_reg[OUT_PORT*`MAR_VC_W+:`MAR_VC_W] == OUT_VC))
-          + (dut.u_swa.flit_valid_reg[OUT_PORT] && (dut.u_swa.flit_vc_reg[OUT_PORT*`MAR_VC_W+:`MAR_VC_W] == OUT_VC));
+          + out_stage;
       assign buffered = {1'b0, dut.vc_count[j*`MAR_CREDIT_W+:`MAR_CREDIT_W]};
 
       // Count the credits on each reverse word that the sender has not yet added, and the
@@ -610,6 +668,77 @@ module mar_router_formal (
 
       assign in_unacked = g_peer[p].u_tx.next_seq_reg - g_peer[p].u_tx.ack_seq_reg;
       assign out_unacked = dut.g_link[p].u_tx.next_seq_reg - dut.g_link[p].u_tx.ack_seq_reg;
+
+      // Tie each link word register to the flit of its link cycle, as a clean codeword
+      wire [`MAR_FWD_W-1:0] in_word;
+      wire [`MAR_FWD_W-1:0] out_word;
+      wire [`MAR_CCODE_R:0] in_control_check;
+      wire [`MAR_DCODE_R:0] in_data_check;
+      wire [`MAR_CCODE_R:0] out_control_check;
+      wire [`MAR_DCODE_R:0] out_data_check;
+      wire out_valid;
+
+      assign in_word = g_peer[p].u_tx.link_word_reg;
+      assign out_word = dut.g_link[p].u_tx.link_word_reg;
+      assign out_valid = dut.g_link[p].u_tx.flit_valid_reg;
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_CCODE_K),
+          .CHECK_W(`MAR_CCODE_R + 1)
+      ) u_in_control (
+          .data (in_word[`MAR_CCODE_DATA]),
+          .check(in_control_check)
+      );
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_DCODE_K),
+          .CHECK_W(`MAR_DCODE_R + 1)
+      ) u_in_data (
+          .data (in_word[`MAR_DCODE_DATA]),
+          .check(in_data_check)
+      );
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_CCODE_K),
+          .CHECK_W(`MAR_CCODE_R + 1)
+      ) u_out_control (
+          .data (out_word[`MAR_CCODE_DATA]),
+          .check(out_control_check)
+      );
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_DCODE_K),
+          .CHECK_W(`MAR_DCODE_R + 1)
+      ) u_out_data (
+          .data (out_word[`MAR_DCODE_DATA]),
+          .check(out_data_check)
+      );
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert (g_peer[p].u_tx.flit_valid_reg == enter_valid[p]);
+          assert (in_word[`MAR_FWD_CCHK] == in_control_check);
+          assert (in_word[`MAR_FWD_DCHK] == in_data_check);
+          assert (in_word[`MAR_FWD_SEQ] == g_peer[p].u_tx.next_seq_reg);
+          assert (in_word[`MAR_FWD_VALID] == enter_valid[p]);
+          if (enter_valid[p]) begin
+            assert (in_word[`MAR_FWD_VC] == enter_vc[p*`MAR_VC_W+:`MAR_VC_W]);
+            assert (in_word[`MAR_FWD_HEAD] == enter_head[p]);
+            assert (in_word[`MAR_FWD_TAIL] == enter_tail[p]);
+            assert (in_word[`MAR_FWD_PAYLOAD] == in_data[p*`MAR_FLIT_W+:`MAR_FLIT_W]);
+          end
+
+          assert (out_word[`MAR_FWD_CCHK] == out_control_check);
+          assert (out_word[`MAR_FWD_DCHK] == out_data_check);
+          assert (out_word[`MAR_FWD_SEQ] == dut.g_link[p].u_tx.next_seq_reg);
+          assert (out_word[`MAR_FWD_VALID] == out_valid);
+          if (!out_valid) begin
+            assert (out_word[`MAR_FWD_VC] == {`MAR_VC_W{1'b0}});
+            assert (!out_word[`MAR_FWD_HEAD] && !out_word[`MAR_FWD_TAIL]);
+            assert (out_word[`MAR_FWD_PAYLOAD] == {`MAR_FLIT_W{1'b0}});
+          end
+        end
+      end
 
       always @(posedge clk) begin
         if (rst_n) begin
