@@ -1794,7 +1794,9 @@ units per cycle up to DEPTH flits, and it is charged the data flits of each
 packet issued in its direction. A read request is charged the flits its
 response will carry. A packet issues only while the bucket holds at least
 one whole flit, so the count can go below zero. The bucket
-refills to DEPTH when EN goes from 0 to 1. A disabled regulator does not hold
+refills to DEPTH when EN goes from 0 to 1. DEPTH applies from the cycle in
+which it reads, so a write that sets EN and a new DEPTH together fills the
+bucket to the new DEPTH. A disabled regulator does not hold
 traffic back. Over any T cycles an enabled regulator lets at most
 DEPTH + 8 + T * RATE / 256 data flits through.
 

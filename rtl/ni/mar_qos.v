@@ -67,7 +67,6 @@ module mar_qos (
       reg [`MAR_FLITS_W-1:0] last_charge_reg;
       reg last_enable_reg;
       reg [RATE_W-1:0] last_rate_reg;
-      reg [DEPTH_W-1:0] last_depth_reg;
       reg allow_reg;
       reg signed [LEVEL_W-1:0] level;
       wire signed [LEVEL_W-1:0] full_level;
@@ -78,14 +77,16 @@ module mar_qos (
       wire signed [LEVEL_W-FRACTION_W-1:0] spare;
       wire [`MAR_FLITS_W-1:0] charge_now;
       wire [(1<<`MAR_FLITS_W)-1:0] enough;
+      wire depth_nonzero;
       wire allow_next;
       wire allow_charged;
       wire allow_idle;
 
       // Rebuild this cycle's level from last cycle's bucket and inputs
-      // The charge of an issuing packet arrives late in the cycle, so every input of the
-      // bucket is registered first and the level is computed one cycle later.
-      assign full_level = $signed({2'b00, last_depth_reg, {FRACTION_W{1'b0}}});
+      // The charge of an issuing packet arrives late in the cycle, so the level, charge and
+      // rate are registered first and the level is computed one cycle later. DEPTH is used
+      // as it reads now, so a write that sets EN and DEPTH together fills to the new DEPTH.
+      assign full_level = $signed({2'b00, depth[dir], {FRACTION_W{1'b0}}});
       assign refill = $signed({{(LEVEL_W - RATE_W) {1'b0}}, last_rate_reg});
       assign charge = $signed(
           {{(LEVEL_W - `MAR_FLITS_W - FRACTION_W) {1'b0}}, last_charge_reg, {FRACTION_W{1'b0}}}
@@ -107,7 +108,8 @@ module mar_qos (
 
       // Decide next cycle's issue against every possible charge of this cycle
       // Next cycle's level holds a whole token exactly when the whole tokens in
-      // level + RATE, less one, cover this cycle's charge. A bucket of DEPTH 0 never does.
+      // level + RATE, less one, cover this cycle's charge and next cycle's DEPTH is not 0.
+      // A write can still change DEPTH, so DEPTH 0 is tested in the cycle of the issue.
       assign charge_now = charge_valid[dir] ? charge_flits[dir] : {`MAR_FLITS_W{1'b0}};
       assign fraction_carry = ({1'b0, level[FRACTION_W-1:0]} + {1'b0, rate[dir]}) >
           {1'b0, {FRACTION_W{1'b1}}};
@@ -116,8 +118,8 @@ module mar_qos (
         assign enough[flits] = spare >= flits;
       end
       // Select on the late charge only after both outcomes are known
-      assign allow_charged = (depth[dir] != {DEPTH_W{1'b0}}) && (!enable[dir] || enough[charge_flits[dir]]);
-      assign allow_idle = (depth[dir] != {DEPTH_W{1'b0}}) && (!enable[dir] || enough[0]);
+      assign allow_charged = !enable[dir] || enough[charge_flits[dir]];
+      assign allow_idle = !enable[dir] || enough[0];
       assign allow_next = charge_valid[dir] ? allow_charged : allow_idle;
 
       // Resetting the last inputs to an enabled, empty bucket gives a level of zero
@@ -127,20 +129,19 @@ module mar_qos (
           last_charge_reg <= {`MAR_FLITS_W{1'b0}};
           last_enable_reg <= 1'b1;
           last_rate_reg <= {RATE_W{1'b0}};
-          last_depth_reg <= {DEPTH_W{1'b0}};
           allow_reg <= 1'b0;
         end else begin
           last_level_reg <= level;
           last_charge_reg <= charge_now;
           last_enable_reg <= enable[dir];
           last_rate_reg <= rate[dir];
-          last_depth_reg <= depth[dir];
           allow_reg <= allow_next;
         end
       end
 
       // Issue while one whole token remains
-      assign allow[dir] = !enable[dir] || allow_reg;
+      assign depth_nonzero = depth[dir] != {DEPTH_W{1'b0}};
+      assign allow[dir] = !enable[dir] || (allow_reg && depth_nonzero);
     end
   endgenerate
 
