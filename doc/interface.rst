@@ -186,7 +186,7 @@ Signal              Direction  Width  Note
 ``s_apb_pstrb``     in         4      Honoured per byte lane
 ``s_apb_pprot``     in         3      Not used
 ``s_apb_prdata``    out        32
-``s_apb_pready``    out        1      Always 1
+``s_apb_pready``    out        1      0 while the mesh is in reset
 ``s_apb_pslverr``   out        1
 ``irq``             out        1      Error interrupt, level, mesh clock
 ==================  =========  =====  ============================================
@@ -1609,16 +1609,18 @@ pointers and, through a synchronizer, the end of the mesh reset. A transfer
 that the reset domain presents in its first cycle after the reset is held by
 its master and accepted once the port opens, and it then completes normally.
 
-APB accesses while the mesh is in reset have no effect.
+No APB transfer completes while the mesh is in reset. A transfer whose
+access phase falls in a reset waits and completes in the first cycle after
+the reset, where it is judged and performed like any other transfer.
 
 Registers
 =========
 
 Each tile has one APB4 register block in the mesh clock. Addresses are byte
-offsets, and all registers are 32 bits wide and word aligned. PREADY is
-always 1. The register block judges each transfer in its setup phase, so
-PADDR, PWRITE, PWDATA and PSTRB must hold their setup-phase values through
-the access phase, as APB requires. PSLVERR is 1 for an access to an
+offsets, and all registers are 32 bits wide and word aligned. The register
+block judges each transfer in the cycle before it completes, so PADDR,
+PWRITE, PWDATA and PSTRB must hold their setup-phase values until the
+transfer completes, as APB requires. PSLVERR is 1 for an access to an
 unmapped offset (a write is ignored and a read returns 0), for a write to a
 read-only register (it is ignored) and for the invalid values listed below
 (the write is ignored). Bits outside the fields of a register read 0, and a

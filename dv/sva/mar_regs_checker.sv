@@ -56,11 +56,11 @@ module mar_regs_checker (
 
   logic arm_write;
 
-  // No wait states, and errors only in the access phase
+  // Wait states only in reset, and errors only as a transfer completes
   apb_ready :
-  assert property (@(posedge clk) s_apb_pready);
+  assert property (@(posedge clk) s_apb_pready == rst_n);
   apb_error_in_access :
-  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable);
+  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
 
   // Legal configuration values
   threshold_range :
@@ -112,7 +112,7 @@ module mar_regs_checker (
               (link_fail_logged_reg && irq_link_enable_reg)));
 
   // Mark an accepted write that sets ARM
-  assign arm_write = s_apb_psel && s_apb_penable && s_apb_pwrite && !s_apb_pslverr &&
+  assign arm_write = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && !s_apb_pslverr &&
       ({s_apb_paddr[`MAR_APB_ADDR_W-1:2], 2'b00} == `MAR_REG_LINK_INJECT) &&
       s_apb_pstrb[0] && s_apb_pwdata[0];
 

@@ -131,7 +131,6 @@ module mar_regs #(
   localparam CNT_INJ_PKTS = 4;
   localparam CNT_EJ_PKTS = 6;
 
-  wire setup;
   wire access;
   wire write;
   wire [DATA_W-1:0] byte_mask;
@@ -246,6 +245,7 @@ module mar_regs #(
   wire [DATA_W-1:0] irq_enable_value;
   wire [DATA_W-1:0] link_ctrl_value;
   wire [DATA_W-1:0] link_inject_value;
+  wire [DATA_W-1:0] link_inject_judged;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read views
@@ -273,9 +273,8 @@ module mar_regs #(
   wire set_pending;
 
   // Decode the access phase
-  assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
-  assign write = access && s_apb_pwrite;
+  assign write = access && s_apb_pready && s_apb_pwrite;
   assign offset = {s_apb_paddr[`MAR_APB_ADDR_W-1:2], 2'b00};
   assign byte_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -325,6 +324,12 @@ module mar_regs #(
   assign link_ctrl_value = (link_ctrl_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
   assign link_inject_value = (link_inject_view & ~byte_mask) | (s_apb_pwdata & byte_mask);
 
+  // Judge LINK_INJECT in reset against its reset value of 0
+  // A transfer judged in the last cycle of a reset completes in the first cycle after it, when
+  // ARM and the bit fields read 0. The checks of the other registers come out the same against
+  // any legal contents, so they need no such care.
+  assign link_inject_judged = rst_n ? link_inject_value : (s_apb_pwdata & byte_mask);
+
   // Classify the offset
   always @(*) begin
     mapped = 1'b1;
@@ -359,9 +364,9 @@ module mar_regs #(
         bad_value = link_ctrl_value[`MAR_LINK_FAIL_W-1:0] == {`MAR_LINK_FAIL_W{1'b0}};
       end
       `MAR_REG_LINK_INJECT: begin
-        bad_value = inject_armed_next ||
-            (link_inject_value[INJECT_BIT_A_LSB+:BIT_W] > BIT_LAST) ||
-            (link_inject_value[INJECT_BIT_B_LSB+:BIT_W] > BIT_LAST);
+        bad_value = (rst_n && inject_armed_next) ||
+            (link_inject_judged[INJECT_BIT_A_LSB+:BIT_W] > BIT_LAST) ||
+            (link_inject_judged[INJECT_BIT_B_LSB+:BIT_W] > BIT_LAST);
       end
       `MAR_REG_THRESH, `MAR_REG_TILE_BASE_LO, `MAR_REG_TILE_BASE_HI,
       `MAR_REG_ILV_BASE_LO, `MAR_REG_ILV_BASE_HI, `MAR_REG_QOS_CTRL,
@@ -376,13 +381,13 @@ module mar_regs #(
 
   assign error = !mapped || (s_apb_pwrite && (read_only || bad_value));
 
-  // Judge the transfer in its setup phase. The address, data and strobes hold still into
-  // the access phase, and the registers that a bad value is checked against change only on
-  // an accepted write, so PSLVERR and the write enable leave from a flop.
+  // Judge the transfer in every cycle of it, in reset too
+  // The address, data and strobes hold still until the transfer completes, and the registers
+  // that a bad value is checked against change only on an accepted write, so PSLVERR and the
+  // write enable leave from a flop. A transfer that waits through a mesh reset completes in the
+  // first cycle after it, so the verdict of the last reset cycle must not be held at 0.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      error_reg <= 1'b0;
-    end else if (setup) begin
+    if (s_apb_psel) begin
       error_reg <= error;
     end
   end
@@ -756,12 +761,11 @@ module mar_regs #(
     end
   endgenerate
 
-  // Capture the read offset in the setup phase
-  // PADDR holds still into the access phase, so the read mux is steered from a register and
-  // PRDATA does not wait for the address decode. It is sampled in reset too, so an access that
-  // starts in the last cycle of a reset reads the right register.
+  // Capture the read offset with the verdict
+  // PADDR holds still until the transfer completes, so the read mux is steered from a register
+  // and PRDATA does not wait for the address decode.
   always @(posedge clk) begin
-    if (s_apb_psel && !s_apb_penable) begin
+    if (s_apb_psel) begin
       read_offset_reg <= offset;
     end
   end
@@ -836,8 +840,11 @@ module mar_regs #(
   end
 
   // Responses
-  assign s_apb_pready = 1'b1;
-  assign s_apb_pslverr = access && error_reg;
+  // PREADY is the synchronized mesh reset itself, which leaves a flop of the synchronizer, so
+  // no transfer completes while the block is in reset. A flop of our own would lag the reset
+  // by a cycle and let a transfer complete in the first cycle of it.
+  assign s_apb_pready = rst_n;
+  assign s_apb_pslverr = access && s_apb_pready && error_reg;
   assign irq = (err_logged_reg && irq_err_enable_reg) ||
       (link_fail_logged_reg && irq_link_enable_reg);
 
