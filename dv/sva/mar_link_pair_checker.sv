@@ -27,7 +27,7 @@ module mar_link_pair_checker (
     input logic [`MAR_FLIT_W-1:0] m_flit_data,
     input logic                   slot_freed,
     input logic [  `MAR_VC_W-1:0] slot_freed_vc,
-    input logic                   word_uncorrectable
+    input logic                   word_bad
 );
 
   localparam int DEPTH = `MAR_VC_DEPTH;
@@ -49,7 +49,7 @@ module mar_link_pair_checker (
   wire forward_kept = $countones({forward_flips[`MAR_FWD_CCHK], forward_flips[`MAR_CCODE_DATA]}) <= 2
       && $countones({forward_flips[`MAR_FWD_DCHK], forward_flips[`MAR_FWD_DATA]}) <= 2;
   wire reverse_kept = $countones(reverse_flips) <= 2;
-  wire word_in_guarantee = (forward_kept || word_uncorrectable) && (reverse_kept || reverse_uncorrectable);
+  wire word_in_guarantee = (forward_kept || word_bad) && (reverse_kept || reverse_uncorrectable);
 
   // Keep the flits first sent on each VC, and the credits at both ends. A word outside the
   // guarantee stops the checks until the next reset, because its outcome is not defined.
@@ -119,6 +119,7 @@ module mar_link_pair_checker (
 endmodule
 
 bind mar_link_pair_tb mar_link_pair_checker u_pair_checker (
+    .word_bad(!u_rx.word_good),
     .*,
     .tx_clean_word(u_tx.clean_word)
 );

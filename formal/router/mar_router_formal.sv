@@ -608,8 +608,43 @@ module mar_router_formal (
       wire [`MAR_LINK_SEQ_W-1:0] in_unacked;
       wire [`MAR_LINK_SEQ_W-1:0] out_unacked;
 
+      wire [`MAR_RCODE_K-1:0] in_reverse_fields;
+      wire [  `MAR_RCODE_R:0] in_reverse_check;
+      wire [`MAR_RCODE_K-1:0] out_reverse_fields;
+      wire [  `MAR_RCODE_R:0] out_reverse_check;
+
       assign in_unacked = g_peer[p].u_tx.next_seq_reg - g_peer[p].u_tx.ack_seq_reg;
       assign out_unacked = dut.g_link[p].u_tx.next_seq_reg - dut.g_link[p].u_tx.ack_seq_reg;
+
+      // Encode each reverse word register from the receiver state it must carry
+      assign in_reverse_fields = {
+        dut.g_link[p].u_rx.reverse_reg[`MAR_REV_CONG],
+        dut.g_link[p].u_rx.rq_reg,
+        dut.g_link[p].u_rx.expected_reg,
+        dut.g_link[p].u_rx.credit_count_reg
+      };
+      assign out_reverse_fields = {
+        g_peer[p].u_rx.reverse_reg[`MAR_REV_CONG],
+        g_peer[p].u_rx.rq_reg,
+        g_peer[p].u_rx.expected_reg,
+        g_peer[p].u_rx.credit_count_reg
+      };
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_RCODE_K),
+          .CHECK_W(`MAR_RCODE_R + 1)
+      ) u_in_reverse_enc (
+          .data (in_reverse_fields),
+          .check(in_reverse_check)
+      );
+
+      mar_ecc_enc #(
+          .DATA_W (`MAR_RCODE_K),
+          .CHECK_W(`MAR_RCODE_R + 1)
+      ) u_out_reverse_enc (
+          .data (out_reverse_fields),
+          .check(out_reverse_check)
+      );
 
       always @(posedge clk) begin
         if (rst_n) begin
@@ -620,6 +655,7 @@ module mar_router_formal (
           assert (!g_peer[p].u_tx.inject_armed_reg && g_peer[p].u_tx.ready_reg);
           assert (!dut.g_link[p].u_rx.waiting_reg && !dut.g_link[p].u_rx.failed_reg);
           assert (dut.g_link[p].u_rx.requests_reg == 0);
+          assert (dut.g_link[p].u_rx.reverse_reg == {in_reverse_check, in_reverse_fields});
 
           assert (dut.g_link[p].u_tx.next_seq_reg == g_peer[p].u_rx.expected_reg);
           assert (out_unacked <= 1);
@@ -628,6 +664,7 @@ module mar_router_formal (
           assert (!dut.g_link[p].u_tx.inject_armed_reg && dut.g_link[p].u_tx.ready_reg);
           assert (!g_peer[p].u_rx.waiting_reg && !g_peer[p].u_rx.failed_reg);
           assert (g_peer[p].u_rx.requests_reg == 0);
+          assert (g_peer[p].u_rx.reverse_reg == {out_reverse_check, out_reverse_fields});
         end
       end
 

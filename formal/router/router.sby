@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-credit_order: smtbmc yices
+credit_order: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
