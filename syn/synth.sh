@@ -17,7 +17,7 @@ here=$(dirname "$0")
 period=2353
 
 # Keep the hierarchy of these units, so each is reported on its own
-units="mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa
+units="mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_rt_link_tx mar_rt_link_rx
   mar_ni_req mar_ni_req_decode mar_ni_req_split mar_ni_req_pack mar_ni_req_table mar_ni_req_group
   mar_ni_rob mar_ni_rob_order mar_ni_rob_unpack
   mar_ni_tgt mar_ni_tgt_wdata mar_ni_tgt_wtab mar_ni_tgt_rtab

@@ -61,8 +61,14 @@ proc report_block {top model} {
   set worst_end {}
   set failing 0
   foreach path $tight {
-    set unit [lindex [split [get_full_name [get_property $path endpoint]] /] 0]
+    set levels [split [get_full_name [get_property $path endpoint]] /]
+    set unit [lindex $levels 0]
     regsub {\[\d+\]$} $unit {} unit
+
+    # Count the flops of the top level under the block's own name
+    if {[llength $levels] == 2} {
+      set unit $top
+    }
     set slack [get_property $path slack]
     dict incr count $unit
     if {$slack < 0} {
