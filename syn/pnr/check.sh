@@ -89,16 +89,26 @@ if os.path.exists(netlist_path) and os.path.exists(sdc_path):
     header = re.search(r"^module\s+" + re.escape(unit) + r"\b.*?^endmodule", netlist, re.S | re.M)
     ports = set()
     if header:
+        # Count every bit of a bus, so that one bit without a delay is found
         for declaration in re.finditer(r"^\s*(?:input|output)\b([^;]*);", header.group(0), re.M):
-            names = re.sub(r"\[[^]]*\]", " ", declaration.group(1)).replace(",", " ").split()
-            ports.update(name for name in names if name not in ("wire", "reg"))
+            text = declaration.group(1)
+            bus = re.search(r"\[(\d+):(\d+)\]", text)
+            names = re.sub(r"\[[^]]*\]", " ", text).replace(",", " ").split()
+            for name in names:
+                if name in ("wire", "reg"):
+                    continue
+                if bus:
+                    low, high = sorted((int(bus.group(1)), int(bus.group(2))))
+                    ports.update(f"{name}[{bit}]" for bit in range(low, high + 1))
+                else:
+                    ports.add(name)
     if not ports:
         failed.append(f"no ports of {unit} in {netlist_path}")
     clocks = set()
     delays = {"min": set(), "max": set()}
     for line in open(sdc_path):
         targets = re.findall(r"\[get_ports \{([^}]*)\}\]", line)
-        names = {re.sub(r"\[.*", "", name) for target in targets for name in target.split()}
+        names = {name for target in targets for name in target.split()}
         if line.startswith("create_clock"):
             clocks |= names
         elif re.match(r"set_(input|output)_delay ", line):
