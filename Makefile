@@ -164,7 +164,7 @@ gates: $(GATE_ROUTER) $(GATE_NI)
 
 # Layout of each unit in the OpenROAD flow (outside CI). The request side is laid out as its
 # read and write halves, because no whole-unit layout finished on a 24 GB machine.
-PNR_UNITS ?= mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_ni_req_rd mar_ni_req_wr mar_ni_rob mar_ni_tgt mar_ni_port mar_cdc mar_regs mar_qos
+PNR_UNITS ?= mar_rt_in mar_rt_route mar_rt_vca mar_rt_swa mar_rt_link_tx mar_rt_link_rx mar_ni_req_rd mar_ni_req_wr mar_ni_rob mar_ni_tgt mar_ni_port mar_cdc mar_regs mar_qos
 
 pnr:
 	@mkdir -p $(abspath $(BUILD))/pnr

@@ -69,6 +69,13 @@ ifeq ($(PNR_UNIT),mar_rt_in)
   export CORE_UTILIZATION = 30
 endif
 
+# Give the link receiver a larger die for its pins. Its 1,700 cells fill a die of about
+# 26 um at 40%, and its 664 pins (a link word in, a flit out, the reverse word back) would
+# take 61% of the edge slots two tracks apart. At 20% they take about 45%.
+ifeq ($(PNR_UNIT),mar_rt_link_rx)
+  export CORE_UTILIZATION = 20
+endif
+
 # Repair the input port's hold paths with some margin. The flow repairs at the slow corner,
 # and four paths that met hold there by 2 ps missed it at the fast corner after detailed
 # routing by up to 2 ps.
