@@ -10,7 +10,8 @@ module mar_node_x_tb;
   localparam CHECK_CYCLES = 200;
   localparam NODE_X = 1;
   localparam NODE_Y = 1;
-  localparam CONTROLS = 25;
+  // Every bit of the link words counts, because the neighbour decodes idle words too
+  localparam CONTROLS = 17 + `MAR_DIRS * (`MAR_FWD_W + `MAR_REV_W);
 
   // APB port, idle until the final register reads
   reg s_apb_psel;

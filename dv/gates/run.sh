@@ -82,8 +82,13 @@ add_mesh_size() {
 }
 add_mesh_size "$ni" "$sim/mar_ni.v"
 
-# Collect the Icarus sources: the RTL top and reset synchronizer around the two netlists
-top_sources="$root/rtl/common/mar_sync_cell.v $root/rtl/common/mar_rst_sync.v $root/rtl/top/mar_node.v $root/rtl/top/mar_mesh.v"
+# Collect the Icarus sources: the RTL top level and shared primitives of the mesh file
+# list around the two netlists, as the mesh timing takes them
+top_sources=$(grep -E '^rtl/(top|common)/' "$root/rtl/mesh.f" | sed "s|^|$root/|" | tr '\n' ' ')
+if [[ " $top_sources " != *"/rtl/top/mar_mesh.v "* ]]; then
+  echo "FAIL gates: no mesh top level in $root/rtl/mesh.f"
+  exit 1
+fi
 macro_models="$sim/fakeram7_256x32.v $sim/fakeram7_64x256.v $sim/fakeregfile_32x46.v $sim/fakeregfile_128x64.v"
 sources="$top_sources $router $sim/mar_ni.v $macro_models"
 sources+=" $cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v"

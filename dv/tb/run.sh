@@ -212,8 +212,8 @@ rtl_sources() {
   done
 }
 
-# The corrupting link channel, which a gate-level build leaves out because its netlist
-# holds the product channel
+# The corrupting link channel, which a gate-level build leaves out because its sources
+# hold the product channel
 link_channel() {
   [ -n "${TB_SOURCES:-}" ] || echo "dv/tb/mar_link_channel_fault.sv"
 }
