@@ -3846,7 +3846,8 @@ class mar_tests;
     env.mesh_cycles(20);
     if (env.resets.irq[0] !== 1'b1) mar_log::error("tile 0 irq low after a decode error with IRQ_ENABLE set");
 
-    // A mesh reset alone clears every register, and an APB write during it has no effect
+    // A mesh reset alone clears every register, and an APB write started during it waits for
+    // the end of the reset and is then performed
     env.progress("mesh reset alone in mid traffic, with an APB write to THRESH of tile 1 during it");
     feeding = 1;
     for (int tile = 0; tile < nodes; tile++) begin
@@ -3856,9 +3857,12 @@ class mar_tests;
     env.mesh_cycles(300);
     fork
       begin
-        bit ignored;
+        bit refused;
         env.mesh_cycles(15);
-        env.apbs[1 % nodes].write(`MAR_REG_THRESH, 32'h1, ignored);
+        env.apbs[1 % nodes].write(`MAR_REG_THRESH, 32'h1, refused);
+        if (env.resets.mesh_rst_n !== 1'b1) mar_log::error("tile 1 APB write of THRESH completed while the mesh reset was asserted");
+        if (refused) mar_log::error("tile 1 APB write of THRESH after a mesh reset refused with PSLVERR");
+        void'(env.model.register_write(1 % nodes, `MAR_REG_THRESH, 32'h1, 4'hF));
       end
     join_none
     require_open(open_anywhere(), "the mesh reset alone");
