@@ -1766,8 +1766,9 @@ idle, whether the receiver accepts it or drops it. A REQUESTS count counts
 every replay request of its input, including those repeated after a
 timeout. Both saturate at 0xFFFF, and ``CNT_CTRL.CLEAR`` clears them with the
 other counters. An uncorrectable word is not counted there but logged (see
-`Error log and interrupt`_). The link counts and ``LINK_STATUS`` include
-the word that a mesh input takes in cycle t from cycle t + 2 onward.
+`Error log and interrupt`_). ``LINK_STATUS`` includes the word that a mesh
+input takes in cycle t from cycle t + 2 onward, and the link counts include
+it from cycle t + 3 onward.
 
 A write to ``LINK_INJECT`` is ignored with PSLVERR while ARM reads 1, and
 when it would store a BIT_A or BIT_B above 313.

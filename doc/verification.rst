@@ -346,11 +346,11 @@ link_errors_mesh_reset      Pass. 18 corrected and 8 uncorrectable forward words
                             after the reset, all counted
 link_inject_apb             Pass. Every row of the outcomes table on the four
                             outputs of the centre, idle and under traffic
-link_failure_irq            Fails (known failure). With the reset threshold the
-                            failure showed 116 cycles after the first bad word,
-                            with the log, ``LINK_FAIL``, ``irq`` and the
-                            recovery as specified. With ``FAIL_THRESH`` 1 the log
-                            captured TYPE 1 instead of the link failure
+link_failure_irq            Pass. With the reset threshold the failure showed
+                            116 cycles after the first bad word, with the log,
+                            ``LINK_FAIL``, ``irq`` and the recovery as
+                            specified. With ``FAIL_THRESH`` 1 the log captured
+                            the link failure (TYPE 2)
 link_errors_random_6x6      Pass in 68 s after a 646 s build. 178 corrected and
                             93 uncorrectable forward words and 307 corrupted
                             reverse words on 120 links. Every count matched,

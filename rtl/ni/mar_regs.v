@@ -530,8 +530,8 @@ module mar_regs #(
   end
 
   // Take the link events straight into flops
-  // They come from the decoders of the router inputs late in the cycle, so nothing is done to
-  // them before this stage.
+  // They arrive from the router late in the cycle, so nothing is done to them before this
+  // stage.
   always @(posedge clk) begin
     if (!rst_n) begin
       word_corrected_reg <= {`MAR_DIRS{1'b0}};

@@ -114,7 +114,6 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. The link retry model runs two VCs of depth 2, a 3-bit sequence number and a replay buffer of 3, and leaves out the codes, stuck bits, the buffer's ports, the failure counter, the registers and a miscorrected acknowledgement (model guide). |
 | Link protection is not yet synthesized, laid out or run at gate level | `make synth`, `make pnr` and `make gates` were not run on the RTL with the link units. Whether the reverse word fits the credit wire cycle (a five-cycle credit loop) and the decoder fits the link cycle before the buffer write is not measured. The figures in the tables above are from commit 7dce52f, before the link units. |
 | `make perf` was not run with the link units | The perf figures are from commit 47fd9aa, before the link units, and no throughput was measured with corrupted words (1 in 1,000). The link-pair testbench shows a link carrying one flit per cycle at zero error rate. |
-| At `FAIL_THRESH` 1 a link failure reaches the error log a cycle after the word that raised it | The uncorrectable word is captured first (TYPE 1) and the failure is only counted, where the specification's capture order gives TYPE 2 (known failure `link_failure_irq`). `LINK_STATUS`, `LINK_FAIL` and `irq` are correct. |
 | The link pair proof is bounded and rests on one assumption | `link_pair` passes to depth 14 and assumes that a word the receiver does not call uncorrectable carries the control fields as sent. That was proved for the reverse code but not for the 41-bit control code (Formal proofs guide, section Link harness). |
 | A three-way merge can settle at 0.300, 0.300 and 0.401 | With `TIME` in units of 8 cycles, ages of the three flows that fall in one key bucket tie to round robin, which favours the flow that arrives alone. Router `merge_fairness_centre` fails at (2,2), and 6 of 20 other seeds at (2,2) and 2 of 20 at (3,1) settle the same way (known failure, router testbench guide). |
 | The 290-cycle bound of `local_injection_centre` and `local_injection_edge` is not proved by a seed sweep | Both pass at their seeds, but 3 of seeds 21 to 40 wait 300 to 304 cycles. The cause is not traced (router testbench guide). |
