@@ -8,6 +8,9 @@ if {[llength $tile_clock]} {
   create_clock -name tile_clk -period $clock_period $tile_clock
 }
 
+# Name the design, as the layout flow and syn/synth.sh do for a unit laid out alone
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "mar_ni"}]
+
 # Port reference
 # The router's and the tile's flops see their clock as late as this unit's own flops do, so
 # every port delay is taken from the clock at one of the unit's flops in the same domain
@@ -22,14 +25,20 @@ proc mar_port_clock {clock} {
   return $timing
 }
 set mesh_clock [mar_port_clock clk]
+set tile_timing {}
+if {[llength $tile_clock]} {
+  set tile_timing [mar_port_clock tile_clk]
+}
 
 # Link budget
-# Every link and credit wire leaves the sender from a flop within send_max of the clock edge
-# and crosses to the router within wire_max, so an input sees send_max + wire_max and an
-# output must be out within send_max.
+# Every port toward the router leaves the sender from a flop within send_max of the clock
+# edge and crosses within wire_max, so an input sees send_max + wire_max and an output must
+# be out within send_max. No port changes earlier than send_min after the edge, on either
+# side.
 set send_max 250
 set wire_max 500
 set send_min 20
+set link_arrival [expr {$send_max + $wire_max}]
 
 # Tile and APB budget
 # The tile's AXI ports and the APB bus are taken to use 40% of the cycle outside the
@@ -42,27 +51,55 @@ set outside [expr {0.4 * $clock_period}]
 # path that runs through the unit from port to port.
 set unit_outside [expr {0.25 * $clock_period}]
 
+# Take every port that a pattern names, in one direction. A pattern that names no port of
+# that direction is an error, so a renamed port cannot fall back to the unit budget.
+set budgeted [dict create]
+proc mar_ports {direction patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set matched [get_ports -quiet -filter "direction == $direction" $pattern]
+    if {![llength $matched]} {
+      error "$::design: no $direction port matches $pattern"
+    }
+    foreach port $matched {
+      lappend ports $port
+      dict set ::budgeted [get_full_name $port] 1
+    }
+  }
+  return $ports
+}
+
+# Give inputs their arrival after the edge of a clock
+proc mar_input {timing arrival patterns} {
+  set ports [mar_ports input $patterns]
+  set_input_delay -max $arrival {*}$timing $ports
+  set_input_delay -min $::send_min {*}$timing $ports
+}
+
+# Give outputs the time after the edge by which they must be out
+proc mar_output {timing departure patterns} {
+  set ports [mar_ports output $patterns]
+  set_output_delay -max [expr {$::clock_period - $departure}] {*}$timing $ports
+  set_output_delay -min [expr {-$::send_min}] {*}$timing $ports
+}
+
 # Split the data ports between the two clocks
 set tile_inputs {}
 set tile_outputs {}
 if {[llength $tile_clock]} {
-  set tile_inputs [get_ports -quiet -filter "direction == input" {tile_rst_n s_axi_* m_axi_*}]
-  set tile_outputs [get_ports -quiet -filter "direction == output" {s_axi_* m_axi_*}]
-}
-set tile_names {}
-foreach port [concat $tile_inputs $tile_outputs] {
-  lappend tile_names [get_full_name $port]
+  set tile_inputs [mar_ports input {tile_rst_n s_axi_* m_axi_*}]
+  set tile_outputs [mar_ports output {s_axi_* m_axi_*}]
 }
 set mesh_inputs {}
 set mesh_outputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {$name ne "clk" && $name ne "tile_clk" && [lsearch -exact $tile_names $name] < 0} {
+  if {$name ne "clk" && $name ne "tile_clk" && ![dict exists $budgeted $name]} {
     lappend mesh_inputs $port
   }
 }
 foreach port [all_outputs] {
-  if {[lsearch -exact $tile_names [get_full_name $port]] < 0} {
+  if {![dict exists $budgeted [get_full_name $port]]} {
     lappend mesh_outputs $port
   }
 }
@@ -71,49 +108,75 @@ foreach port [all_outputs] {
 set_input_delay -max $unit_outside {*}$mesh_clock $mesh_inputs
 set_input_delay -min $send_min {*}$mesh_clock $mesh_inputs
 set_output_delay -max $unit_outside {*}$mesh_clock $mesh_outputs
-set_output_delay -min 0 {*}$mesh_clock $mesh_outputs
-
-# APB bus and interrupt
-set apb_inputs [get_ports -quiet -filter "direction == input" s_apb_*]
-set apb_outputs [get_ports -quiet {s_apb_p*data s_apb_pready s_apb_pslverr irq} -filter "direction == output"]
-if {[llength $apb_inputs]} {
-  set_input_delay -max $outside {*}$mesh_clock $apb_inputs
-}
-if {[llength $apb_outputs]} {
-  set_output_delay -max $outside {*}$mesh_clock $apb_outputs
-}
+set_output_delay -min [expr {-$send_min}] {*}$mesh_clock $mesh_outputs
 
 # Tile ports run on the tile clock
 if {[llength $tile_clock]} {
-  set tile_timing [mar_port_clock tile_clk]
   set_input_delay -max $outside {*}$tile_timing $tile_inputs
   set_input_delay -min $send_min {*}$tile_timing $tile_inputs
   set_output_delay -max $outside {*}$tile_timing $tile_outputs
-  set_output_delay -min 0 {*}$tile_timing $tile_outputs
+  set_output_delay -min [expr {-$send_min}] {*}$tile_timing $tile_outputs
 }
 
-# Local link to the router
-# Only the block and its local link unit own the link ports. The reorder buffer and the target
-# use the same names on their side of the local link unit, which registers them, so laid out
-# alone they keep the unit budget.
-set link_inputs {}
-set link_outputs {}
-set unit_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "mar_ni"}]
-if {$unit_name eq "mar_ni" || $unit_name eq "mar_ni_port"} {
-  set link_inputs [get_ports -quiet {s_flit_* m_credit_*}]
-  set link_outputs [get_ports -quiet {m_flit_* s_credit_* cfg_threshold*}]
-}
-if {[llength $link_inputs]} {
-  set_input_delay -max [expr {$send_max + $wire_max}] {*}$mesh_clock $link_inputs
-}
-if {[llength $link_outputs]} {
-  set_output_delay -max [expr {$clock_period - $send_max}] {*}$mesh_clock $link_outputs
+# Block ports and the units that own them
+# The reorder buffer and the target name their side of the local link unit as the block
+# names the local link, but that unit registers those signals, so they keep the unit budget.
+# The register block counts ejected flits from the block's flit inputs, so those ports of it
+# see the link arrival. The mesh reset comes from a flop, the coordinates from tie cells.
+set apb_departure [expr {$clock_period - $outside}]
+switch -- $design {
+  mar_ni {
+    mar_input $mesh_clock $link_arrival {s_flit_* m_credit_*}
+    mar_output $mesh_clock $send_max {m_flit_* s_credit_*}
+    mar_input $mesh_clock $link_arrival {link_word_corrected link_replay_requested link_word_uncorrectable
+      link_failed link_fail_event link_expected_seq link_inject_done link_reverse_uncorrectable}
+    mar_output $mesh_clock $send_max {cfg_threshold cfg_link_fail_threshold cfg_inject_arm cfg_inject_bit_a
+      cfg_inject_bit_b cfg_inject_two}
+    mar_input $mesh_clock $outside {s_apb_*}
+    mar_output $mesh_clock $apb_departure {s_apb_prdata s_apb_pready s_apb_pslverr irq}
+    mar_input $mesh_clock $link_arrival {rst_n node_x node_y}
+  }
+  mar_ni_port {
+    mar_input $mesh_clock $link_arrival {s_flit_* m_credit_* rst_n}
+    mar_output $mesh_clock $send_max {m_flit_* s_credit_*}
+  }
+  mar_regs {
+    mar_input $mesh_clock $link_arrival {link_word_corrected link_replay_requested link_word_uncorrectable
+      link_failed link_fail_event link_expected_seq link_inject_done link_reverse_uncorrectable}
+    mar_output $mesh_clock $send_max {cfg_threshold cfg_link_fail_threshold cfg_inject_arm cfg_inject_bit_a
+      cfg_inject_bit_b cfg_inject_two}
+    mar_input $mesh_clock $link_arrival {ej_valid ej_class ej_head}
+    mar_input $mesh_clock $outside {s_apb_*}
+    mar_output $mesh_clock $apb_departure {s_apb_prdata s_apb_pready s_apb_pslverr irq}
+    mar_input $mesh_clock $link_arrival {rst_n node_x node_y}
+  }
+  mar_cdc -
+  mar_qos -
+  mar_ni_rob {
+    mar_input $mesh_clock $link_arrival {rst_n}
+  }
+  mar_ni_req -
+  mar_ni_req_rd -
+  mar_ni_req_wr -
+  mar_ni_tgt {
+    mar_input $mesh_clock $link_arrival {rst_n node_x node_y}
+  }
+  default {
+    error "$design: no port rules for this design"
+  }
 }
 
-# Mesh reset comes from a flop, coordinates from tie cells
-set static_inputs [get_ports -quiet {rst_n node_x* node_y*}]
-if {[llength $static_inputs]} {
-  set_input_delay -max [expr {$send_max + $wire_max}] {*}$mesh_clock $static_inputs
+# Fail on a block port without a budget of its own
+if {$design eq "mar_ni"} {
+  set missing {}
+  foreach port [concat $mesh_inputs $mesh_outputs] {
+    if {![dict exists $budgeted [get_full_name $port]]} {
+      lappend missing [get_full_name $port]
+    }
+  }
+  if {[llength $missing]} {
+    error "$design: [llength $missing] ports without a budget ([lrange $missing 0 3])"
+  }
 }
 
 # Clock crossing
