@@ -22,6 +22,24 @@ proc worst_path {args} {
   return "worst slack [path_line [lindex $paths 0]]"
 }
 
+# Take the block pins that a pattern names, and fail when there is none
+proc block_pins {pattern} {
+  set pins [get_pins -quiet $pattern]
+  if {[llength $pins] == 0} {
+    error "no block pin matches $pattern"
+  }
+  return $pins
+}
+
+# Report the worst path through block pins, and fail when none is timed
+proc pin_path {label pattern args} {
+  set paths [find_timing_paths -path_delay max -through [block_pins $pattern] {*}$args -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    error "no timed path through $pattern"
+  }
+  puts "timing: $label worst slack [path_line [lindex $paths 0]]"
+}
+
 # Report the worst setup slack of the mesh clock, by kind of link
 puts "timing: clock mesh_clk setup [worst_path -path_delay max -to [get_clocks mesh_clk]]"
 set routers [get_cells *u_router]
@@ -29,6 +47,14 @@ set interfaces [get_cells *u_ni]
 puts "timing: router to router links [worst_path -path_delay max -from $routers -to $routers]"
 puts "timing: router to interface links [worst_path -path_delay max -from $routers -to $interfaces]"
 puts "timing: interface to router links [worst_path -path_delay max -from $interfaces -to $routers]"
+
+# Report the mesh links word by word, and the router's link events and configuration
+pin_path "forward link words" *u_router/m_link_word* -to $routers
+pin_path "reverse link words" *u_router/s_link_reverse* -to $routers
+pin_path "local link to the interface" *u_router/m_flit_* -to $interfaces
+pin_path "local link to the router" *u_ni/m_flit_* -to $routers
+pin_path "link events" *u_router/link_* -to $interfaces
+pin_path "link configuration" *u_ni/cfg_* -to $routers
 
 # Report the mesh outputs
 puts "timing: mesh outputs [worst_path -path_delay max -to [get_clocks mesh_io]]"
