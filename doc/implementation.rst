@@ -230,18 +230,69 @@ therefore timed as the flop-to-flop path it is in the chip, for hold as well
 as setup. Before the clock tree is built the two references are the same,
 so the budgets and ``make synth`` are unchanged.
 
-The link budget of ``syn/mar_ni.sdc`` (out within 250 ps of the edge, in
-750 ps after it) holds only for the block and for ``mar_ni_port``, which own
-the link ports. The reorder buffer and the target name their side of the
-local link unit the same way (``s_flit_*``, ``s_credit_*``, ``m_flit_*``),
-but that unit registers those signals, so they keep the unit budget. The SDC
-tells the cases apart by ``DESIGN_NAME``, which the layout flow and
-``syn/synth.sh`` set to the unit. Without this, the first layout of
-``mar_ni_rob`` met -591 ps at ``s_credit_lane`` after clock tree synthesis.
+Every data port of the router and the interface has a budget of its own in
+the block's SDC. An input is given its arrival after the clock edge, and an
+output the time after the edge by which it must be out. Every input may
+change 20 ps after the edge at the earliest, so every output must hold its
+value for 20 ps.
 
-The APB ports of ``mar_regs`` keep the APB budget of 40% of the cycle
-outside the interface on either side, so a path from an APB input to an APB
-output has a fifth of the cycle in the unit.
+=========================================================  ===========  ===========
+Ports                                                      Inputs       Outputs
+=========================================================  ===========  ===========
+Mesh links (``s_link_word``, ``m_link_reverse``,           750 ps       250 ps
+``m_link_word``, ``s_link_reverse``)
+Local link (``s_flit_*``, ``m_credit_*``, ``m_flit_*``,    750 ps       250 ps
+``s_credit_*``)
+Link events of the router (``link_*``)                     750 ps       250 ps
+Configuration toward the router (``cfg_threshold``,        750 ps       250 ps
+``cfg_link_fail_threshold``, ``cfg_inject_*``)
+``rst_n``, ``node_x``, ``node_y``, ``mesh_edge``           750 ps
+APB ports and ``irq``                                      941 ps       1,412 ps
+Tile ports, in the tile clock                              941 ps       1,412 ps
+Ports of a unit that are not block ports                   588 ps       1,765 ps
+=========================================================  ===========  ===========
+
+A unit laid out alone keeps the block budget on the block ports it owns,
+under the unit's own port names, and the SDC tells the units apart by
+``DESIGN_NAME``, which the layout flow and ``syn/synth.sh`` set to the unit.
+
+==================  ==========================================================
+Unit                Block ports it owns
+==================  ==========================================================
+``mar_rt_link_tx``  ``m_link_word``, ``m_link_reverse``, ``cfg_inject_*``,
+                    ``link_inject_done``, ``link_reverse_uncorrectable``
+``mar_rt_link_rx``  ``s_link_word``, ``s_link_reverse``,
+                    ``cfg_link_fail_threshold`` and the other link events
+``mar_rt_route``    ``cfg_threshold``
+``mar_ni_port``     The local link
+``mar_regs``        APB ports, ``irq``, the link events, the configuration
+                    toward the router and the flit inputs it counts
+``mar_cdc``         Tile ports
+==================  ==========================================================
+
+The reorder buffer and the target name their side of the local link unit as
+the block names the local link, but that unit registers those signals, so
+they keep the unit budget. Without this, the first layout of ``mar_ni_rob``
+met -591 ps at ``s_credit_lane`` after clock tree synthesis.
+
+The receiver decodes a link word in the cycle it arrives, and the input port
+writes the flit into its VC buffer in the same cycle. The two units split
+the 1,603 ps after the link arrival so that each keeps about the same margin
+when it is synthesized alone. The sender's reverse word decoder and route
+selection split the reverse word's cycle the same way.
+
+=====================================================  =====================
+Unit ports                                             Time after the edge
+=====================================================  =====================
+Receiver ``m_flit_data``, input port ``s_flit_data``   1,560 ps
+Receiver and input port valid, VC, head and tail       1,650 ps
+Sender ``credit_return`` and ``congestion`` out         1,500 ps
+Route ``remote_measure`` in                            1,600 ps
+=====================================================  =====================
+
+An SDC stops with an error, in ``make synth`` and in the layout flow, when a
+port pattern matches no port of its direction, when a block port has no
+budget of its own, and when it has no rules for the design it is read for.
 
 The skew between the clock trees of two blocks is not modelled in a unit
 layout, which assumes that the mesh clock tree balances the blocks.
@@ -463,10 +514,11 @@ The Icarus test (``dv/gates/mar_node_x_tb.v``) reads the netlists as
 synthesized, with the PDK cell models unchanged. It holds both resets of
 node (1,1) for 16 tile cycles with every flop and RAM word starting at X. It
 then checks on every mesh and tile clock edge for 200 idle mesh cycles that
-its 25 control outputs are 0 or 1. These are the AXI valid and ready
-outputs, ``pready``, ``pslverr``, ``irq`` and the valid and credit outputs
-of every link, the local link included. Last, it reads the ``ID`` and
-``NODE`` registers and compares them with their expected values.
+its control outputs are 0 or 1. These are the AXI valid and ready outputs,
+``pready``, ``pslverr``, ``irq``, the valid and credit wires of the local
+link, and every bit of the four forward and four reverse link words, because
+the neighbour decodes idle words too. Last, it reads the ``ID`` and ``NODE``
+registers and compares them with their expected values.
 
 Results
 -------
