@@ -81,7 +81,9 @@ Signal          Direction  Width  Description
 
 All domains are timed at 425 MHz (2.353 ns). The tile clocks are asynchronous
 to the mesh clock and to each other, and they can run at any frequency up to
-425 MHz. The clocks must keep running while a reset is asserted.
+425 MHz. The clocks must keep running while a reset is asserted. A tile
+clock can stop while its tile is out of reset. Transfers of that tile wait,
+and requests toward it wait in the fabric, until the clock runs again.
 
 Every AXI channel of both ports crosses between its tile clock and the mesh
 clock through an asynchronous FIFO of eight entries, so a port takes at most
@@ -734,9 +736,12 @@ of the node, so that you can exercise the whole path from software. DIR
 picks the output (0 north, 1 east, 2 south, 3 west), BIT_A and BIT_B are
 bit indices into the forward word (0 to 313), and EN_A and EN_B enable the
 two flips. A write with ARM set in its access phase at cycle t flips the
-word that the output drives in cycle t + 2, idle or not. ARM reads 1 in
-cycles t + 1 and t + 2 and 0 from cycle t + 3, and exactly one word is
-flipped per write. A write with ARM clear only stores the fields.
+word that the output drives in cycle t + 2, idle or not, and exactly one
+word is flipped per write. ARM reads 1 to a transfer whose access phase is
+in cycle t + 1 or t + 2, and 0 from cycle t + 3. A write whose access phase
+is in cycle t + 1 or t + 2 is therefore ignored with PSLVERR. This check
+follows the access phase, not the setup phase, so a write whose setup phase
+is in cycle t + 2 is taken. A write with ARM clear only stores the fields.
 
 ==========================================  ================================
 Flips                                       Outcome at the neighbor's input
@@ -1466,6 +1471,10 @@ Reset                       Minimum length of the asserted input
 ==========================  ==================================================
 Power-on, both domains      16 cycles of the slower clock, both inputs
                             asserted together
+Both domains, later         The power-on length, counted while both inputs
+                            are asserted. Resets of the two domains that
+                            overlap count as a reset of both domains, even
+                            when they are asserted or released apart.
 One domain alone            Two rising edges of that domain's clock, or one
                             cycle when the input changes only away from those
                             edges (driven from that clock)
@@ -1474,8 +1483,7 @@ One domain alone            Two rising edges of that domain's clock, or one
 The power-on length is needed because the crossings reset their own
 handshake only while each side sees both domains in reset, and that view
 takes up to five cycles to form. The handshake then brings every crossing
-flop to a known state from any initial value. Any later reset of both
-domains together must also meet the power-on length.
+flop to a known state from any initial value.
 
 A reset of one domain alone is completed by the handshake however short it
 is, as long as that domain's own synchronizer samples it. The other domain
@@ -1540,12 +1548,26 @@ tiles keep sending does not delay the end of the isolation. SLVERR responses
 can still leave the target after the isolation ends, in group order with
 later responses.
 
+When nothing from before the reset is waiting, ``STATUS.ISOLATED`` reads 0
+at most 4 tile cycles plus 4 mesh cycles after the release of
+``tile_rst_n``, or 8 tile cycles plus 8 mesh cycles after its assertion,
+whichever is later.
+
 Both domains
 ------------
 
 A reset of both domains clears everything, and nothing is owed afterwards.
-``STATUS.ISOLATED`` reads 1 from the first cycle after it, until the tile has
-been out of reset long enough for its crossing to be clean.
+``STATUS.ISOLATED`` can read 1 after it until the tile has been out of reset
+long enough for its crossing to be clean. It reads 0 at most 6 tile cycles
+plus 8 mesh cycles after the later of the two releases.
+
+A request that reaches a tile that is still isolated is answered with
+SLVERR (see `Isolated tiles`_). The ports of a tile open only after its own
+isolation ends, but another tile can have a slower clock and still be
+isolated. Before a master that shares its tile's reset sends to another
+tile, it must therefore wait until 6 cycles of that tile's clock plus 8 mesh
+cycles have passed since the later release, or until ``STATUS.ISOLATED`` of
+that tile reads 0.
 
 Reset window
 ------------
@@ -1778,10 +1800,15 @@ Pending changes
 A write to ``CTRL`` or to any address-map register (``TILE_BASE_LO`` to
 ``ILV_TILES``) is held pending, and ``STATUS.CHANGE_PENDING`` reads 1.
 While a change is pending, the request side accepts no new AW or AR, but it
-finishes the requests it has already accepted. The pending values apply
-together once ``STATUS.IDLE`` is 1, and ``CHANGE_PENDING`` then returns to
-0. A pending register reads back the pending value, and a second write while
-pending replaces it.
+finishes the requests it has already accepted. A request that ``s_axi`` has
+taken but the request side has not yet taken is decoded with the values in
+force when the request side takes it, and ``STATUS.IDLE`` does not count it.
+The pending values apply together in the first cycle after the write's
+access phase in which ``STATUS.IDLE`` is 1. From the next cycle they are in
+force, the request side accepts AW and AR again, and ``CHANGE_PENDING``
+reads 0. A pending register reads back the pending value, and a second write
+while pending replaces it. A write whose access phase is in the cycle in
+which a change applies does not join it but starts a new pending change.
 
 ``STATUS.IDLE`` covers only the requesting side of this tile. A requester
 that is idle has nothing in flight anywhere in the fabric.
@@ -1801,8 +1828,12 @@ DEPTH + 8 + T * RATE / 256 data flits through.
 Performance
 ===========
 
-The targets are measured in Verilator on the 6x6 mesh, with ideal tile
-memories of 40-cycle latency and with all tiles in dual-path mode.
+The targets are measured in Verilator on the 6x6 mesh with all tiles in
+dual-path mode. Each tile memory is ideal. It takes every request and W beat
+at once, answers a read 40 tile cycles after its AR handshake and a write 40
+tile cycles after its last W beat, and interleaves R data and reorders Bs
+across IDs. Every tile clock runs at the mesh frequency, each with a phase
+of its own.
 
 =====================  ================================================  ====================
 Measurement            Traffic                                           Target
@@ -1820,3 +1851,42 @@ The transpose figure counts the R data flits that reach each tile per cycle,
 over a window after a warm-up. The uniform figure counts the request flits (head
 and data) that the routers accept on the injection links, averaged over the
 tiles.
+
+The tests in the table below measure the figures. Every read and write is
+an INCR burst of 16 beats of 16 bytes, which is one aligned 256-byte block,
+with all strobes set and AxQOS 0, and RREADY and BREADY stay high. In the
+transpose tests tile (x, y) reads blocks of tile (5 - x, 5 - y) with ARID 0,
+1, 2 and 3 in turn. In the uniform tests each write goes to one of the other
+tiles, chosen uniformly at random, with the AWIDs of the table in turn, and
+its W beats are offered without waiting for its AW. A tile has at most the
+given number of transactions presented or outstanding on ``s_axi``, from
+the AR or AW to the RLAST beat or the B, and presents another one whenever
+it is below that number. The warm-up runs from the start of the traffic and
+the window follows it, both counted in mesh cycles. The seed is the
+simulator seed (``+verilator+seed``), which sets the random choices of the
+testbench and the initial values of the flops.
+
+=========================  =========  ===========  =======  =======  ======  =====
+Test                       Mode       Outstanding  AXI IDs  Warm-up  Window  Seed
+=========================  =========  ===========  =======  =======  ======  =====
+``perf_transpose``         dual-path  32 reads     0 to 3   5,000    12,000  23145
+``perf_transpose_oe``      odd-even   32 reads     0 to 3   5,000    12,000  65217
+``perf_transpose_xy``      XY         32 reads     0 to 3   5,000    12,000  910
+``perf_thresh_N``          dual-path  32 reads     0 to 3   2,000    5,000   See below
+``target_transpose_6x6``   dual-path  32 reads     0 to 3   2,000    3,000   2727
+``perf_uniform``           dual-path  32 writes    0 to 31  5,000    12,000  15703
+``perf_uniform_16ids``     dual-path  32 writes    0 to 15  5,000    12,000  64401
+``perf_uniform_oe``        odd-even   32 writes    0 to 31  5,000    12,000  22192
+``perf_uniform_xy``        XY         32 writes    0 to 31  5,000    12,000  99651
+``perf_uniform_xy_16ids``  XY         32 writes    0 to 15  5,000    12,000  42618
+``perf_uniform_3x3``       dual-path  32 writes    0 to 31  2,000    4,000   2345
+``target_uniform_6x6``     dual-path  32 writes    0 to 31  2,000    3,000   44523
+=========================  =========  ===========  =======  =======  ======  =====
+
+``perf_uniform_3x3`` runs on the 3x3 mesh. ``perf_thresh_N`` is
+``perf_transpose`` with ``THRESH`` set to N on every node, for N = 0, 4, 8,
+10, 12, 14 and 16, with seeds 7341, 95430, 92927, 25640, 65097, 49263 and
+94402. The latency tests (``perf_latency`` with seed 37646 and
+``target_latency_6x6`` with seed 1386) send one read of a single 16-byte
+beat with ARID 1 from tile (0, 0) to each tile in turn, each once the one
+before has completed.
