@@ -5,6 +5,7 @@ interface mar_reset_if (
 );
 
   logic mesh_rst_n;
+  logic mesh_domain_rst_n;
   logic [63:0] tile_rst_n;
   logic [63:0] irq;
 

@@ -375,6 +375,16 @@ module mar_tb_top;
 
   assign resets.irq = 64'(irq);
 
+  // Take the mesh reset through three stages, so that the tests know in which cycles the
+  // mesh domain is in reset by the specification's synchronizer timing
+  logic [2:0] mesh_reset_chain;
+
+  always @(posedge mesh_clk) begin
+    mesh_reset_chain <= {mesh_reset_chain[1:0], resets.mesh_rst_n};
+  end
+
+  assign resets.mesh_domain_rst_n = mesh_reset_chain[2];
+
   // Count mesh cycles for the probes
   always @(posedge mesh_clk) mar_probe::mesh_cycle <= mar_probe::mesh_cycle + 1;
 
