@@ -496,4 +496,100 @@ class mar_link_tests;
     end
     env.wait_idle(tests.idle_limit, idle);
   endtask
+
+  // Count cycles with irq high on any tile while the threshold-1 case runs
+  bit watching_irq = 0;
+  int irq_high_cycles = 0;
+
+  task watch_irq();
+    while (watching_irq) begin
+      @(negedge env.resets.mesh_clk);
+      for (int tile = 0; tile < nodes; tile++) if (env.resets.irq[tile] !== 1'b0) irq_high_cycles++;
+    end
+  endtask
+
+  // Flip two data bits of one idle word from tile 0 to tile 1 with FAIL_THRESH 1 on tile 1.
+  // The one replay request reaches the threshold, so the failure and the uncorrectable word
+  // meet the empty log in one cycle, and the capture order gives the failure.
+  task failure_threshold_one();
+    int sender = env.node(0, 0);
+    int receiver = env.node(1, 0);
+    bit [31:0] inject = 32'h0050_0317;
+    bit [31:0] expected_status = 32'h0001_0061;
+    bit [31:0] expected_info = 32'(`MAR_DIR_WEST) << 16;
+    bit [31:0] data;
+
+    // Check the injection value against its fields: ARM, EN_A, EN_B, DIR east, BIT_A 3, BIT_B 5
+    if (inject != inject_value(1, 1, 3, 1, 5, `MAR_DIR_EAST))
+      mar_log::error($sformatf("LINK_INJECT value 0x%08h does not hold the fields of the case, 0x%08h", inject,
+                               inject_value(1, 1, 3, 1, 5, `MAR_DIR_EAST)));
+    watching_irq = 1;
+    irq_high_cycles = 0;
+    fork
+      watch_irq();
+    join_none
+
+    env.progress($sformatf("tile %0d: LINK_CTRL = 0x1, FAIL_THRESH 1", receiver));
+    env.write_register(receiver, `MAR_REG_LINK_CTRL, 32'h1);
+    env.progress($sformatf("tile %0d: LINK_INJECT = 0x%08h, two data bits of one word toward tile %0d", sender,
+                           inject, receiver));
+    env.write_register(sender, `MAR_REG_LINK_INJECT, inject);
+    env.mesh_cycles(20);
+
+    // Read the log of the receiver 20 cycles after the arming write
+    read_checked(receiver, `MAR_REG_ERR_STATUS, data);
+    env.progress($sformatf("tile %0d ERR_STATUS 0x%08h", receiver, data));
+    if (data != expected_status)
+      mar_log::error($sformatf("tile %0d ERR_STATUS 0x%08h, expected 0x%08h (VALID, TYPE 2 link failure, LINK_FAIL, COUNT 1)",
+                               receiver, data, expected_status));
+    read_checked(receiver, `MAR_REG_ERR_INFO, data);
+    if (data != expected_info)
+      mar_log::error($sformatf("tile %0d ERR_INFO 0x%08h, expected 0x%08h (DIR 3, west)", receiver, data,
+                               expected_info));
+    for (bit [11:0] offset = `MAR_REG_ERR_ADDR_LO; offset <= `MAR_REG_ERR_ADDR_HI; offset += 4) begin
+      read_checked(receiver, offset, data);
+      if (data != 0)
+        mar_log::error($sformatf("tile %0d register 0x%03h reads 0x%08h for a link entry, expected 0", receiver,
+                                 offset, data));
+    end
+
+    // Check that the one word reached the west input as an uncorrectable word
+    read_checked(receiver, `MAR_REG_LINK_CNT_WEST, data);
+    if (data != 32'h0001_0000)
+      mar_log::error($sformatf("tile %0d LINK_CNT_WEST 0x%08h, expected 0x00010000 (REQUESTS 1, CORRECTED 0), so the case was not reached as stated",
+                               receiver, data));
+
+    // Check that the wait ended at the next good idle word, which clears FAILED
+    read_checked(receiver, `MAR_REG_LINK_STATUS, data);
+    if (data != 0)
+      mar_log::error($sformatf("tile %0d LINK_STATUS 0x%08h 20 cycles after one bad word on an idle link, expected 0",
+                               receiver, data));
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile == receiver) continue;
+      read_checked(tile, `MAR_REG_ERR_STATUS, data);
+      if (data != 0) mar_log::error($sformatf("tile %0d ERR_STATUS 0x%08h, expected an empty log", tile, data));
+    end
+
+    // Check irq, low with IRQ_ENABLE at reset, then on each enable bit in turn
+    watching_irq = 0;
+    env.mesh_cycles(1);
+    if (irq_high_cycles != 0)
+      mar_log::error($sformatf("irq high in %0d cycles, summed over the tiles, with IRQ_ENABLE at its reset value 0",
+                               irq_high_cycles));
+    env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h2);
+    tests.check_irq_level(receiver, 1, 10, "LINK_FAIL with IRQ_ENABLE.LINK");
+    env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h1);
+    tests.check_irq_level(receiver, 1, 10, "VALID with IRQ_ENABLE.ERR");
+    env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h0);
+    tests.check_irq_level(receiver, 0, 10, "IRQ_ENABLE cleared");
+
+    // Clear the log with both enables set, then restore the reset values
+    env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h3);
+    write_expect(receiver, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    read_checked(receiver, `MAR_REG_ERR_STATUS, data);
+    if (data != 0) mar_log::error($sformatf("tile %0d ERR_STATUS 0x%08h after the clear", receiver, data));
+    tests.check_irq_level(receiver, 0, 10, "log cleared with both enables set");
+    env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h0);
+    env.write_register(receiver, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET));
+  endtask
 endclass

@@ -532,3 +532,267 @@
     release_regulator(`MAR_REG_WR_REGULATOR, 64, 'h40);
     env.write_register(0, `MAR_REG_RD_REGULATOR, 32'h0040_4000);
   endtask
+
+  // Count the read bursts or AWs that the memories of every tile but tile 0 have taken
+  function int bursts_at_memories(bit write);
+    int count = 0;
+    for (int tile = 1; tile < nodes; tile++)
+      count += write ? env.memories[tile].aw_accepted : env.memories[tile].read_bursts;
+    return count;
+  endfunction
+
+  // Log the cycle of every class-0 head on the injection link of tile 0
+  bit logging_heads = 0;
+  longint head_cycles[$];
+
+  task log_request_heads();
+    longint seen = mar_probe::in_heads[0][0][0];
+    while (logging_heads) begin
+      env.mesh_cycles(1);
+      while (mar_probe::in_heads[0][0][0] > seen) begin
+        head_cycles.push_back(mar_probe::mesh_cycle);
+        seen++;
+      end
+    end
+  endtask
+
+  // Enable a regulator together with a larger DEPTH and offer twelve 256-byte bursts at once.
+  // The bucket refills to the new DEPTH of 64 flits, which eight packets of 8 data flits
+  // empty. It then gains RATE 1 unit of 1/256 flit per cycle from the first charge, so a ninth
+  // packet can issue no earlier than 256 cycles after the first, and the token bound over the
+  // window allows DEPTH + 8 + T * RATE / 256 flits, which is nine packets in 400 cycles.
+  task regulator_new_depth_phase(bit write, bit [11:0] offset, string name, bit [39:0] base);
+    int window = 400;
+    int depth = 64;
+    int packet_flits = 8;
+    real allowed = depth + 8 + real'(window) / 256.0;
+    int least = depth / packet_flits;
+    int most = int'($floor(allowed)) / packet_flits;
+    // Allow eight cycles for a later head to reach the link sooner after its issue than the first
+    int earliest_ninth = 256 - 8;
+    int count_before;
+    int reached;
+    bit idle;
+
+    env.progress($sformatf("%s = 0x00080100 (EN 0, RATE 1, DEPTH 8)", name));
+    env.write_register(0, offset, 32'h0008_0100);
+    env.progress($sformatf("%s = 0x00400101 (EN 1, RATE 1, DEPTH 64) in one write", name));
+    env.write_register(0, offset, 32'h0040_0101);
+
+    // Present twelve bursts to the other tiles at once, and count over the window
+    count_before = bursts_at_memories(write);
+    head_cycles.delete();
+    logging_heads = 1;
+    fork
+      log_request_heads();
+    join_none
+    for (int block = 0; block < 12; block++) begin
+      int dest = 1 + block % (nodes - 1);
+      env.managers[0].submit(make(write, 8'h50 + 8'(block), mar_ref_model::tile_address(dest, base + 40'(block) * 256),
+                                  15, 4));
+    end
+    env.mesh_cycles(window);
+    reached = bursts_at_memories(write) - count_before;
+    logging_heads = 0;
+    env.mesh_cycles(1);
+    env.progress($sformatf("%s: %0d packets (%0d data flits) reached the memories and %0d left tile 0 in %0d cycles, %0d to %0d expected",
+                           name, reached, reached * packet_flits, head_cycles.size(), window, least, most));
+    if (head_cycles.size() > 1)
+      env.progress($sformatf("%s: request heads on the injection link from cycle %0d to cycle %0d", name,
+                             head_cycles[0], head_cycles[$]));
+
+    // Compare with the refilled bucket and the token bound
+    if (reached < least)
+      mar_log::error($sformatf("%s: %0d packets (%0d data flits) reached the memories in %0d cycles after EN rose with DEPTH 64, expected at least %0d (%0d flits) from the bucket refilled to the new DEPTH",
+                               name, reached, reached * packet_flits, window, least, least * packet_flits));
+    if (reached > most || head_cycles.size() > most)
+      mar_log::error($sformatf("%s: %0d packets reached the memories and %0d left tile 0 in %0d cycles, at most %0d allowed by the bound of %0.1f flits",
+                               name, reached, head_cycles.size(), window, most, allowed));
+    if (head_cycles.size() > least && head_cycles[least] - head_cycles[0] < earliest_ninth)
+      mar_log::error($sformatf("%s: packet %0d left %0d cycles after the first, but the emptied bucket needs 256 cycles at RATE 1 to hold one flit again",
+                               name, least + 1, head_cycles[least] - head_cycles[0]));
+
+    // Let the rest through with the regulator disabled, then restore its reset value
+    env.write_register(0, offset, 32'h0040_0100);
+    env.wait_idle(idle_limit, idle);
+    env.write_register(0, offset, 32'h0040_4000);
+    env.mesh_cycles(20);
+  endtask
+
+  task regulator_new_depth();
+    foreach (env.memories[tile]) env.memories[tile].latency = 10;
+    regulator_new_depth_phase(0, `MAR_REG_RD_REGULATOR, "RD_REGULATOR", 40'h7_0000);
+    regulator_new_depth_phase(1, `MAR_REG_WR_REGULATOR, "WR_REGULATOR", 40'h7_1000);
+    foreach (env.memories[tile]) env.memories[tile].latency = 40;
+  endtask
+
+  // Drive one APB transfer from the next mesh edge and hold its access phase until PREADY,
+  // sampling each cycle in its middle. A cycle is in the mesh reset when the testbench's copy
+  // of the three-stage synchronizer is low in it. A transfer must not complete in such a cycle.
+  task transfer_near_reset(int tile, bit write, bit [11:0] address, bit [31:0] data, string what,
+                           output bit error, output bit [31:0] rdata, output bit setup_in_reset,
+                           output bit access_in_reset, output bit completed);
+    virtual mar_apb_if port = env.apbs[tile].vif;
+    int waited = 0;
+    bit in_reset;
+    completed = 0;
+    error = 0;
+    rdata = 0;
+    env.apbs[tile].busy.get();
+
+    // Present the setup phase
+    @(posedge port.clk);
+    port.psel <= 1'b1;
+    port.penable <= 1'b0;
+    port.pwrite <= write;
+    port.paddr <= address;
+    port.pwdata <= data;
+    port.pstrb <= write ? 4'hF : 4'h0;
+    @(negedge port.clk);
+    setup_in_reset = env.resets.mesh_domain_rst_n !== 1'b1;
+
+    // Hold the access phase until PREADY
+    @(posedge port.clk);
+    port.penable <= 1'b1;
+    @(negedge port.clk);
+    access_in_reset = env.resets.mesh_domain_rst_n !== 1'b1;
+    while (!completed && waited < 200) begin
+      in_reset = env.resets.mesh_domain_rst_n !== 1'b1;
+      if (port.pready === 1'b1) begin
+        completed = 1;
+        rdata = port.prdata;
+        error = port.pslverr;
+        if (in_reset)
+          mar_log::error($sformatf("tile %0d %s: PREADY 1 in access cycle %0d, in mesh cycle %0d while the register block is in reset",
+                                   tile, what, waited + 1, mar_probe::mesh_cycle));
+      end else begin
+        waited++;
+        @(negedge port.clk);
+      end
+    end
+    if (!completed)
+      mar_log::error($sformatf("tile %0d %s: PREADY low for %0d access cycles", tile, what, waited));
+    @(posedge port.clk);
+    port.psel <= 1'b0;
+    port.penable <= 1'b0;
+    env.apbs[tile].busy.put();
+  endtask
+
+  // Write THRESH from inside a 40-cycle mesh reset and read it once the node is out of reset
+  task apb_held_in_mesh_reset();
+    int tile = 0;
+    bit error;
+    bit [31:0] rdata;
+    bit setup_in_reset;
+    bit access_in_reset;
+    bit completed;
+    bit [31:0] value;
+    bit read_error;
+
+    env.mesh_cycles(1);
+    env.progress("mesh reset asserted for 40 cycles, THRESH = 5 written from cycle 8 of it");
+    fork
+      env.reset_mesh(40);
+      begin
+        env.mesh_cycles(7);
+        transfer_near_reset(tile, 1, `MAR_REG_THRESH, 32'd5, "write of THRESH = 5 in the mesh reset", error, rdata,
+                            setup_in_reset, access_in_reset, completed);
+      end
+    join
+    env.progress($sformatf("write completed %0d with PSLVERR %0d", completed, error));
+    if (!setup_in_reset || !access_in_reset)
+      mar_log::error($sformatf("setup phase in reset %0d, first access cycle in reset %0d: the write did not start inside the reset as intended",
+                               setup_in_reset, access_in_reset));
+
+    // Expect the write performed or refused, never taken with OKAY and lost
+    env.mesh_cycles(4);
+    env.apbs[tile].read(`MAR_REG_THRESH, value, read_error);
+    env.progress($sformatf("THRESH reads 0x%08h after the reset", value));
+    if (completed && !error) begin
+      if (value != 32'd5 || read_error)
+        mar_log::error($sformatf("THRESH reads 0x%08h PSLVERR %0d after a write of 5 that completed with OKAY, expected 0x00000005",
+                                 value, read_error));
+      void'(env.model.register_write(tile, `MAR_REG_THRESH, 32'd5, 4'hF));
+    end else if (value != 32'(`MAR_THRESH_RESET) || read_error) begin
+      mar_log::error($sformatf("THRESH reads 0x%08h PSLVERR %0d after a refused write, expected the reset value 0x%08h",
+                               value, read_error, `MAR_THRESH_RESET));
+    end
+    read_all_registers(tile);
+  endtask
+
+  // Name the writes of the reset-end test: five the register block must refuse, and THRESH = 5
+  bit [11:0] end_offsets[6] = '{`MAR_REG_CTRL, `MAR_REG_LINK_CTRL, `MAR_REG_TILE_SHIFT, `MAR_REG_ID, 12'h3F0,
+                                `MAR_REG_THRESH};
+  bit [31:0] end_values[6] = '{32'h0000_0033, 32'h0, 32'd63, 32'h1234_5678, 32'hFFFF_FFFF, 32'd5};
+  string end_names[6] = '{"CTRL = 0x33 (MODE 3)", "LINK_CTRL = 0 (FAIL_THRESH 0)", "TILE_SHIFT = 63",
+                          "ID, read-only", "unmapped 0x3F0", "THRESH = 5"};
+
+  // Reset the mesh for 20 cycles and write with the setup phase k cycles after the last cycle of
+  // the reset. The input is released at edge 20, and the synchronizer holds the block in reset
+  // through the cycle that ends at edge 23, the third after the release, so k = 0 sets up there.
+  task write_at_reset_end(int tile, int index, int k, bit main_case);
+    bit error;
+    bit [31:0] rdata;
+    bit setup_in_reset;
+    bit access_in_reset;
+    bit completed;
+    bit [31:0] value;
+    bit [31:0] expected;
+    bit [31:0] status;
+    bit read_error;
+    bit expect_error;
+    bit refused_value = index < 5;
+    string stored = refused_value ? " with nothing stored" : "";
+    string what = $sformatf("write of %s set up at offset %0d from the last reset cycle", end_names[index], k);
+
+    env.mesh_cycles(1);
+    fork
+      env.reset_mesh(20);
+      begin
+        env.mesh_cycles(21 + k);
+        transfer_near_reset(tile, 1, end_offsets[index], end_values[index], what, error, rdata, setup_in_reset,
+                            access_in_reset, completed);
+      end
+    join
+
+    // Check that the transfer fell where intended
+    if (setup_in_reset != (k <= 0) || access_in_reset != (k < 0))
+      mar_log::error($sformatf("tile %0d %s: setup phase in reset %0d and first access cycle in reset %0d, expected %0d and %0d, so the case was not reached",
+                               tile, what, setup_in_reset, access_in_reset, k <= 0, k < 0));
+    if (main_case)
+      env.progress($sformatf("%s: completed %0d with PSLVERR %0d", what, completed, error));
+
+    // Expect a refusal for an invalid value, and OKAY for THRESH once set up out of reset
+    if (completed && refused_value && !error)
+      mar_log::error($sformatf("tile %0d %s: PSLVERR 0, expected 1", tile, what));
+    if (completed && !refused_value && k > 0 && error)
+      mar_log::error($sformatf("tile %0d %s: PSLVERR 1 out of reset, expected 0", tile, what));
+    if (completed && !error) void'(env.model.register_write(tile, end_offsets[index], end_values[index], 4'hF));
+
+    // Read the register back against the model once the block is out of reset
+    env.mesh_cycles(4);
+    env.apbs[tile].read(end_offsets[index], value, read_error);
+    void'(env.model.register_expected(tile, end_offsets[index], expected, expect_error));
+    if (value != expected || read_error != expect_error)
+      mar_log::error($sformatf("tile %0d %s: 0x%03h reads 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d%s", tile, what,
+                               end_offsets[index], value, read_error, expected, expect_error, stored));
+    env.apbs[tile].read(`MAR_REG_STATUS, status, read_error);
+    if (status[0] != env.model.change_pending[tile])
+      mar_log::error($sformatf("tile %0d %s: STATUS 0x%08h, expected CHANGE_PENDING %0d", tile, what, status,
+                               env.model.change_pending[tile]));
+  endtask
+
+  // Write invalid values with the setup phase in the last cycle of a mesh reset, then sweep the
+  // start of the transfer from three cycles before the release to three after the reset
+  task apb_write_at_reset_end();
+    int tile = 0;
+    for (int index = 0; index < 5; index++) begin
+      env.progress($sformatf("mesh reset of 20 cycles, then %s set up in its last cycle", end_names[index]));
+      write_at_reset_end(tile, index, 0, 1);
+    end
+    for (int k = -6; k <= 3; k++) begin
+      env.progress($sformatf("sweep: the six writes set up at offset %0d from the last reset cycle", k));
+      for (int index = 0; index < 6; index++) write_at_reset_end(tile, index, k, 0);
+    end
+    read_all_registers(tile);
+  endtask

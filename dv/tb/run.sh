@@ -21,6 +21,9 @@ quick_tests=(
   "error_log_clear_irq 3 error_log_clear_irq"
   "counter_clear 3 counter_clear"
   "regulator_refill 3 regulator_refill"
+  "regulator_new_depth 3 regulator_new_depth"
+  "apb_held_in_mesh_reset 3 apb_held_in_mesh_reset"
+  "apb_write_at_reset_end 3 apb_write_at_reset_end"
   "burst_kinds 3 burst_kinds"
   "narrow_sparse 3 narrow_sparse"
   "random_local 3 random_local"
@@ -101,6 +104,7 @@ quick_tests=(
   "link_errors_random_3x3 3 link_errors_random +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
   "link_inject_apb 3 link_inject_apb"
   "link_failure_irq 3 link_failure_irq"
+  "link_failure_thresh_one 3 link_failure_thresh_one"
   "link_errors_mesh_reset 3 link_errors_mesh_reset +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
   "zero_load_latency_3x3 3 perf_latency"
 )
