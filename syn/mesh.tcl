@@ -1,11 +1,14 @@
 # Mesh timing report
 
 # Leave the mesh reset out before placement
-# It reaches all 72 blocks from one synchronizer flop through an unbuffered net.
-set reset_nets [get_nets -quiet rst_n]
-if {[llength $reset_nets]} {
-  set_false_path -through $reset_nets
+# It reaches all 72 blocks from one synchronizer flop through an unbuffered net. The net
+# takes the synchronizer's name in the flat netlist, so the reset is found at the blocks'
+# reset pins, and a netlist without them is an error.
+set reset_pins [get_pins -quiet {*u_router/rst_n *u_ni/rst_n}]
+if {[llength $reset_pins] == 0} {
+  error "no reset pin on a router or an interface"
 }
+set_false_path -through $reset_pins
 
 proc path_line {path} {
   set slack [get_property $path slack]
