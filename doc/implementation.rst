@@ -279,7 +279,10 @@ The receiver decodes a link word in the cycle it arrives, and the input port
 writes the flit into its VC buffer in the same cycle. The two units split
 the 1,603 ps after the link arrival so that each keeps about the same margin
 when it is synthesized alone. The sender's reverse word decoder and route
-selection split the reverse word's cycle the same way.
+selection split the reverse word's cycle the same way. In stage 2 the
+switch allocator hands each sender its crossbar flit and the route unit
+hands each receiver its next congestion report, and both are split so that
+the two sides keep about the same margin in the whole router.
 
 =====================================================  =====================
 Unit ports                                             Time after the edge
@@ -288,6 +291,8 @@ Receiver ``m_flit_data``, input port ``s_flit_data``   1,560 ps
 Receiver and input port valid, VC, head and tail       1,650 ps
 Sender ``credit_return`` and ``congestion`` out         1,500 ps
 Route ``remote_measure`` in                            1,600 ps
+Crossbar ``link_flit_data``, sender ``s_flit_data``    1,500 ps
+Route ``report_next``, receiver ``congestion_next``    1,820 ps
 =====================================================  =====================
 
 An SDC stops with an error, in ``make synth`` and in the layout flow, when a

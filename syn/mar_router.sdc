@@ -47,6 +47,15 @@ set decoded_control [expr {$link_arrival + 900}]
 set reverse_decoded [expr {$link_arrival + 750}]
 set measure_arrival [expr {$reverse_decoded + 100}]
 
+# Stage 2 split
+# The switch allocator hands each sender the crossbar flit that the sender encodes into its
+# link word register in the same cycle, and the route unit hands each receiver the next
+# congestion report that goes into its reverse word register. Both splits leave the two
+# sides about the same margin in the whole router before placement. The crossbar payload
+# is out by 1,500 ps and the report by 1,820 ps.
+set crossbar_payload 1500
+set report_ready 1820
+
 # Take every port that a pattern names, in one direction. A pattern that names no port of
 # that direction is an error, so a renamed port cannot fall back to the unit budget.
 set budgeted [dict create]
@@ -100,11 +109,13 @@ switch -- $design {
   }
   mar_rt_link_tx {
     mar_input $link_arrival {m_link_reverse inject_arm inject_bit_a inject_bit_b inject_two rst_n}
+    mar_input $crossbar_payload {s_flit_data}
     mar_output $send_max {m_link_word inject_done reverse_uncorrectable}
     mar_output $reverse_decoded {credit_return congestion}
   }
   mar_rt_link_rx {
     mar_input $link_arrival {s_link_word fail_threshold rst_n}
+    mar_input $report_ready {congestion_next}
     mar_output $send_max {s_link_reverse word_corrected replay_requested word_uncorrectable link_failed
       link_fail_event expected_seq}
     mar_output $decoded_payload {m_flit_data}
@@ -118,10 +129,14 @@ switch -- $design {
   mar_rt_route {
     mar_input $link_arrival {rst_n node_x node_y cfg_threshold}
     mar_input $measure_arrival {remote_measure}
+    mar_output $report_ready {report_next}
   }
-  mar_rt_vca -
+  mar_rt_vca {
+    mar_input $link_arrival {rst_n}
+  }
   mar_rt_swa {
     mar_input $link_arrival {rst_n}
+    mar_output $crossbar_payload {link_flit_data}
   }
   default {
     error "$design: no port rules for this design"
