@@ -56,6 +56,12 @@ set measure_arrival [expr {$reverse_decoded + 100}]
 set crossbar_payload 1500
 set report_ready 1820
 
+# Input port state
+# Route selection counts the flits held for each output from the input port's VC state, output
+# port and front count, which leave the input port's flops through at most one compare. They
+# are out by 200 ps, so route selection keeps the rest of the cycle for its sums.
+set state_ready 200
+
 # Take every port that a pattern names, in one direction. A pattern that names no port of
 # that direction is an error, so a renamed port cannot fall back to the unit budget.
 set budgeted [dict create]
@@ -125,10 +131,12 @@ switch -- $design {
     mar_input $link_arrival {rst_n node_x node_y}
     mar_input $decoded_payload {s_flit_data}
     mar_input $decoded_control {s_flit_valid s_flit_vc s_flit_head s_flit_tail}
+    mar_output $state_ready {vc_active vc_out_port front_count}
   }
   mar_rt_route {
     mar_input $link_arrival {rst_n node_x node_y cfg_threshold}
     mar_input $measure_arrival {remote_measure}
+    mar_input $state_ready {vc_active vc_out_port front_count}
     mar_output $report_ready {report_next}
   }
   mar_rt_vca {
