@@ -31,6 +31,10 @@ class mar_link_fault;
   static int reverse_rate[LINKS];
   static int flip_bits = 0;
   static logic [`MAR_FWD_W-1:0] forward_stuck[LINKS];
+
+  // Flips for the coming cycles of a link, one entry per cycle, taken ahead of the rates
+  static logic [`MAR_FWD_W-1:0] forward_script[LINKS][$];
+  static logic [`MAR_REV_W-1:0] reverse_script[LINKS][$];
   static bit present[LINKS];
   static int links_present = 0;
   static bit configured = 0;
@@ -159,13 +163,33 @@ class mar_link_fault;
     return flips;
   endfunction
 
+  // Set the flips of one word a number of cycles after the next rising edge. A test sets its
+  // script away from the rising edge, so that every channel starts it on the same edge.
+  static function void script_forward(int link, int cycle, logic [`MAR_FWD_W-1:0] flips);
+    while (forward_script[link].size() <= cycle) forward_script[link].push_back('0);
+    forward_script[link][cycle] = flips;
+  endfunction
+
+  static function void script_reverse(int link, int cycle, logic [`MAR_REV_W-1:0] flips);
+    while (reverse_script[link].size() <= cycle) reverse_script[link].push_back('0);
+    reverse_script[link][cycle] = flips;
+  endfunction
+
+  static function bit scripts_done();
+    foreach (present[link])
+      if (forward_script[link].size() != 0 || reverse_script[link].size() != 0) return 0;
+    return 1;
+  endfunction
+
   static function logic [`MAR_FWD_W-1:0] next_forward(int link);
+    if (forward_script[link].size() != 0) return forward_script[link].pop_front();
     if (forward_stuck[link] != 0) return forward_stuck[link];
     if (!enabled || forward_rate[link] == 0 || $urandom_range(999_999) >= forward_rate[link]) return '0;
     return random_flips(`MAR_FWD_W);
   endfunction
 
   static function logic [`MAR_REV_W-1:0] next_reverse(int link);
+    if (reverse_script[link].size() != 0) return reverse_script[link].pop_front();
     if (!enabled || reverse_rate[link] == 0 || $urandom_range(999_999) >= reverse_rate[link]) return '0;
     return `MAR_REV_W'(random_flips(`MAR_REV_W));
   endfunction

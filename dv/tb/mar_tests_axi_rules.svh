@@ -400,4 +400,201 @@ class mar_axi_rule_tests;
       env.wait_idle(tests.idle_limit, idle);
     end
   endtask
+
+  // Reset window of a mesh reset alone, as the port watchers see it
+  bit window_watch_on = 0;
+  bit window_reset_on = 0;
+  time window_asserted;
+  time mesh_period;
+  int window_offers;
+  int window_taken;
+
+  // Watch one tile's ports through a mesh reset alone, sampling each tile cycle in its middle.
+  // After the window of four mesh and four tile cycles from the assertion, and while the mesh
+  // domain is in reset, s_axi must take no AW, W or AR and hold AWREADY, ARREADY and WREADY low,
+  // and m_axi must present no new AW or AR. Owed W beats are dropped only once the port reopens.
+  task watch_reset_window(int tile);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    virtual mar_axi_if #(.ID_W(14)) memory = env.memories[tile].vif;
+    time previous = 0;
+    time period = 0;
+    time window_end;
+    time edge_time;
+    bit aw_held = 0;
+    bit ar_held = 0;
+    bit closed;
+    while (window_watch_on) begin
+      @(negedge port.clk);
+      if (previous != 0) period = $time - previous;
+      previous = $time;
+      window_end = window_asserted + 4 * mesh_period + 4 * period;
+      edge_time = $time + period / 2;
+      closed = period != 0 && window_reset_on && env.resets.mesh_domain_rst_n !== 1'b1;
+
+      // Count what the port was offered after the window, and took in it
+      if (closed && edge_time > window_end && (port.awvalid === 1'b1 || port.arvalid === 1'b1 || port.wvalid === 1'b1))
+        window_offers++;
+      if (closed && edge_time <= window_end &&
+          ((port.awvalid && port.awready) || (port.arvalid && port.arready) || (port.wvalid && port.wready)))
+        window_taken++;
+
+      // Check the ports once the window has passed
+      if (closed && edge_time > window_end) begin
+        if (port.awvalid === 1'b1 && port.awready === 1'b1)
+          mar_log::error($sformatf("tile %0d s_axi took an AW %0d ps after the mesh reset was asserted, window %0d ps",
+                                   tile, edge_time - window_asserted, window_end - window_asserted));
+        if (port.arvalid === 1'b1 && port.arready === 1'b1)
+          mar_log::error($sformatf("tile %0d s_axi took an AR %0d ps after the mesh reset was asserted, window %0d ps",
+                                   tile, edge_time - window_asserted, window_end - window_asserted));
+        if (port.wvalid === 1'b1 && port.wready === 1'b1)
+          mar_log::error($sformatf("tile %0d s_axi took a W beat %0d ps after the mesh reset was asserted, window %0d ps",
+                                   tile, edge_time - window_asserted, window_end - window_asserted));
+      end
+      if (closed && $time - period / 2 > window_end) begin
+        if (port.awready !== 1'b0 || port.arready !== 1'b0 || port.wready !== 1'b0)
+          mar_log::error($sformatf("tile %0d s_axi AWREADY %b ARREADY %b WREADY %b %0d ps after the mesh reset was asserted, window %0d ps",
+                                   tile, port.awready, port.arready, port.wready, $time - period / 2 - window_asserted,
+                                   window_end - window_asserted));
+        if (memory.awvalid === 1'b1 && !aw_held)
+          mar_log::error($sformatf("tile %0d m_axi presented a new AW %0d ps after the mesh reset was asserted, window %0d ps",
+                                   tile, $time - period / 2 - window_asserted, window_end - window_asserted));
+        if (memory.arvalid === 1'b1 && !ar_held)
+          mar_log::error($sformatf("tile %0d m_axi presented a new AR %0d ps after the mesh reset was asserted, window %0d ps",
+                                   tile, $time - period / 2 - window_asserted, window_end - window_asserted));
+      end
+      aw_held = memory.awvalid === 1'b1 && memory.awready !== 1'b1;
+      ar_held = memory.arvalid === 1'b1 && memory.arready !== 1'b1;
+    end
+  endtask
+
+  // Check PREADY of every APB port low in every mesh cycle in which the mesh domain is in reset
+  int ready_in_reset = 0;
+  int apb_reset_cycles = 0;
+
+  task watch_pready();
+    while (window_watch_on) begin
+      @(negedge env.resets.mesh_clk);
+      if (env.resets.mesh_domain_rst_n === 1'b1) continue;
+      apb_reset_cycles++;
+      for (int tile = 0; tile < nodes; tile++)
+        if (env.apbs[tile].vif.pready !== 1'b0) begin
+          ready_in_reset++;
+          if (ready_in_reset <= 4)
+            mar_log::error($sformatf("tile %0d PREADY %b in mesh cycle %0d with the mesh domain in reset", tile,
+                                     env.apbs[tile].vif.pready, mar_probe::mesh_cycle));
+        end
+    end
+  endtask
+
+  // Reset the mesh alone three times under traffic with W beats offered ahead of their AW, and
+  // watch the ports through each reset
+  task mesh_reset_window_ports();
+    time start_time;
+    bit idle;
+    @(posedge env.resets.mesh_clk);
+    start_time = $time;
+    @(posedge env.resets.mesh_clk);
+    mesh_period = $time - start_time;
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 50;
+    window_watch_on = 1;
+    for (int tile = 0; tile < nodes; tile++) begin
+      automatic int index = tile;
+      fork
+        watch_reset_window(index);
+      join_none
+    end
+    fork
+      watch_pready();
+    join_none
+
+    for (int round = 0; round < 3; round++) begin
+      tests.random_traffic(`MAR_MODE_DP, 16, 20);
+      env.mesh_cycles(150 + 7 * round);
+      tests.require_open(tests.open_anywhere(), $sformatf("mesh reset %0d", round + 1));
+      window_offers = 0;
+      window_taken = 0;
+      window_asserted = $time;
+      window_reset_on = 1;
+      env.reset_mesh(40);
+      while (env.resets.mesh_domain_rst_n !== 1'b1) env.mesh_cycles(1);
+      window_reset_on = 0;
+      env.progress($sformatf("mesh reset %0d: %0d port cycles offered a transfer after the window, %0d transfers taken in the window",
+                             round + 1, window_offers, window_taken));
+      if (window_offers == 0)
+        mar_log::error($sformatf("mesh reset %0d: no s_axi port offered a transfer after the window, so the case was not reached",
+                                 round + 1));
+      env.wait_idle(tests.idle_limit, idle);
+    end
+    window_watch_on = 0;
+    env.mesh_cycles(2);
+    env.progress($sformatf("%0d mesh cycles in reset watched on every APB port, PREADY high in %0d", apb_reset_cycles,
+                           ready_in_reset));
+    if (apb_reset_cycles == 0) mar_log::error("no mesh cycle in reset was watched");
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 25;
+  endtask
+
+  // Watch one tile's ports through its own reset, sampling each tile cycle in its middle. From
+  // the second cycle of the tile domain's synchronized reset to its end, s_axi must hold AWREADY,
+  // ARREADY, WREADY, RVALID and BVALID low, and m_axi must present no AW, W or AR. The first
+  // cycle is excused, because a side's outputs clear one edge after it samples its reset.
+  int tile_reset_cycles_watched;
+
+  task watch_tile_reset(int tile);
+    virtual mar_axi_if #(.ID_W(8)) port = env.managers[tile].vif;
+    virtual mar_axi_if #(.ID_W(14)) memory = env.memories[tile].vif;
+    int cycles_in_reset = 0;
+    while (window_watch_on) begin
+      @(negedge port.clk);
+      cycles_in_reset = port.domain_rst_n === 1'b0 ? cycles_in_reset + 1 : 0;
+      if (cycles_in_reset < 2) continue;
+      tile_reset_cycles_watched++;
+      if (port.awready !== 1'b0 || port.arready !== 1'b0 || port.wready !== 1'b0 || port.rvalid !== 1'b0 ||
+          port.bvalid !== 1'b0)
+        mar_log::error($sformatf("tile %0d s_axi AWREADY %b ARREADY %b WREADY %b RVALID %b BVALID %b in cycle %0d of its tile domain reset",
+                                 tile, port.awready, port.arready, port.wready, port.rvalid, port.bvalid,
+                                 cycles_in_reset));
+      if (memory.awvalid !== 1'b0 || memory.wvalid !== 1'b0 || memory.arvalid !== 1'b0)
+        mar_log::error($sformatf("tile %0d m_axi AWVALID %b WVALID %b ARVALID %b in cycle %0d of its tile domain reset",
+                                 tile, memory.awvalid, memory.wvalid, memory.arvalid, cycles_in_reset));
+    end
+  endtask
+
+  // Reset one tile alone in mid traffic, for 2 and for 24 mesh cycles, while other tiles read
+  // and write it and its memory holds requests, and watch its ports through each reset
+  task tile_reset_ports();
+    int target = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    int lengths[3] = '{2, 24, 3};
+    bit idle;
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 50;
+    window_watch_on = 1;
+    tile_reset_cycles_watched = 0;
+    fork
+      watch_tile_reset(target);
+    join_none
+
+    foreach (lengths[round]) begin
+      int watched = tile_reset_cycles_watched;
+      tests.random_traffic(`MAR_MODE_DP, 16, 20);
+      for (int index = 0; index < 8; index++) begin
+        int other = (target + 1 + index) % nodes;
+        env.managers[other].submit(tests.random_txn(other, target, index % 2, 4));
+        env.managers[target].submit(tests.random_txn(target, other, index % 2, 4));
+      end
+      env.mesh_cycles(120 + 5 * round);
+      tests.require_open(tests.open_around(target),
+                         $sformatf("the %0d-cycle reset of tile %0d", lengths[round], target));
+      env.progress($sformatf("tile %0d reset for %0d mesh cycles", target, lengths[round]));
+      env.reset_tile(target, lengths[round]);
+      while (env.managers[target].vif.domain_rst_n !== 1'b1) env.mesh_cycles(1);
+      env.progress($sformatf("tile %0d out of its domain reset, %0d tile cycles of it checked", target,
+                             tile_reset_cycles_watched - watched));
+      if (tile_reset_cycles_watched == watched)
+        mar_log::error($sformatf("no tile cycle of the %0d-cycle reset of tile %0d was checked", lengths[round], target));
+      env.wait_isolation_end(target);
+      env.wait_idle(tests.idle_limit, idle);
+    end
+    window_watch_on = 0;
+    env.mesh_cycles(2);
+    foreach (env.managers[tile]) env.managers[tile].early_w_percent = 25;
+  endtask
 endclass

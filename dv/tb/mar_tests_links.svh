@@ -592,4 +592,314 @@ class mar_link_tests;
     env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h0);
     env.write_register(receiver, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET));
   endtask
+
+  // Flip two data bits of a forward word, or two bits of a reverse word, which no code corrects
+  function logic [`MAR_FWD_W-1:0] bad_forward();
+    logic [`MAR_FWD_W-1:0] flips = '0;
+    flips[3] = 1'b1;
+    flips[5] = 1'b1;
+    return flips;
+  endfunction
+
+  function logic [`MAR_REV_W-1:0] bad_reverse();
+    logic [`MAR_REV_W-1:0] flips = '0;
+    flips[0] = 1'b1;
+    flips[1] = 1'b1;
+    return flips;
+  endfunction
+
+  // Name the link whose reverse word a node takes at one of its mesh outputs
+  function int output_link(int x, int y, int direction);
+    int next_x;
+    int next_y;
+    void'(neighbour(x, y, direction, next_x, next_y));
+    return mar_link_fault::index(next_x, next_y, opposite(direction));
+  endfunction
+
+  // Read the log of a node and compare it with one entry, and check every other log empty
+  task expect_log(int tile, bit [31:0] status, bit [31:0] info, string what);
+    bit [31:0] data;
+    read_checked(tile, `MAR_REG_ERR_STATUS, data);
+    env.progress($sformatf("%s: tile %0d ERR_STATUS 0x%08h", what, tile, data));
+    if (data != status)
+      mar_log::error($sformatf("%s: tile %0d ERR_STATUS 0x%08h, expected 0x%08h", what, tile, data, status));
+    read_checked(tile, `MAR_REG_ERR_INFO, data);
+    if (data != info)
+      mar_log::error($sformatf("%s: tile %0d ERR_INFO 0x%08h, expected 0x%08h", what, tile, data, info));
+    for (bit [11:0] offset = `MAR_REG_ERR_ADDR_LO; offset <= `MAR_REG_ERR_ADDR_HI; offset += 4) begin
+      read_checked(tile, offset, data);
+      if (data != 0)
+        mar_log::error($sformatf("%s: tile %0d register 0x%03h reads 0x%08h for a link entry, expected 0", what, tile,
+                                 offset, data));
+    end
+    for (int other = 0; other < nodes; other++) begin
+      if (other == tile) continue;
+      read_checked(other, `MAR_REG_ERR_STATUS, data);
+      if (data != 0)
+        mar_log::error($sformatf("%s: tile %0d ERR_STATUS 0x%08h, expected an empty log", what, other, data));
+    end
+  endtask
+
+  // Compare the replay requests each input of a node raised since a snapshot of its counts
+  task expect_requests(int tile, bit [31:0] counted_before[4], int expected[4], string what);
+    bit [31:0] data;
+    for (int direction = 0; direction < `MAR_DIRS; direction++) begin
+      read_checked(tile, count_offset(direction), data);
+      if (int'(data[31:16]) - int'(counted_before[direction][31:16]) != expected[direction] ||
+          data[15:0] != counted_before[direction][15:0])
+        mar_log::error($sformatf("%s: tile %0d %s input counted %0d requests and %0d corrected words, expected %0d and 0, so the case was not reached as stated",
+                                 what, tile, direction_names[direction], data[31:16] - counted_before[direction][31:16],
+                                 data[15:0] - counted_before[direction][15:0], expected[direction]));
+    end
+  endtask
+
+  task snapshot_counts(int tile, output bit [31:0] counts[4]);
+    for (int direction = 0; direction < `MAR_DIRS; direction++)
+      read_checked(tile, count_offset(direction), counts[direction]);
+  endtask
+
+  // Corrupt words at the inputs and outputs of the centre node in one link cycle, on an idle
+  // mesh and with an empty log, and compare the captured entry and COUNT with the capture order
+  task log_order_case(string what, int threshold, bit [3:0] forward_inputs, bit [3:0] reverse_outputs,
+                      bit [31:0] status, bit [31:0] info);
+    int x = env.mesh_x / 2;
+    int y = env.mesh_y / 2;
+    int centre = env.node(x, y);
+    bit [31:0] counted_before[4];
+    int expected[4];
+    bit [31:0] data;
+
+    env.progress($sformatf("%s, FAIL_THRESH %0d", what, threshold));
+    write_expect(centre, `MAR_REG_LINK_CTRL, 32'(threshold), 0, "FAIL_THRESH");
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    snapshot_counts(centre, counted_before);
+
+    // Script every word for the same link cycle
+    @(negedge env.resets.mesh_clk);
+    for (int direction = 0; direction < `MAR_DIRS; direction++) begin
+      expected[direction] = forward_inputs[direction];
+      if (forward_inputs[direction])
+        mar_link_fault::script_forward(mar_link_fault::index(x, y, direction), 0, bad_forward());
+      if (reverse_outputs[direction]) mar_link_fault::script_reverse(output_link(x, y, direction), 0, bad_reverse());
+    end
+    env.mesh_cycles(30);
+    if (!mar_link_fault::scripts_done()) mar_log::error($sformatf("%s: the scripted words were not all sent", what));
+
+    expect_log(centre, status, info, what);
+    expect_requests(centre, counted_before, expected, what);
+    read_checked(centre, `MAR_REG_LINK_STATUS, data);
+    if (data != 0)
+      mar_log::error($sformatf("%s: tile %0d LINK_STATUS 0x%08h 30 cycles after one bad word per link, expected 0", what,
+                               centre, data));
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    write_expect(centre, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET), 0, "FAIL_THRESH");
+  endtask
+
+  // Errors of several links that meet an empty log in one cycle
+  task log_order_same_cycle();
+    bit [3:0] north = 4'b0001 << `MAR_DIR_NORTH;
+    bit [3:0] east = 4'b0001 << `MAR_DIR_EAST;
+    bit [3:0] south = 4'b0001 << `MAR_DIR_SOUTH;
+    bit [3:0] west = 4'b0001 << `MAR_DIR_WEST;
+
+    // Three failures, each with its word, give the east failure and five others
+    log_order_case("bad forward words at the east, south and west inputs", 1, east | south | west, 0,
+                   32'h0005_0061, 32'(`MAR_DIR_EAST) << 16);
+
+    // A forward word comes before reverse words, even of a lower direction
+    log_order_case("a bad forward word at the south input, bad reverse words at the north and east outputs", 8, south,
+                   north | east, 32'h0002_0011, 32'(`MAR_DIR_SOUTH) << 16);
+
+    // Two reverse words give the lower direction
+    log_order_case("bad reverse words at the east and west outputs", 8, 0, east | west, 32'h0001_0031,
+                   32'(`MAR_DIR_EAST) << 16);
+
+    // A failure comes before a reverse word of a lower direction
+    log_order_case("a failure at the west input, a bad reverse word at the north output", 1, west, north,
+                   32'h0002_0061, 32'(`MAR_DIR_WEST) << 16);
+  endtask
+
+  // Hold the east input of the centre node bad for a run of words. Requests come at the first bad
+  // word and every 16 cycles while the wait lasts, and a run that ends before a timeout is ended
+  // by the next good idle word. A failure raised by a timeout arrives with the bad word of that
+  // cycle, so with the log already holding the first word, COUNT is the number of words, less
+  // one, plus one for the failure.
+  task failure_count_case(int threshold, int words);
+    int x = env.mesh_x / 2;
+    int y = env.mesh_y / 2;
+    int centre = env.node(x, y);
+    int link = mar_link_fault::index(x, y, `MAR_DIR_EAST);
+    int requests = 1 + (words - 1) / 16;
+    bit failure = requests >= threshold;
+    bit [31:0] status = {16'(failure ? words : words - 1), 9'd0, failure, `MAR_ERR_TYPE_FWD_WORD, 4'h1};
+    string what = $sformatf("FAIL_THRESH %0d, %0d bad words at the east input", threshold, words);
+    bit [31:0] counted_before[4];
+    int expected[4] = '{0, 0, 0, 0};
+    bit [31:0] data;
+    string outcome = "no failure";
+    expected[`MAR_DIR_EAST] = requests;
+    if (failure) outcome = "a failure";
+    env.progress($sformatf("%s: %0d requests and %s expected", what, requests, outcome));
+    write_expect(centre, `MAR_REG_LINK_CTRL, 32'(threshold), 0, "FAIL_THRESH");
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    snapshot_counts(centre, counted_before);
+    @(negedge env.resets.mesh_clk);
+    for (int cycle = 0; cycle < words; cycle++) mar_link_fault::script_forward(link, cycle, bad_forward());
+    env.mesh_cycles(words + 30);
+    if (!mar_link_fault::scripts_done()) mar_log::error($sformatf("%s: the scripted words were not all sent", what));
+
+    expect_log(centre, status, 32'(`MAR_DIR_EAST) << 16, what);
+    expect_requests(centre, counted_before, expected, what);
+    read_checked(centre, `MAR_REG_LINK_STATUS, data);
+    if (data != 0) mar_log::error($sformatf("%s: LINK_STATUS 0x%08h after the run, expected 0", what, data));
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    write_expect(centre, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET), 0, "FAIL_THRESH");
+  endtask
+
+  task failure_from_later_word();
+    failure_count_case(2, 16);
+    failure_count_case(2, 17);
+    failure_count_case(3, 32);
+    failure_count_case(3, 33);
+  endtask
+  // An AXI error and a link failure that meet the empty log of the centre node. The decode
+  // error of a read from the centre's own tile lands at the centre, and a bad forward word at its
+  // east input raises a failure at FAIL_THRESH 1. Two errors arrive in one cycle when each alone
+  // would first read back in the same cycle, so the test first finds that cycle for each alone.
+  localparam bit [39:0] UNMAPPED_ADDRESS = 40'h30_0000_1230;
+  localparam bit [7:0] COLLISION_ID = 8'h2C;
+
+  // Read ERR_STATUS back to back with access phases in cycles first, first + 2 and so on, counted
+  // from the cycle in which the caller stands, and give the first cycle that reads VALID
+  task poll_valid(int tile, int first, int last, output int seen);
+    virtual mar_apb_if port = env.apbs[tile].vif;
+    bit [31:0] data;
+    bit error;
+    seen = -1;
+    env.apbs[tile].busy.get();
+    env.mesh_cycles(first - 2);
+    for (int cycle = first; cycle <= last && seen < 0; cycle += 2) begin
+      tests.raw_setup(port, 0, `MAR_REG_ERR_STATUS, 0);
+      tests.raw_access(port, data, error);
+      if (data[0] === 1'b1) seen = cycle;
+    end
+    tests.raw_idle(port);
+    env.apbs[tile].busy.put();
+  endtask
+
+  // Give the cycle in which the response flit of the decode error leaves the centre router on
+  // its ejection link, counted like the polls
+  task watch_landing(int tile, output int landed);
+    longint start = mar_probe::out_flits[tile][0][1];
+    landed = -1;
+    for (int cycle = 1; cycle <= 300 && landed < 0; cycle++) begin
+      @(negedge env.resets.mesh_clk);
+      if (mar_probe::out_flits[tile][0][1] > start) landed = cycle;
+    end
+  endtask
+
+  // Offer the decode error, the bad word in a given cycle, or both, from an empty log. Cycles
+  // are counted from the falling edge on which the stimulus is set.
+  task collision_run(bit with_axi, int link_cycle, int poll_first, int poll_last, output int landed,
+                     output int seen);
+    int centre = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    int link = mar_link_fault::index(env.mesh_x / 2, env.mesh_y / 2, `MAR_DIR_EAST);
+    mar_axi_txn txn;
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    env.mesh_cycles(4);
+    @(negedge env.resets.mesh_clk);
+    if (link_cycle > 0) mar_link_fault::script_forward(link, link_cycle - 1, bad_forward());
+    if (with_axi) begin
+      txn = tests.make(0, COLLISION_ID, UNMAPPED_ADDRESS, 0, 4);
+      env.managers[centre].submit(txn);
+    end
+    landed = -1;
+    fork
+      if (with_axi) watch_landing(centre, landed);
+      poll_valid(centre, poll_first, poll_last, seen);
+    join
+    if (with_axi) tests.wait_done(txn);
+    env.mesh_cycles(20);
+  endtask
+
+  // Find the first cycle in which a lone error reads back, from two runs whose polls are a cycle apart
+  task first_visible(bit with_axi, int link_cycle, string what, output int visible, output int landed);
+    int seen[2];
+    int landings[2];
+    string stimulus;
+    for (int phase = 0; phase < 2; phase++)
+      collision_run(with_axi, link_cycle, 2 + phase, 200, landings[phase], seen[phase]);
+    stimulus = $sformatf("bad word in cycle %0d", link_cycle);
+    visible = seen[0] < seen[1] ? seen[0] : seen[1];
+    landed = landings[0];
+    if (with_axi) stimulus = $sformatf("landed in cycle %0d", landed);
+    env.progress($sformatf("%s alone: %s, first read back in cycle %0d (polls saw cycles %0d and %0d)", what, stimulus,
+                           visible, seen[0], seen[1]));
+    if (seen[0] < 0 || seen[1] < 0 || (seen[0] - seen[1] != 1 && seen[1] - seen[0] != 1))
+      mar_log::error($sformatf("%s alone: polls saw VALID first in cycles %0d and %0d, expected two cycles one apart",
+                               what, seen[0], seen[1]));
+    if (with_axi && landings[0] != landings[1])
+      mar_log::error($sformatf("%s alone: the response landed in cycles %0d and %0d of two equal runs", what,
+                               landings[0], landings[1]));
+  endtask
+
+  // Compare the whole log with the entry the capture order gives
+  task expect_collision_log(bit axi_first, string what);
+    int centre = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    bit [31:0] expected[4];
+    bit [11:0] offsets[4] = '{`MAR_REG_ERR_STATUS, `MAR_REG_ERR_ADDR_LO, `MAR_REG_ERR_ADDR_HI, `MAR_REG_ERR_INFO};
+    bit [31:0] data;
+    if (axi_first) expected = '{32'h0002_0047, UNMAPPED_ADDRESS[31:0], 32'(UNMAPPED_ADDRESS[39:32]),
+                                (32'(centre) << 8) | 32'(COLLISION_ID)};
+    else expected = '{32'h0002_0061, 0, 0, 32'(`MAR_DIR_EAST) << 16};
+    foreach (offsets[index]) begin
+      read_checked(centre, offsets[index], data);
+      if (index == 0) env.progress($sformatf("%s: ERR_STATUS 0x%08h", what, data));
+      if (data != expected[index])
+        mar_log::error($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h for the %s entry", what,
+                                 offsets[index], data, expected[index], axi_first ? "AXI" : "link failure"));
+    end
+  endtask
+
+  task log_order_axi_and_link();
+    int centre = env.node(env.mesh_x / 2, env.mesh_y / 2);
+    int axi_visible;
+    int axi_landed;
+    int link_visible;
+    int unused;
+    int axi_delay;
+    int link_delay;
+    int meet;
+    int landed;
+    int seen;
+    int link_cycle = 12;
+
+    write_expect(centre, `MAR_REG_LINK_CTRL, 32'h1, 0, "FAIL_THRESH 1");
+
+    // Time each error alone
+    first_visible(1, 0, "decode error", axi_visible, axi_landed);
+    first_visible(0, link_cycle, "link failure", link_visible, unused);
+    axi_delay = axi_visible - axi_landed;
+    link_delay = link_visible - link_cycle;
+    meet = axi_landed + axi_delay - link_delay;
+    env.progress($sformatf("a decode error reads back %0d cycles after it lands and a failure %0d cycles after its word, so they meet with the word in cycle %0d",
+                           axi_delay, link_delay, meet));
+    if (meet - 3 < 1) begin
+      mar_log::error($sformatf("the meeting cycle %0d leaves no room for the sweep", meet));
+      return;
+    end
+
+    // Sweep the bad word around the meeting cycle. The AXI response wins the meeting and
+    // everything after it, and each event counts once.
+    for (int offset = -3; offset <= 3; offset++) begin
+      string what = $sformatf("bad word %0d cycles from the meeting", offset);
+      collision_run(1, meet + offset, axi_visible + 30, axi_visible + 30, landed, seen);
+      if (landed != axi_landed)
+        mar_log::error($sformatf("%s: the response landed in cycle %0d, not %0d, so the case was not reached", what,
+                                 landed, axi_landed));
+      expect_collision_log(offset >= 0, what);
+    end
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+    write_expect(centre, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET), 0, "FAIL_THRESH");
+  endtask
 endclass

@@ -626,56 +626,18 @@
     foreach (env.memories[tile]) env.memories[tile].latency = 40;
   endtask
 
-  // Drive one APB transfer from the next mesh edge and hold its access phase until PREADY,
-  // sampling each cycle in its middle. A cycle is in the mesh reset when the testbench's copy
-  // of the three-stage synchronizer is low in it. A transfer must not complete in such a cycle.
+  // Drive one APB transfer from the next mesh edge through the driver and hold its access phase
+  // until PREADY. A cycle is in the mesh reset when the testbench's copy of the three-stage
+  // synchronizer is low in it, and a transfer must not complete in such a cycle.
   task transfer_near_reset(int tile, bit write, bit [11:0] address, bit [31:0] data, string what,
                            output bit error, output bit [31:0] rdata, output bit setup_in_reset,
-                           output bit access_in_reset, output bit completed);
-    virtual mar_apb_if port = env.apbs[tile].vif;
-    int waited = 0;
-    bit in_reset;
-    completed = 0;
-    error = 0;
-    rdata = 0;
-    env.apbs[tile].busy.get();
-
-    // Present the setup phase
-    @(posedge port.clk);
-    port.psel <= 1'b1;
-    port.penable <= 1'b0;
-    port.pwrite <= write;
-    port.paddr <= address;
-    port.pwdata <= data;
-    port.pstrb <= write ? 4'hF : 4'h0;
-    @(negedge port.clk);
-    setup_in_reset = env.resets.mesh_domain_rst_n !== 1'b1;
-
-    // Hold the access phase until PREADY
-    @(posedge port.clk);
-    port.penable <= 1'b1;
-    @(negedge port.clk);
-    access_in_reset = env.resets.mesh_domain_rst_n !== 1'b1;
-    while (!completed && waited < 200) begin
-      in_reset = env.resets.mesh_domain_rst_n !== 1'b1;
-      if (port.pready === 1'b1) begin
-        completed = 1;
-        rdata = port.prdata;
-        error = port.pslverr;
-        if (in_reset)
-          mar_log::error($sformatf("tile %0d %s: PREADY 1 in access cycle %0d, in mesh cycle %0d while the register block is in reset",
-                                   tile, what, waited + 1, mar_probe::mesh_cycle));
-      end else begin
-        waited++;
-        @(negedge port.clk);
-      end
-    end
+                           output bit access_in_reset, output bit completed, input bit [3:0] strobe = 4'hF);
+    mar_apb_reset_watch watch = new(env.resets, $sformatf("tile %0d %s", tile, what));
+    env.apbs[tile].transfer(write, address, data, strobe, 200, watch, rdata, error, completed);
+    setup_in_reset = watch.setup_in_reset;
+    access_in_reset = watch.access_in_reset;
     if (!completed)
-      mar_log::error($sformatf("tile %0d %s: PREADY low for %0d access cycles", tile, what, waited));
-    @(posedge port.clk);
-    port.psel <= 1'b0;
-    port.penable <= 1'b0;
-    env.apbs[tile].busy.put();
+      mar_log::error($sformatf("tile %0d %s: PREADY low for 200 access cycles", tile, what));
   endtask
 
   // Write THRESH from inside a 40-cycle mesh reset and read it once the node is out of reset
@@ -793,6 +755,242 @@
     for (int k = -6; k <= 3; k++) begin
       env.progress($sformatf("sweep: the six writes set up at offset %0d from the last reset cycle", k));
       for (int index = 0; index < 6; index++) write_at_reset_end(tile, index, k, 0);
+    end
+    read_all_registers(tile);
+  endtask
+
+  // Offer twelve 256-byte bursts from tile 0 at once and count the request heads that leave it
+  // over a window
+  task offer_and_count(bit write, bit [39:0] base, int window, output int heads);
+    head_cycles.delete();
+    logging_heads = 1;
+    fork
+      log_request_heads();
+    join_none
+    for (int block = 0; block < 12; block++) begin
+      int dest = 1 + block % (nodes - 1);
+      env.managers[0].submit(make(write, 8'h50 + 8'(block), mar_ref_model::tile_address(dest, base + 40'(block) * 256),
+                                  15, 4));
+    end
+    env.mesh_cycles(window);
+    logging_heads = 0;
+    env.mesh_cycles(1);
+    heads = head_cycles.size();
+  endtask
+
+  // Spend a bucket refilled to DEPTH 8 with one packet of 8 data flits, so that it holds
+  // less than one flit for the next 200 cycles at RATE 1
+  task spend_bucket(bit write, bit [11:0] offset, bit [39:0] base);
+    int heads_before = mar_probe::in_heads[0][0][0];
+    env.write_register(0, offset, 32'h0008_0101);
+    env.managers[0].submit(make(write, 8'h5F, mar_ref_model::tile_address(1, base), 15, 4));
+    env.mesh_cycles(60);
+    if (mar_probe::in_heads[0][0][0] - heads_before != 1)
+      mar_log::error($sformatf("%0d request heads left tile 0 to spend the bucket, expected 1",
+                               mar_probe::in_heads[0][0][0] - heads_before));
+  endtask
+
+  task release_regulator_to(bit [11:0] offset, bit [31:0] value);
+    bit idle;
+    env.write_register(0, offset, value);
+    env.wait_idle(idle_limit, idle);
+    env.mesh_cycles(20);
+  endtask
+
+  // Check heads against a range, and report the case
+  function void check_heads(string what, int heads, int least, int most, int window);
+    env.progress($sformatf("%s: %0d request heads left tile 0 in %0d cycles, %0d to %0d expected", what, heads, window,
+                           least, most));
+    if (heads < least || heads > most)
+      mar_log::error($sformatf("%s: %0d request heads left tile 0 in %0d cycles, expected %0d to %0d", what, heads,
+                               window, least, most));
+  endfunction
+
+  // Change a regulator while it stays enabled, and disable and enable it in consecutive writes.
+  // The token bound allows DEPTH + 8 + T * RATE / 256 data flits over T cycles, and each packet
+  // carries 8. Only a rise of EN refills the bucket.
+  task regulator_live_phase(bit write, bit [11:0] offset, string name, bit [39:0] base);
+    int window = 400;
+    int heads;
+
+    // Lower DEPTH from a full bucket of 64 to 8, which allows two packets in the window
+    env.progress($sformatf("%s: EN 1 with DEPTH 64, then DEPTH 8 with EN held at 1", name));
+    env.write_register(0, offset, 32'h0040_0101);
+    env.mesh_cycles(20);
+    env.write_register(0, offset, 32'h0008_0101);
+    offer_and_count(write, base, window, heads);
+    check_heads($sformatf("%s DEPTH lowered to 8 while enabled", name), heads, 1, 2, window);
+    release_regulator_to(offset, 32'h0008_0100);
+
+    // Raise DEPTH with EN held at 1 after the bucket was spent. Without a refill the bucket
+    // gains under 2.4 flits by the end of the window, which lets one packet through.
+    env.progress($sformatf("%s: bucket spent at DEPTH 8, then DEPTH 64 with EN held at 1", name));
+    spend_bucket(write, offset, base + 40'h1000);
+    env.write_register(0, offset, 32'h0040_0101);
+    offer_and_count(write, base + 40'h2000, window, heads);
+    check_heads($sformatf("%s DEPTH raised to 64 while enabled", name), heads, 1, 1, window);
+    release_regulator_to(offset, 32'h0008_0100);
+
+    // Clear and set EN in consecutive writes, the second with DEPTH 64, after the bucket was
+    // spent. The rise refills it to the new DEPTH, which eight packets empty.
+    env.progress($sformatf("%s: bucket spent at DEPTH 8, then EN 0 and EN 1 with DEPTH 64 in consecutive writes", name));
+    spend_bucket(write, offset, base + 40'h3000);
+    env.write_register(0, offset, 32'h0008_0100);
+    env.write_register(0, offset, 32'h0040_0101);
+    offer_and_count(write, base + 40'h4000, window, heads);
+    check_heads($sformatf("%s EN cleared and set again with DEPTH 64", name), heads, 8, 9, window);
+    if (heads > 8 && head_cycles[8] - head_cycles[0] < 256 - 8)
+      mar_log::error($sformatf("%s: packet 9 left %0d cycles after the first, but the emptied bucket needs 256 cycles at RATE 1 to hold one flit again",
+                               name, head_cycles[8] - head_cycles[0]));
+    release_regulator_to(offset, 32'h0040_4000);
+  endtask
+
+  task regulator_live_changes();
+    foreach (env.memories[tile]) env.memories[tile].latency = 10;
+    regulator_live_phase(0, `MAR_REG_RD_REGULATOR, "RD_REGULATOR", 40'h7_8000);
+    regulator_live_phase(1, `MAR_REG_WR_REGULATOR, "WR_REGULATOR", 40'h7_C000);
+    foreach (env.memories[tile]) env.memories[tile].latency = 40;
+  endtask
+
+  // Hold tile 0 in reset around a mesh reset, and write THRESH from inside both. The tile is
+  // released inside the mesh reset, or after it, and a write of QOS_CTRL is then made while the
+  // tile alone is in reset, which its register block must perform.
+  task both_domains_case(bit tile_last);
+    int tile = 0;
+    int tile_release = tile_last ? 70 : 24;
+    bit [31:0] value = tile_last ? 32'd7 : 32'd6;
+    bit error;
+    bit [31:0] rdata;
+    bit setup_in_reset;
+    bit access_in_reset;
+    bit completed;
+    bit [31:0] data;
+    string what = $sformatf("write of THRESH = %0d in a reset of both domains", value);
+    string release_point = "inside the mesh reset";
+    if (tile_last) release_point = "30 cycles after the mesh";
+
+    env.progress($sformatf("tile %0d reset, mesh reset 4 cycles later for 40 cycles, tile released %s", tile,
+                           release_point));
+    env.assert_tile_reset(tile);
+    env.mesh_cycles(4);
+    fork
+      env.reset_mesh(40);
+      begin
+        env.mesh_cycles(8);
+        transfer_near_reset(tile, 1, `MAR_REG_THRESH, value, what, error, rdata, setup_in_reset, access_in_reset,
+                            completed);
+        if (!setup_in_reset || !access_in_reset)
+          mar_log::error($sformatf("%s: setup phase in reset %0d, first access cycle in reset %0d, so the case was not reached",
+                                   what, setup_in_reset, access_in_reset));
+        env.progress($sformatf("%s: completed %0d with PSLVERR %0d", what, completed, error));
+        if (completed && error) mar_log::error($sformatf("%s: PSLVERR 1 for a valid write", what));
+        if (completed && !error) void'(env.model.register_write(tile, `MAR_REG_THRESH, value, 4'hF));
+      end
+      begin
+        env.mesh_cycles(tile_release);
+        env.release_tile_reset(tile, "long");
+      end
+      if (tile_last) begin
+        env.mesh_cycles(52);
+        if (env.resets.mesh_domain_rst_n !== 1'b1 || env.resets.tile_rst_n[tile] !== 1'b0)
+          mar_log::error("the QOS_CTRL write did not start with the tile alone in reset");
+        transfer_near_reset(tile, 1, `MAR_REG_QOS_CTRL, 32'h3, "write of QOS_CTRL = 3 in a tile reset alone", error,
+                            rdata, setup_in_reset, access_in_reset, completed);
+        if (!completed || error)
+          mar_log::error($sformatf("tile %0d write of QOS_CTRL in a tile reset alone: completed %0d PSLVERR %0d, expected OKAY",
+                                   tile, completed, error));
+        if (completed && !error) void'(env.model.register_write(tile, `MAR_REG_QOS_CTRL, 32'h3, 4'hF));
+      end
+    join
+
+    // Read back against the model, then wait for the tile to leave isolation
+    env.read_register(tile, `MAR_REG_THRESH, data);
+    env.read_register(tile, `MAR_REG_QOS_CTRL, data);
+    env.wait_isolation_end(tile);
+    read_all_registers(tile);
+  endtask
+
+  task apb_in_both_resets();
+    both_domains_case(0);
+    both_domains_case(1);
+  endtask
+
+  // Name the accesses of the reset-end probe: reads that must be judged, writes whose invalid
+  // value lies in the strobed lanes and must be refused, a write whose invalid value lies only
+  // in lanes that are not strobed, and two LINK_INJECT writes
+  bit edge_writes[11] = '{0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1};
+  bit [11:0] edge_offsets[11] = '{12'h3F0, 12'h014, `MAR_REG_CNT_CTRL, `MAR_REG_CTRL, `MAR_REG_ILV_TILES,
+                                  `MAR_REG_TILE_SHIFT, `MAR_REG_LINK_CTRL, `MAR_REG_LINK_INJECT, `MAR_REG_LINK_CTRL,
+                                  `MAR_REG_LINK_INJECT, `MAR_REG_THRESH};
+  bit [31:0] edge_values[11] = '{0, 0, 0, 32'h0000_0003, 32'hC000_0000, 32'h0000_0100, 32'hFFFF_FF00, 32'h0001_3A02,
+                                 32'h0000_0300, 32'h0000_0011, 32'h0000_0009};
+  bit [3:0] edge_strobes[11] = '{0, 0, 0, 4'b0001, 4'b1000, 4'b0010, 4'b0001, 4'b1111, 4'b0010, 4'b1111, 4'b1111};
+  string edge_names[11] = '{"read of unmapped 0x3F0", "read of unmapped 0x014", "read of CNT_CTRL",
+                            "write of MODE 3 in lane 0", "write of ILV_TILES.COUNT 3 in lane 3",
+                            "write of TILE_SHIFT bit 8 in lane 1", "write of FAIL_THRESH 0 in lane 0",
+                            "write of LINK_INJECT with BIT_A 314", "write of LINK_CTRL 0x300 in lane 1 alone",
+                            "write of LINK_INJECT with ARM and no flip", "write of THRESH = 9"};
+
+  // Make one access with the setup phase k cycles after the last cycle of a 20-cycle mesh reset,
+  // as in write_at_reset_end, and judge it against the model
+  task access_at_reset_end(int tile, int index, int k, bit main_case);
+    bit error;
+    bit [31:0] rdata;
+    bit setup_in_reset;
+    bit access_in_reset;
+    bit completed;
+    bit [31:0] value;
+    bit [31:0] expected;
+    bit read_error;
+    bit expect_error;
+    string what = $sformatf("%s set up at offset %0d from the last reset cycle", edge_names[index], k);
+
+    env.mesh_cycles(1);
+    fork
+      env.reset_mesh(20);
+      begin
+        env.mesh_cycles(21 + k);
+        transfer_near_reset(tile, edge_writes[index], edge_offsets[index], edge_values[index], what, error, rdata,
+                            setup_in_reset, access_in_reset, completed, edge_strobes[index]);
+      end
+    join
+    if (setup_in_reset != (k <= 0) || access_in_reset != (k < 0))
+      mar_log::error($sformatf("tile %0d %s: setup phase in reset %0d and first access cycle in reset %0d, expected %0d and %0d, so the case was not reached",
+                               tile, what, setup_in_reset, access_in_reset, k <= 0, k < 0));
+    if (main_case) env.progress($sformatf("%s: completed %0d, PRDATA 0x%08h, PSLVERR %0d", what, completed, rdata, error));
+    if (!completed) return;
+
+    // Judge the response by the model, which holds the reset values from the end of the reset
+    if (edge_writes[index]) begin
+      expect_error = env.model.register_write(tile, edge_offsets[index], edge_values[index], edge_strobes[index]);
+      if (error != expect_error)
+        mar_log::error($sformatf("tile %0d %s: PSLVERR %0d, expected %0d", tile, what, error, expect_error));
+      env.mesh_cycles(4);
+      env.apbs[tile].read(edge_offsets[index], value, read_error);
+      void'(env.model.register_expected(tile, edge_offsets[index], expected, expect_error));
+      if (value != expected || read_error != expect_error)
+        mar_log::error($sformatf("tile %0d %s: 0x%03h reads 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d", tile, what,
+                                 edge_offsets[index], value, read_error, expected, expect_error));
+    end else begin
+      void'(env.model.register_expected(tile, edge_offsets[index], expected, expect_error));
+      if (rdata != expected || error != expect_error)
+        mar_log::error($sformatf("tile %0d %s: PRDATA 0x%08h PSLVERR %0d, expected 0x%08h PSLVERR %0d", tile, what, rdata,
+                                 error, expected, expect_error));
+    end
+  endtask
+
+  // Make each access in the last cycle of a mesh reset, then sweep its start from two cycles
+  // before that cycle to two after it
+  task apb_access_at_reset_end();
+    int tile = 0;
+    foreach (edge_names[index]) begin
+      env.progress($sformatf("mesh reset of 20 cycles, then a %s set up in its last cycle", edge_names[index]));
+      access_at_reset_end(tile, index, 0, 1);
+    end
+    for (int k = -2; k <= 2; k++) begin
+      if (k == 0) continue;
+      env.progress($sformatf("sweep: every access set up at offset %0d from the last reset cycle", k));
+      foreach (edge_names[index]) access_at_reset_end(tile, index, k, 0);
     end
     read_all_registers(tile);
   endtask
