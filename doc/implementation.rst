@@ -34,6 +34,11 @@ in ``build/syn/mar_mesh``.
 
 Reset paths are left out before placement, because every reset reaches its
 flops through one unbuffered net until the layout flow builds its tree. The
+mesh reset synchronizer also gives the value of its second stage
+(``rst_ahead_n``) to every interface, where one flop of the register block
+takes it on the same edge as the third stage and drives PREADY. That flop
+equals the synchronized reset in every cycle, and its input is timed as a
+flop-to-flop path in the interface run and in the mesh timing. The
 mesh timing models each block by its ports only, so the internal paths of a
 block are timed in that block's own run. A 500 ps wire is charged on every
 path between blocks. The mesh timing leaves out placement, clock trees and
@@ -246,7 +251,8 @@ Local link (``s_flit_*``, ``m_credit_*``, ``m_flit_*``,    750 ps       250 ps
 Link events of the router (``link_*``)                     750 ps       250 ps
 Configuration toward the router (``cfg_threshold``,        750 ps       250 ps
 ``cfg_link_fail_threshold``, ``cfg_inject_*``)
-``rst_n``, ``node_x``, ``node_y``, ``mesh_edge``           750 ps
+``rst_n``, ``rst_ahead_n``, ``node_x``, ``node_y``,        750 ps
+``mesh_edge``
 APB ports and ``irq``                                      941 ps       1,412 ps
 Tile ports, in the tile clock                              941 ps       1,412 ps
 Ports of a unit that are not block ports                   588 ps       1,765 ps

@@ -122,7 +122,8 @@ if {[llength $tile_clock]} {
 # The reorder buffer and the target name their side of the local link unit as the block
 # names the local link, but that unit registers those signals, so they keep the unit budget.
 # The register block counts ejected flits from the block's flit inputs, so those ports of it
-# see the link arrival. The mesh reset comes from a flop, the coordinates from tie cells.
+# see the link arrival. The mesh reset and the copy of it one stage ahead leave flops of the
+# synchronizer, and the coordinates come from tie cells.
 set apb_departure [expr {$clock_period - $outside}]
 switch -- $design {
   mar_ni {
@@ -134,7 +135,7 @@ switch -- $design {
       cfg_inject_bit_b cfg_inject_two}
     mar_input $mesh_clock $outside {s_apb_*}
     mar_output $mesh_clock $apb_departure {s_apb_prdata s_apb_pready s_apb_pslverr irq}
-    mar_input $mesh_clock $link_arrival {rst_n node_x node_y}
+    mar_input $mesh_clock $link_arrival {rst_n rst_ahead_n node_x node_y}
   }
   mar_ni_port {
     mar_input $mesh_clock $link_arrival {s_flit_* m_credit_* rst_n}
@@ -148,7 +149,7 @@ switch -- $design {
     mar_input $mesh_clock $link_arrival {ej_valid ej_class ej_head}
     mar_input $mesh_clock $outside {s_apb_*}
     mar_output $mesh_clock $apb_departure {s_apb_prdata s_apb_pready s_apb_pslverr irq}
-    mar_input $mesh_clock $link_arrival {rst_n node_x node_y}
+    mar_input $mesh_clock $link_arrival {rst_n rst_ahead_n node_x node_y}
   }
   mar_cdc -
   mar_qos -

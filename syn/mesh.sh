@@ -72,7 +72,7 @@ grep "^timing:" "$out/timing.txt" | sed "s/^timing:/mesh:/"
 # Fail on a missing report section
 for section in "timing: clock mesh_clk setup" "timing: forward link words" "timing: reverse link words" \
   "timing: local link to the interface" "timing: local link to the router" "timing: link events" \
-  "timing: link configuration" "timing: tile clocks setup" "timing: hold" "timing: unconstrained" "timing: report done"; do
+  "timing: link configuration" "timing: mesh reset ahead to the interfaces" "timing: tile clocks setup" "timing: hold" "timing: unconstrained" "timing: report done"; do
   if ! grep -q "^$section" "$out/timing.txt"; then
     echo "mesh: report section '$section' missing" >&2
     exit 1

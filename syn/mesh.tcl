@@ -3,7 +3,8 @@
 # Leave the mesh reset out before placement
 # It reaches all 72 blocks from one synchronizer flop through an unbuffered net. The net
 # takes the synchronizer's name in the flat netlist, so the reset is found at the blocks'
-# reset pins, and a netlist without them is an error.
+# reset pins, and a netlist without them is an error. The copy one stage ahead (rst_ahead_n)
+# feeds a single flop in each interface and stays timed.
 set reset_pins [get_pins -quiet {*u_router/rst_n *u_ni/rst_n}]
 if {[llength $reset_pins] == 0} {
   error "no reset pin on a router or an interface"
@@ -58,6 +59,7 @@ pin_path "local link to the interface" *u_router/m_flit_* -to $interfaces
 pin_path "local link to the router" *u_ni/m_flit_* -to $routers
 pin_path "link events" *u_router/link_* -to $interfaces
 pin_path "link configuration" *u_ni/cfg_* -to $routers
+pin_path "mesh reset ahead to the interfaces" *u_ni/rst_ahead_n -to $interfaces
 
 # Report the mesh outputs
 puts "timing: mesh outputs [worst_path -path_delay max -to [get_clocks mesh_io]]"

@@ -66,13 +66,15 @@ module mar_cdc_fifo_tb;
   mar_rst_sync u_wr_rst (
       .clk(wr_clk),
       .rst_in_n(wr_raw_rst_n),
-      .rst_out_n(wr_rst_n)
+      .rst_out_n(wr_rst_n),
+      .rst_ahead_n()
   );
 
   mar_rst_sync u_rd_rst (
       .clk(rd_clk),
       .rst_in_n(rd_raw_rst_n),
-      .rst_out_n(rd_rst_n)
+      .rst_out_n(rd_rst_n),
+      .rst_ahead_n()
   );
 
   assign s_valid = wr_rst_n && want_valid;

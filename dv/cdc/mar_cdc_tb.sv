@@ -61,7 +61,8 @@ module mar_cdc_tb;
   mar_rst_sync u_mesh_rst (
       .clk(clk),
       .rst_in_n(mesh_raw_rst_n),
-      .rst_out_n(rst_n)
+      .rst_out_n(rst_n),
+      .rst_ahead_n()
   );
 
   // The tile master and memory take the tile reset through a synchronizer like the crossing's,
@@ -73,7 +74,8 @@ module mar_cdc_tb;
   mar_rst_sync u_tile_rst (
       .clk(tile_clk),
       .rst_in_n(tile_rst_n),
-      .rst_out_n(tile_delayed_rst_n)
+      .rst_out_n(tile_delayed_rst_n),
+      .rst_ahead_n()
   );
 
   assign tile_sync_rst_n = tile_delayed_rst_n && powered;

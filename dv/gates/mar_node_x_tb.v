@@ -49,6 +49,7 @@ module mar_node_x_tb;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_ahead_n(rst_ahead_n),
       .node_x(NODE_X[`MAR_COORD_W-1:0]),
       .node_y(NODE_Y[`MAR_COORD_W-1:0]),
       .tile_clk(tile_clk),

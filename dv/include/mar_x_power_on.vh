@@ -10,6 +10,7 @@
   reg mesh_raw_rst_n;
   reg tile_rst_n;
   wire rst_n;
+  wire rst_ahead_n;
 
   initial clk = 1'b0;
   always #(MESH_HALF) clk = ~clk;
@@ -20,7 +21,8 @@
   mar_rst_sync u_mesh_rst (
       .clk(clk),
       .rst_in_n(mesh_raw_rst_n),
-      .rst_out_n(rst_n)
+      .rst_out_n(rst_n),
+      .rst_ahead_n(rst_ahead_n)
   );
 
   // Hold both resets for the minimum, counted in the slower tile clock

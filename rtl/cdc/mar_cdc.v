@@ -179,6 +179,11 @@ module mar_cdc (
   // Resets seen in each domain
   wire tile_reset_n;
   wire tile_up_mesh;
+  // The crossings take both resets from the last synchronizer stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tile_reset_ahead_n;
+  wire tile_up_mesh_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mesh_up;
   wire mesh_running;
   wire tile_down;
@@ -221,14 +226,16 @@ module mar_cdc (
   mar_rst_sync u_tile_rst_sync (
       .clk(tile_clk),
       .rst_in_n(tile_rst_n),
-      .rst_out_n(tile_reset_n)
+      .rst_out_n(tile_reset_n),
+      .rst_ahead_n(tile_reset_ahead_n)
   );
 
   // See the raw tile reset in the mesh clock, so isolation does not wait for the tile clock
   mar_rst_sync u_tile_rst_mesh (
       .clk(clk),
       .rst_in_n(tile_rst_n),
-      .rst_out_n(tile_up_mesh)
+      .rst_out_n(tile_up_mesh),
+      .rst_ahead_n(tile_up_mesh_ahead)
   );
 
   // See the mesh reset and isolation in the tile clock

@@ -11,6 +11,7 @@ module mar_regs #(
     /* verilator lint_on UNUSEDPARAM */
     input wire clk,
     input wire rst_n,
+    input wire rst_ahead_n,
     input wire [`MAR_COORD_W-1:0] node_x,
     input wire [`MAR_COORD_W-1:0] node_y,
     input wire s_apb_psel,
@@ -266,6 +267,7 @@ module mar_regs #(
   reg bad_value;
   wire error;
   reg error_reg;
+  reg ready_reg;
   wire accept;
   wire apply;
   wire clear_log;
@@ -274,7 +276,7 @@ module mar_regs #(
 
   // Decode the access phase
   assign access = s_apb_psel && s_apb_penable;
-  assign write = access && s_apb_pready && s_apb_pwrite;
+  assign write = access && ready_reg && s_apb_pwrite;
   assign offset = {s_apb_paddr[`MAR_APB_ADDR_W-1:2], 2'b00};
   assign byte_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -839,12 +841,18 @@ module mar_regs #(
     end
   end
 
+  // Copy the last stage of the mesh reset synchronizer
+  // PREADY leaves a flop that takes rst_ahead_n on the edge where the synchronizer's last
+  // stage does. It equals rst_n in every cycle, and no transfer completes while the block is
+  // in reset. The flop has no reset, because one would hold PREADY at 0 through the first
+  // cycle after a mesh reset.
+  always @(posedge clk) begin
+    ready_reg <= rst_ahead_n;
+  end
+
   // Responses
-  // PREADY is the synchronized mesh reset itself, which leaves a flop of the synchronizer, so
-  // no transfer completes while the block is in reset. A flop of our own would lag the reset
-  // by a cycle and let a transfer complete in the first cycle of it.
-  assign s_apb_pready = rst_n;
-  assign s_apb_pslverr = access && s_apb_pready && error_reg;
+  assign s_apb_pready = ready_reg;
+  assign s_apb_pslverr = access && ready_reg && error_reg;
   assign irq = (err_logged_reg && irq_err_enable_reg) ||
       (link_fail_logged_reg && irq_link_enable_reg);
 

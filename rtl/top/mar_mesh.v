@@ -105,6 +105,7 @@ module mar_mesh #(
   localparam LINKS = NODES * `MAR_DIRS;
 
   wire rst_n;
+  wire rst_ahead_n;
 
   // Words leaving each node, indexed node * 4 + direction
   wire [LINKS*`MAR_FWD_W-1:0] out_word;
@@ -118,7 +119,8 @@ module mar_mesh #(
   mar_rst_sync u_rst_sync (
       .clk(mesh_clk),
       .rst_in_n(mesh_rst_n),
-      .rst_out_n(rst_n)
+      .rst_out_n(rst_n),
+      .rst_ahead_n(rst_ahead_n)
   );
 
   genvar x;
@@ -158,6 +160,7 @@ module mar_mesh #(
         ) u_node (
             .clk(mesh_clk),
             .rst_n(rst_n),
+            .rst_ahead_n(rst_ahead_n),
             .node_x(COLUMN),
             .node_y(ROW),
             .tile_clk(tile_clk[y*MESH_X+x]),

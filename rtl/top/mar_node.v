@@ -8,6 +8,7 @@ module mar_node #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire rst_ahead_n,
     input wire [`MAR_COORD_W-1:0] node_x,
     input wire [`MAR_COORD_W-1:0] node_y,
     input wire tile_clk,
@@ -195,6 +196,7 @@ module mar_node #(
   ) u_ni (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_ahead_n(rst_ahead_n),
       .node_x(node_x),
       .node_y(node_y),
       .tile_clk(tile_clk),

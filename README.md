@@ -119,6 +119,5 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | The 290-cycle bound of `local_injection_centre` and `local_injection_edge` is not proved by a seed sweep | Both pass at their seeds, but 3 of seeds 21 to 40 wait 300 to 304 cycles. The cause is not traced (router testbench guide). |
 | `mar_rt_link_rx` laid out alone misses setup by 50 ps | The link cycle after the 750 ps arrival is split between the receiver (decode and correction, to 1,450 ps) and the input port (VC write). Laid out alone with the split at 1,450 ps (an SDC before the committed one, which splits at 1,560 ps), `mar_rt_link_rx` met -50 ps (`make pnr` on the RTL of commit 3a9a31f, and -52 ps in a second run with a setup margin of 80 ps) and `mar_rt_in` +43 ps. Neither was laid out again with the committed split. Each unit-alone layout adds its own port buffers, which the router has not. The whole router meets 2,353 ps with +97 ps worst and +188 ps from the link word to the VC write (`make synth`, commit 02d52cf). |
 | `mar_rt_route` laid out alone misses setup by 50 ps | Its congestion report now leaves the unit unregistered toward the receivers' reverse word registers, and its `remote_measure` input arrives at the decode split. Laid out alone it met -50 ps (`make pnr` on the RTL of commit 3a9a31f, with the same earlier SDC). Synthesized alone with the committed SDC it gives -351 ps, because its `vc_active` and `front_count` inputs keep the unit default budget. The path is met inside the whole router by `make synth`. Not retried. |
-| The interface's PREADY follows the mesh reset combinationally | `s_apb_pready` is the register block's synchronized reset, so before placement `make synth` reports -1,024 ps from `rst_n` to `s_apb_pready` on the unbuffered reset net (commit aeed3d0). The `mar_regs` layout met +41 ps with its reset tree built, but the whole interface was not laid out. Driving PREADY from a flop would remove the path. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it, and the design does not detect a shorter pulse than the specification's minimum. |
