@@ -34,15 +34,17 @@ in ``build/syn/mar_mesh``.
 
 Reset paths are left out before placement, because every reset reaches its
 flops through one unbuffered net until the layout flow builds its tree. The
-mesh reset synchronizer also gives the value of its second stage
-(``rst_ahead_n``) to every interface, where one flop of the register block
-takes it on the same edge as the third stage and drives PREADY. That flop
-equals the synchronized reset in every cycle, and its input is timed as a
-flop-to-flop path in the interface run and in the mesh timing. The
 mesh timing models each block by its ports only, so the internal paths of a
 block are timed in that block's own run. A 500 ps wire is charged on every
 path between blocks. The mesh timing leaves out placement, clock trees and
 skew, reset paths, block-internal hold and the fast corner.
+
+The mesh reset synchronizer also hands the value of its second stage
+(``rst_ahead_n``) to each interface. One flop of the register block takes it
+on the same edge as the synchronizer's third stage and drives PREADY, so
+PREADY equals the synchronized reset in every cycle and no reset net reaches
+the port. The input of that flop is a data path, and it is timed in the
+interface run and in the mesh timing.
 
 You can also synthesize one unit alone with the block's file list and SDC.
 The unit's own ports then get a quarter of the cycle outside the unit on
