@@ -184,6 +184,8 @@ module mar_regs #(
   reg [DIR_W-1:0] inject_dir_reg;
   reg [BIT_W-1:0] inject_bit_a_reg;
   reg [BIT_W-1:0] inject_bit_b_reg;
+  reg [`MAR_DIRS-1:0] inject_output_reg;
+  reg [BIT_W-1:0] inject_flip_a_reg;
   wire inject_armed_next;
   wire inject_clear;
 
@@ -721,6 +723,23 @@ module mar_regs #(
     end
   end
 
+  // Keep the armed output and the first flip in flops of their own
+  // Both leave the block toward the router's link sender within the send budget, so they are
+  // decoded as the write is taken rather than after the field registers.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_output_reg <= {`MAR_DIRS{1'b0}};
+      inject_flip_a_reg <= BIT_NONE;
+    end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
+      inject_output_reg <= link_inject_value[INJECT_ARM] ?
+          (`MAR_DIRS'd1 << link_inject_value[INJECT_DIR_LSB+:DIR_W]) : {`MAR_DIRS{1'b0}};
+      inject_flip_a_reg <= link_inject_value[INJECT_EN_A] ?
+          link_inject_value[INJECT_BIT_A_LSB+:BIT_W] : BIT_NONE;
+    end else if (inject_arm_reg && inject_clear) begin
+      inject_output_reg <= {`MAR_DIRS{1'b0}};
+    end
+  end
+
   // Injection fields
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -876,16 +895,9 @@ module mar_regs #(
   assign cfg_wr_reg_depth = wr_reg_depth_reg;
   assign cfg_pending = pending_reg;
   assign cfg_link_fail_threshold = fail_thresh_reg;
-  assign cfg_inject_bit_a = inject_en_a_reg ? inject_bit_a_reg : BIT_NONE;
+  assign cfg_inject_bit_a = inject_flip_a_reg;
   assign cfg_inject_bit_b = inject_bit_b_reg;
   assign cfg_inject_two = inject_en_b_reg;
-
-  // Decode the armed output
-  genvar output_dir;
-  generate
-    for (output_dir = 0; output_dir < `MAR_DIRS; output_dir = output_dir + 1) begin : g_inject_arm
-      assign cfg_inject_arm[output_dir] = inject_arm_reg && (inject_dir_reg == output_dir);
-    end
-  endgenerate
+  assign cfg_inject_arm = inject_output_reg;
 
 endmodule
