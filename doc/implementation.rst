@@ -39,6 +39,13 @@ block are timed in that block's own run. A 500 ps wire is charged on every
 path between blocks. The mesh timing leaves out placement, clock trees and
 skew, reset paths, block-internal hold and the fast corner.
 
+The mesh reset synchronizer also hands the value of its second stage
+(``rst_ahead_n``) to each interface. One flop of the register block takes it
+on the same edge as the synchronizer's third stage and drives PREADY, so
+PREADY equals the synchronized reset in every cycle and no reset net reaches
+the port. The input of that flop is a data path, and it is timed in the
+interface run and in the mesh timing.
+
 You can also synthesize one unit alone with the block's file list and SDC.
 The unit's own ports then get a quarter of the cycle outside the unit on
 either side.
@@ -246,7 +253,8 @@ Local link (``s_flit_*``, ``m_credit_*``, ``m_flit_*``,    750 ps       250 ps
 Link events of the router (``link_*``)                     750 ps       250 ps
 Configuration toward the router (``cfg_threshold``,        750 ps       250 ps
 ``cfg_link_fail_threshold``, ``cfg_inject_*``)
-``rst_n``, ``node_x``, ``node_y``, ``mesh_edge``           750 ps
+``rst_n``, ``rst_ahead_n``, ``node_x``, ``node_y``,        750 ps
+``mesh_edge``
 APB ports and ``irq``                                      941 ps       1,412 ps
 Tile ports, in the tile clock                              941 ps       1,412 ps
 Ports of a unit that are not block ports                   588 ps       1,765 ps

@@ -11,6 +11,7 @@ module mar_regs #(
     /* verilator lint_on UNUSEDPARAM */
     input wire clk,
     input wire rst_n,
+    input wire rst_ahead_n,
     input wire [`MAR_COORD_W-1:0] node_x,
     input wire [`MAR_COORD_W-1:0] node_y,
     input wire s_apb_psel,
@@ -183,6 +184,8 @@ module mar_regs #(
   reg [DIR_W-1:0] inject_dir_reg;
   reg [BIT_W-1:0] inject_bit_a_reg;
   reg [BIT_W-1:0] inject_bit_b_reg;
+  reg [`MAR_DIRS-1:0] inject_output_reg;
+  reg [BIT_W-1:0] inject_flip_a_reg;
   wire inject_armed_next;
   wire inject_clear;
 
@@ -266,6 +269,7 @@ module mar_regs #(
   reg bad_value;
   wire error;
   reg error_reg;
+  reg ready_reg;
   wire accept;
   wire apply;
   wire clear_log;
@@ -274,7 +278,7 @@ module mar_regs #(
 
   // Decode the access phase
   assign access = s_apb_psel && s_apb_penable;
-  assign write = access && s_apb_pready && s_apb_pwrite;
+  assign write = access && ready_reg && s_apb_pwrite;
   assign offset = {s_apb_paddr[`MAR_APB_ADDR_W-1:2], 2'b00};
   assign byte_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -719,6 +723,23 @@ module mar_regs #(
     end
   end
 
+  // Keep the armed output and the first flip in flops of their own
+  // Both leave the block toward the router's link sender within the send budget, so they are
+  // decoded as the write is taken rather than after the field registers.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_output_reg <= {`MAR_DIRS{1'b0}};
+      inject_flip_a_reg <= BIT_NONE;
+    end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
+      inject_output_reg <= link_inject_value[INJECT_ARM] ?
+          (`MAR_DIRS'd1 << link_inject_value[INJECT_DIR_LSB+:DIR_W]) : {`MAR_DIRS{1'b0}};
+      inject_flip_a_reg <= link_inject_value[INJECT_EN_A] ?
+          link_inject_value[INJECT_BIT_A_LSB+:BIT_W] : BIT_NONE;
+    end else if (inject_arm_reg && inject_clear) begin
+      inject_output_reg <= {`MAR_DIRS{1'b0}};
+    end
+  end
+
   // Injection fields
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -839,12 +860,18 @@ module mar_regs #(
     end
   end
 
+  // Copy the last stage of the mesh reset synchronizer
+  // PREADY leaves a flop that takes rst_ahead_n on the edge where the synchronizer's last
+  // stage does. It equals rst_n in every cycle, and no transfer completes while the block is
+  // in reset. The flop has no reset, because one would hold PREADY at 0 through the first
+  // cycle after a mesh reset.
+  always @(posedge clk) begin
+    ready_reg <= rst_ahead_n;
+  end
+
   // Responses
-  // PREADY is the synchronized mesh reset itself, which leaves a flop of the synchronizer, so
-  // no transfer completes while the block is in reset. A flop of our own would lag the reset
-  // by a cycle and let a transfer complete in the first cycle of it.
-  assign s_apb_pready = rst_n;
-  assign s_apb_pslverr = access && s_apb_pready && error_reg;
+  assign s_apb_pready = ready_reg;
+  assign s_apb_pslverr = access && ready_reg && error_reg;
   assign irq = (err_logged_reg && irq_err_enable_reg) ||
       (link_fail_logged_reg && irq_link_enable_reg);
 
@@ -868,16 +895,9 @@ module mar_regs #(
   assign cfg_wr_reg_depth = wr_reg_depth_reg;
   assign cfg_pending = pending_reg;
   assign cfg_link_fail_threshold = fail_thresh_reg;
-  assign cfg_inject_bit_a = inject_en_a_reg ? inject_bit_a_reg : BIT_NONE;
+  assign cfg_inject_bit_a = inject_flip_a_reg;
   assign cfg_inject_bit_b = inject_bit_b_reg;
   assign cfg_inject_two = inject_en_b_reg;
-
-  // Decode the armed output
-  genvar output_dir;
-  generate
-    for (output_dir = 0; output_dir < `MAR_DIRS; output_dir = output_dir + 1) begin : g_inject_arm
-      assign cfg_inject_arm[output_dir] = inject_arm_reg && (inject_dir_reg == output_dir);
-    end
-  endgenerate
+  assign cfg_inject_arm = inject_output_reg;
 
 endmodule
