@@ -15,10 +15,44 @@ ASAP7 platform from the OpenROAD flow, so ``FLOW_HOME`` must name the flow
 directory that holds ``platforms/asap7`` for all three. Every output goes
 under ``BUILD`` (``build`` by default).
 
-The RTL, the constraints and the scripts under ``syn/`` of the release are
-those of commit 7dce52f, on which the figures of the release were measured.
-Figures of earlier commits are kept where they explain a setting or a
-change.
+Every figure below names the commit it was measured on. The synthesis and
+gate-level figures are from commit aeed3d0, whose RTL is that of the current
+tree. The cells per unit and the layouts are from earlier commits, which the
+sections name.
+
+Router pipeline
+===============
+
+A flit takes two router stages and one link cycle per hop, and every stage
+ends in a register.
+
+============  ================================================  ==========================
+Cycle         Logic                                             Register at its end
+============  ================================================  ==========================
+Link          Receiver decodes and corrects the link word and   VC buffer of the input
+              checks its sequence number                        port, receiver state
+Stage 1       Route selection, VC allocation, speculative       Crossbar setting, VC
+              switch allocation                                 state
+Stage 2       Crossbar and next router's route set, sender      Link word of each mesh
+              encodes the flit                                  sender, local output
+============  ================================================  ==========================
+
+The switch allocator registers only the local output. For a mesh output it
+hands the sender the crossbar flit in stage 2, and the sender encodes it,
+folds the lookahead set into the control check bits last and registers the
+whole link word. The replay buffer keeps the encoded words in flops. A word
+is written in the cycle before its flit leaves and read without a register
+on a replay.
+
+The receiver holds the reverse word in a register. It loads the encoding of
+the next credit counts, ACK, RQ and the congestion report that the route
+unit hands over in stage 2. A slot freed in the switch grant cycle is
+therefore on the reverse word in the next cycle, and the sender decodes the
+word and adds the credit in that same cycle. The credit loop of a mesh link
+is five cycles, which is the shorter of the two loops that the interface
+specification (section Timing) allows. The receiver's word events
+(``word_corrected``, ``replay_requested``, ``word_uncorrectable``) and the
+sender's ``reverse_uncorrectable`` leave flops.
 
 Synthesis
 =========
@@ -56,26 +90,30 @@ either side.
      SYN_MACROS="fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46" \
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
-The results table of the README gives the worst slack and the cell count of
-each block and the slack of the mesh. ``make synth`` on commit 7dce52f also
-gave these paths:
+``make synth`` on commit aeed3d0 gave these results (slow corner, before
+placement).
 
-=================================  =============================================
-Run                                Further results
-=================================  =============================================
-Router                             +236 ps flop to flop, +757 ps input to flop,
-                                   6,939 flop bits, 35 macros
-Interface, mesh clock              +159 ps flop to flop (inside the reorder
-                                   buffer's release order), +143 ps flop to
-                                   output, +761 ps input to flop, +303 ps
-                                   input to output (PSEL to PRDATA), 30,923
-                                   flop bits, 34 macros
-=================================  =============================================
+=====================  ===========================================================
+Run                    Results
+=====================  ===========================================================
+Router                 +97 ps flop to flop, +188 ps input to flop (link word to
+                       VC write), +141 ps flop to output, 120,563 cells, 17,498
+                       flop bits, 35 macros
+Interface              +169 ps flop to flop, +312 ps on the tile clock, -1,024 ps
+                       from ``rst_n`` to ``s_apb_pready``, 176,384 cells, 31,095
+                       flop bits
+6x6 mesh               Router to router +344 ps, router to interface +940 ps,
+                       interface to router +138 ps, link events +1,518 ps,
+                       configuration +138 ps, mesh clock +138 ps, outputs
+                       +312 ps, tile clocks +350 ps, hold +3 ps
+=====================  ===========================================================
 
-The worst path of the router runs from a flop to a link output, with the
-link budget, and the worst path of the interface from a configuration
-register to its output toward the router (``cfg_threshold``). The interface
-outputs leave straight from flops into the 250 ps send budget.
+The negative path of the interface runs through the register block, whose
+PREADY follows its synchronized reset. It is a data path and not a reset
+path, so it is timed on the unbuffered reset net. The interface outputs
+toward the router leave straight from flops into the 250 ps send budget, and
+with the wire they keep +138 ps into the router, the least setup slack
+between blocks.
 
 PSLVERR also leaves from a flop, because the register block judges each
 transfer in its setup phase. With PSLVERR decoded in the access phase,
@@ -87,8 +125,7 @@ Cells per unit
 --------------
 
 The cells of each unit below come from ``make synth`` on commit 7dce52f (slow
-ASAP7 corner, before placement), with VCs of eight flits, read responses
-without a head flit and 32 remap groups per direction. A unit's cells
+ASAP7 corner, before placement), before the link units. A unit's cells
 include its submodules and leave out its macros.
 
 ================  ======  ===========  ===========  ======  ==================================================
@@ -124,27 +161,15 @@ Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are f
 ``mar_qos``       1       821          94           0       Priority mapping and token buckets
 ================  ======  ===========  ===========  ======  ==================================================
 
-The router has 45,374 cells and is within its plan, since its flit buffers
-moved onto register-file macros. The measurement copy with VCs of eight
-flits and the old packet format had 50,133 (verification guide, section VC
-depth). Moving the router fields into the strobe field shortened the fields
-kept for the front copies, because TIME fell from 16 to 12 bits.
+The router had 45,374 cells and 6,939 flop bits on commit 7dce52f. The link
+units raised that to 120,563 cells and 17,498 flop bits on commit aeed3d0.
+The four replay buffers alone hold 10,048 bits in flops (eight words of 314
+bits per mesh output). No per-unit count of the link units has been taken.
 
-The interface has 175,056 cells, about 1.8 times its planned cell count. It
-had 254,215 on commit 86586dc, before its tables moved into register files,
-and 185,089 on commit b932389. The request side's packing stage doubled when
-the two request lanes were interleaved. Its write strobes have since moved
-from flops into two 32x46 register files, one beside each write data bank.
-With the unit synthesized alone by the command above on commit f29be2e, this
-took the packing stage from 26,847 to 16,861 cells and the request side from
-54,004 to 44,155. The worst slack of the unit stayed at +143 ps (from a flop
-to ``m_flit_valid``), and flop to flop went from +741 ps to +733 ps.
-
-The remap table has since grown from 16 to 32 groups per direction. The
-request side synthesized alone on commit eff1d60 then had 49,218 cells, 8,356
-flop bits and six macros, of which the two group tables took 8,938 cells.
-Its worst slack was +162 ps, from ``s_axi_arlen`` into the staged first
-piece, and +330 ps flop to flop, into the read side's group table.
+The interface has 176,384 cells, about 1.9 times its planned cell count,
+mostly in tables that are searched or updated every cycle and so stay in
+flops. The request side's write strobes sit in two 32x46 register files, one
+beside each write data bank.
 
 Target read slots
 -----------------
@@ -175,8 +200,8 @@ at 2, 4, 8 and 16 slots. The specification's limits give 4 packets, so you
 must change them with the default.
 
 The target synthesized alone with the command under `Synthesis`_ on commit
-6a4e33b, whose target RTL is that of the release, gives these results (slow
-corner, before placement). The eight-slot run took a copy of
+6a4e33b, before its write table released answers in lane order, gives these
+results (slow corner, before placement). The eight-slot run took a copy of
 ``mar_ni_tgt.v`` with the default changed.
 
 ================  ======  =========  ======  ===========  ============
@@ -297,6 +322,8 @@ Unit ports                                             Time after the edge
 =====================================================  =====================
 Receiver ``m_flit_data``, input port ``s_flit_data``   1,560 ps
 Receiver and input port valid, VC, head and tail       1,650 ps
+Input port ``vc_active``, ``vc_out_port`` and            200 ps
+``front_count`` out, route in
 Sender ``credit_return`` and ``congestion`` out         1,500 ps
 Route ``remote_measure`` in                            1,600 ps
 Crossbar ``link_flit_data``, sender ``s_flit_data``    1,500 ps
@@ -387,12 +414,13 @@ and slack of each unit in its results table.
        with ABC mapping for a 400 ps period gave the same netlist, since the
        flow's speed script maps for delay whatever the period.
 
-``mar_cdc`` and ``mar_qos`` were not laid out again for the release. Their
-RTL, the defines they use and their settings in ``syn/pnr/config.mk`` have not
-changed since their layouts, which met every check. ``mar_cdc`` was laid out
-on commit 627422f with 28% core utilization and 0.50 placement density,
-after two attempts at the default die that stopped in detailed routing, and
-``mar_qos`` on commit d15b358 with the default settings.
+``mar_cdc`` was laid out on commit 627422f with 28% core utilization and
+0.50 placement density, after two attempts at the default die that stopped
+in detailed routing, and ``mar_qos`` on commit d15b358 with the default
+settings. Both met every check. The RTL of ``mar_cdc`` and its settings have
+not changed since. The regulator of ``mar_qos`` has changed since (it now
+fills an enabled bucket to the DEPTH written with EN), and the unit has not
+been laid out again.
 
 Request side
 ~~~~~~~~~~~~
@@ -536,22 +564,19 @@ registers and compares them with their expected values.
 Results
 -------
 
-``make gates JOBS=2`` on commit 7dce52f passed both checks. It used the
-router netlist of ``make synth`` (45,374 cells, 259,089 once flattened, with
-6,939 flops) and a 2x2 interface netlist of 172,248 cells (678,256 once
-flattened, with 30,611 flops). The README gives the checks in its results
-table.
+``make gates`` passed both checks with the router netlist of ``make synth``
+on commit aeed3d0, link units included, and a 2x2 interface netlist of
+commit 665f893, whose RTL is the same.
 
-* ``burst_kinds`` on the 2x2 mesh (seed 22406) matched 10,894 bytes of
-  memory image and 384 ``m_axi`` requests with their ``s_axi`` bursts, and
+* ``burst_kinds`` on the 2x2 mesh matched 10,894 bytes of memory image, and
   no AXI protocol, route or link checker fired over 13,898 handshakes and
-  2,304 heads. The longest of its 768 packets spent 179 cycles in the
-  network.
-* The Icarus test saw every control output known on all 393 clock edges
-  after reset and read ``ID`` and ``NODE`` correctly.
+  2,304 heads.
+* The Icarus test found no unknown control output on any of the 393 clock
+  edges checked after reset.
 
-The steps below come from these runs on commit 7dce52f, each on the shared
-8-core machine beside layouts, one heavy job at a time. The whole runs were
+The steps below come from the runs on commit 7dce52f, before the link units,
+each on the shared 8-core machine beside layouts, one heavy job at a time.
+The router netlist has grown since. The whole runs were
 timed with ``/usr/bin/time -v``, the steps of ``make synth`` and the 2x2
 synthesis from the times of their output files, the flattening from the
 Yosys log, and the rest from the script's own output. The peaks of the Yosys
@@ -580,12 +605,13 @@ Icarus power-on test with build                 60 s
 Runs not made
 =============
 
-These runs have not been made on the release RTL:
+These runs have not been made on the current RTL:
 
 * A layout of either whole block, or of the top of ``mar_ni_req``, or of
   ``mar_ni_req`` whole (see `Request side`_).
-* New layouts of ``mar_cdc`` and ``mar_qos``, whose RTL and settings are
-  unchanged since their layouts on commits 627422f and d15b358.
+* A new layout of ``mar_cdc``, whose RTL and settings are unchanged since its
+  layout on commit 627422f, and of ``mar_qos``, whose regulator has changed
+  since its layout on commit d15b358.
 * A layout of the target with eight read slots.
 * Timing of the mesh after placement, with clock trees, skew, reset paths or
   the fast corner.

@@ -5,9 +5,10 @@ Verification guide
 The design is verified against the interface specification, which the
 reference model and the tests are written from. Every unit runs in the
 top-level testbench. The router, the reorder buffer with the request side,
-the clock crossing and the target's write table also have testbenches of
-their own. Proofs in SymbiYosys cover what simulation reaches least easily,
-and two Murphi models check the ordering protocol.
+the clock crossing, the target's write table, the mesh link pair and the
+SECDED codes also have testbenches of their own. Proofs in SymbiYosys cover
+what simulation reaches least easily, and three Murphi models check the
+ordering protocol, the request pipeline and the link retry.
 
 ==========================  ==================================================
 Check                       Guide
@@ -17,6 +18,8 @@ Router tests                Router testbench
 Reorder buffer tests        Reorder buffer and request side
 Clock-crossing tests        Clock-crossing testbenches
 Target write table tests    Target write table
+Link pair tests             Mesh link pair
+SECDED code tests           SECDED code testbench
 Coverage                    Coverage
 Proofs                      Formal proofs
 Mutant table                Mutants
@@ -66,47 +69,40 @@ A test that fails and is listed in ``dv/known_failures.txt`` is reported as
 a known failure and does not fail its stage. The list gives the reason for
 each.
 
-Release run
------------
+Latest run
+----------
 
-The release commit 12739c5 ran ``.ci/run`` on an 8-core machine
-(``make ci JOBS=8``), and every stage passed. Other load on the machine
-during the run was not recorded. The table gives what each stage ran, its
-wall time and its CPU time (user plus system). The README results table
-gives the pass counts, the coverage figures and the mutant tally of this
-run. Commit ff5a04b, whose tree differs only in documents and a Makefile
-comment, gave the same counts.
+Commit 10dedfc, the first with the link units, ran ``.ci/run`` on an 8-core
+machine (``make ci JOBS=8``), and every stage passed in 19 minutes wall and
+111 CPU-minutes. Other load on the machine during the run was not recorded.
 
-==========  ==================================================  ========  =========
-Stage       What it ran                                         Wall      CPU
-==========  ==================================================  ========  =========
-lint        Verilator ``-Wall`` and slang on the mesh, router   136 s     140 s
+==========  ==================================================  ========
+Stage       What it ran                                         Wall
+==========  ==================================================  ========
+lint        Verilator ``-Wall`` and slang on the mesh, router   177 s
             and interface file lists
-elab        Yosys on a 2x2 ``mar_mesh``                         23 s      29 s
-test        Router 88 runs, reorder buffer 23 and loopback 18,  572 s     3,368 s
-            clock crossing 140, target write table 1, and 85
-            top-level runs (81 at 3x3, ``random_full_6x6`` and
-            the three 6x6 targets)
-coverage    Line and branch report, cover properties and cover  6 s       6 s
+elab        Yosys on a 2x2 ``mar_mesh``                         29 s
+test        Router 90 runs, reorder buffer and loopback 41,     781 s
+            clock crossing 140, target write table 3, SECDED
+            codes 27, link pair 31, and 92 top-level runs (88
+            at 3x3, ``random_full_6x6`` and the three 6x6
+            targets)
+coverage    Line and branch report, cover properties and cover  7 s
             points from the data of the test stage
-mutants     30 rows in four suite copies, eight tasks at a      164 s     871 s
-            time
-formal      12 proofs, one at a time beside the other stages    667 s     616 s
-Whole run                                                       14.7 min  83.8 min
-==========  ==================================================  ========  =========
+mutants     30 rows in suite copies, eight tasks at a time      173 s
+formal      14 proofs, one at a time beside the other stages    914 s
+==========  ==================================================  ========
 
-The test stage reported three known failures: ``target_transpose_6x6`` and
-``target_uniform_6x6``, which miss their targets, and the target write
-table's ``write_responses_in_memory_order``. It built the 3x3 testbench in
-82 s and the 6x6 testbench in 199 s. The 85 top-level runs took 2,135 s of
-simulation, the longest ``tile_reset_lengths_slow`` (215 s),
-``tile_reset_lengths`` (188 s), ``tile_reset_lengths_fast`` (184 s) and the
-two 6x6 targets (159 s and 167 s).
+The test stage reported four known failures: the router's
+``merge_fairness_centre``, ``target_transpose_6x6`` and
+``target_uniform_6x6``, which miss their targets, and ``link_failure_irq``.
+Since that run the link sender and receiver register their words, the
+register block and the regulator have changed, and the top-level set has
+grown to 96 runs. CI has not been run on those changes.
 
-The release commit was not run on two cores. ``make perf``, ``make gates``,
-``make synth``, ``make pnr`` and ``make model`` run outside CI, and the
-README and the implementation guide name the commit of each of their
-figures.
+``make perf``, ``make gates``, ``make synth``, ``make pnr`` and ``make model``
+run outside CI, and the README and the implementation guide name the commit
+of each of their figures.
 
 Where the CPU time goes
 -----------------------
@@ -323,17 +319,15 @@ specification, section Credit invariant.
 
 The link checker and the route checker read each mesh port through the
 decoded words and count a flit when a receiver would accept it, so a
-replayed or dropped copy is never counted. Each end of a link was checked
-against the invariant, but nothing joined the two ends, so a flit lost,
-accepted twice or accepted out of order on a link, or a credit added twice
-by a sender, was found late by the framing checks or at the end of the
-test, if at all. The link checker now matches every accepted flit with the
-oldest flit sent on its link and bounds the flits in flight and the credits
-owed per VC in every cycle.
+replayed or dropped copy is never counted. The link checker matches every
+accepted flit with the oldest flit sent on its link and bounds the flits in
+flight and the credits owed per VC in every cycle.
 
-The table gives the results of the link tests, with ``smoke_rw`` and
-``random_dp`` passing on the same build. A corrupted word is one with one
-or two bits flipped.
+The table gives the results of the link tests before the sender and the
+receiver registered their words (commits 57413e4 and 86b1924), with
+``smoke_rw`` and ``random_dp`` passing on the same build. A corrupted word
+is one with one or two bits flipped. ``link_failure_thresh_one`` was added
+later and has not been run for this table.
 
 ==========================  =====================================================
 Test                        Result on the integrated design
@@ -362,7 +356,7 @@ Coverage
 --------
 
 Line and branch coverage is taken over the router, reorder buffer and
-clock-crossing suites and the 81 runs of the 3x3 set, all on coverage
+clock-crossing suites and the runs of the 3x3 set, all on coverage
 builds, and no file is excluded. The 6x6 runs are built without coverage,
 and the data of the target write table testbench is not collected, so
 neither adds to the line and branch figures. The cover points are counted over every
@@ -793,9 +787,8 @@ Packet format without head flits
 
 Read responses of two or more data flits then lost their head flit, the
 remap table grew to 32 groups per direction, and a new group's PATH came
-from a count of groups started. ``make perf`` on commit 54d08e4 gave the
-figures of the README. The transpose rows against the depth-8 copy of the
-old format (section VC depth):
+from a count of groups started. The table compares ``make perf`` on commit
+54d08e4 with the depth-8 copy of the old format (section VC depth).
 
 ======================  ============================  ============================
 Run (``make perf``)     Depth 8, old format           New format

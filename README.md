@@ -28,11 +28,11 @@ Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerat
 | Target side with a 4 KB write data store, read responses sent without a head flit when they carry two or more data flits, ejection lanes and response heads in register files, per-lane response queues, the AXI4 manager port, SLVERR and DECERR | built, own write table testbench passes, tested at the top level. Each response lane leaves in the order its writes were answered |
 | Clock crossings with ten Gray-coded FIFOs, a freeze-and-acknowledge reset handshake and tile isolation | built, own testbenches pass |
 | Registers (APB4) and QoS regulators, with per-input link counts, link status, failure threshold and link error injection | built, tested at the top level |
-| Link protection on every mesh link: a control code and a data code (extended Hamming) on every link word, corrected before the buffer write, go-back-N retry from an 8-flit replay buffer per output, cumulative credits and acknowledgement in a protected reverse word, link failure status, error log entries and interrupt (`mar_rt_link_tx`, `mar_rt_link_rx`, `mar_ecc_enc`, `mar_ecc_dec`) | built, own link-pair testbench and proofs pass, tested at the top level with corruption on every mesh link. Not yet synthesized or laid out (see known issues) |
+| Link protection on every mesh link: a control code and a data code (extended Hamming) on every link word, corrected before the buffer write, go-back-N retry from an 8-flit replay buffer per output, cumulative credits and acknowledgement in a protected reverse word, link failure status, error log entries and interrupt (`mar_rt_link_tx`, `mar_rt_link_rx`, `mar_ecc_enc`, `mar_ecc_dec`) | built, own link-pair testbench and proofs pass, tested at the top level with corruption on every mesh link, synthesized in the router and run at gate level |
 | Protocol models in Murphi (`make model`): ordering, request pipeline and link retry | all three pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | every unit meets every check, with `mar_ni_req` laid out as its read and write halves only (see known issues) |
+| Layout of each unit (`make pnr`) | see the layout table and known issues |
 
 ## Using the repository
 
@@ -55,30 +55,34 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the yices, bitw
 
 ## Results
 
-Every figure below names the make target that measured it. Rows that name no commit come from the CI run on commit 10dedfc, which has the link units. The synthesis, gate-level and layout figures are from commit 7dce52f, before the corrections and the link units. The verification guide and the implementation guide say how each figure was measured and give the figures of earlier designs. The interface specification, section Performance, gives the traffic behind each throughput figure, with the transactions outstanding per tile, the AXI IDs, the memory latency, the warm-up, the window and the seed of each test.
+Every figure below names the commit it was measured on and its make target. The verification guide and the implementation guide say how each figure was measured.
 
-| measurement | target | result | make target |
+The throughput figures come from the 6x6 mesh in dual-path mode unless a row names another mode or size. Every read and write is one 256-byte INCR burst (16 beats of 16 bytes), and a tile presents another one whenever it has fewer than the given number outstanding. The memory latency counts from the AR handshake or the last W beat. The interface specification, section Performance, gives the seed of each test.
+
+| measurement | traffic | target | result | commit and make target |
+| --- | --- | --- | --- | --- |
+| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | One single-beat read with ARID 1 from tile (0, 0) to each tile in turn, each once the one before has completed | at most 3h+4 cycles | exactly 3h+4 for every h | 5107c2d, `make test` (`target_latency_6x6`). Also 47fd9aa, `make perf` (`perf_latency`) |
+| Transpose reads, data flits per cycle at each tile | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean | 47fd9aa, `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
+| Transpose reads on the short window of `make test` | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 3,000-cycle window | at least 0.22 at the lowest tile | 0.149 lowest (tile 15), 0.244 mean, missed | 5107c2d, `make test` (`target_transpose_6x6`) |
+| Transpose reads with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 5,000-cycle window | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | 5bca11d, `make perf` (`perf_thresh_*`) |
+| Uniform random writes, flits accepted per tile per cycle | 32 writes outstanding per tile on AWIDs 0 to 31, or 0 to 15, memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | at least 0.40 mean in dual-path mode | 32 IDs 0.337 mean, 0.202 lowest (tile 10), missed. 16 IDs 0.343 mean, missed | 47fd9aa, `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
+| Uniform random writes on the short window of `make test` | 32 writes outstanding per tile on AWIDs 0 to 31, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 3,000-cycle window | at least 0.40 mean | 0.334 mean, 0.195 lowest (tile 16), missed | 5107c2d, `make test` (`target_uniform_6x6`) |
+| Uniform random writes in odd-even and XY mode | 32 writes outstanding per tile on AWIDs 0 to 31 (XY also 0 to 15), memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16 | 5bca11d, `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`) |
+| Uniform random writes on the 3x3 mesh | 32 writes outstanding per tile on AWIDs 0 to 31, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 4,000-cycle window | | 0.528 mean | 5bca11d, `make perf` (`perf_uniform_3x3`) |
+
+| measurement | target | result | commit and make target |
 | --- | --- | --- | --- |
-| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | at most 3h+4 cycles | exactly 3h+4 for every h, in `make perf` on commit 5bca11d as well | `make test` (`target_latency_6x6`), `make perf` (`perf_latency`) |
-| Transpose reads of 256-byte blocks in dual-path, odd-even and XY mode, data flits per cycle (commit 5bca11d), 32 reads outstanding per tile, 12,000-cycle window | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.241 mean, missed. Odd-even 0.146 lowest, 0.243 mean. XY 0.209 lowest, 0.278 mean | `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
-| Transpose and uniform writes after the corrections to the age stamp, the held-flit count and the target lane order, before the link units (commit 47fd9aa), 32 reads or 32 writes outstanding per tile, 12,000-cycle windows | 0.22 lowest transpose tile, 0.40 uniform mean | transpose dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean. Uniform writes 0.337 mean, 0.202 lowest (tile 10) over 32 IDs and 0.343 mean over 16 IDs, missed. Latency exactly 3h+4 | `make perf` tests `perf_latency`, `perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`, `perf_uniform`, `perf_uniform_16ids`, run alone through `dv/tb/run.sh` with the perf settings |
-| Responses stamped with their request's TIME (transaction age), clamped to 2,048 units old, on commit 47fd9aa, with the traffic of the row above | adopted only if the lowest transpose tile rises with the uniform mean and latency unchanged | transpose dual-path 0.171 lowest (tile 25) but 0.206 mean, odd-even 0.170 lowest, XY 0.231 lowest. Uniform writes 0.324 mean over 32 IDs, 0.327 over 16. Latency exactly 3h+4. The uniform mean fell, so the change was not adopted (verification guide, section Transaction age) | the same `make perf` tests |
-| Transpose in dual-path mode on the short window of `make test`, 32 reads outstanding per tile, 3,000-cycle window | at least 0.22 | 0.145 lowest (tile 15), 0.240 mean, missed | `make test` (`target_transpose_6x6`) |
-| Transpose in dual-path mode with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node (commit 5bca11d), 32 reads outstanding per tile, 5,000-cycle window | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | `make perf` (`perf_thresh_*`) |
-| Uniform random 256-byte writes in dual-path mode over 32 and over 16 AXI IDs, flits accepted per tile per cycle (commit 5bca11d), 32 writes outstanding per tile, 12,000-cycle window | at least 0.40 | 32 IDs 0.338 mean, 0.205 lowest (tile 28), missed. 16 IDs 0.338 mean, 0.242 lowest (tile 28), missed | `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
-| Uniform writes over 32 IDs on the short window of `make test`, 32 writes outstanding per tile, 3,000-cycle window | at least 0.40 | 0.343 mean, 0.215 lowest (tile 28), missed | `make test` (`target_uniform_6x6`) |
-| Uniform writes in odd-even and XY mode, and on the 3x3 mesh (commit 5bca11d), 32 writes outstanding per tile, 12,000-cycle window (4,000 on the 3x3 mesh) | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16. 3x3 0.528 mean | `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`, `perf_uniform_3x3`) |
-| Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 89 passed and 3 known failures (`target_transpose_6x6` at 0.149 lowest, `target_uniform_6x6` at 0.334 mean, `link_failure_irq`) | `make test` |
-| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,370 of 2,371), 95.9% of branches (6,032 of 6,291), link units and codes included, all 14 cover properties and 69 cover points hit | `make coverage` |
-| SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | `make formal` |
-| Murphi models | | all three pass: ordering 2,806,379 states and request pipeline 100,811 states (unchanged models), link retry 713,248 states in 143 s with two threads | `make model` |
-| Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI on eight cores (commit 10dedfc) | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | `make ci` (from `.ci/run`) |
-| CI on two cores (commit dcb9abe, before the link units) | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes. Not rerun since the link units, which add about 3 minutes of formal and 2 minutes of unit tests on eight cores | `make ci` (from `.ci/run`) |
-| Router (`mar_router`) before placement (commit 7dce52f) | 2.353 ns | +147 ps worst (flop to link output), +236 ps flop to flop, 45,374 cells | `make synth` |
-| Interface (`mar_ni`), mesh clock and tile clock (same commit) | 2.353 ns | +143 ps worst (configuration flop to `cfg_threshold`), +159 ps flop to flop (inside the reorder buffer), +312 ps on the tile clock, 175,056 cells, 30,923 flop bits | `make synth` |
-| 6x6 mesh timed from the block models (same commit) | 2.353 ns | router to router links +951 ps, router to interface +912 ps, interface to router +886 ps, mesh clock +761 ps, mesh outputs +316 ps, tile clocks +350 ps, hold +3 ps | `make synth` |
-| Gate-level 2x2 mesh of the router netlist and a 2x2 interface netlist, both synthesized from commit 7dce52f | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | `make gates` |
+| Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 89 passed and 3 known failures (the two 6x6 throughput targets and `link_failure_irq`) | 10dedfc, `make test` |
+| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,370 of 2,371), 95.9% of branches (6,032 of 6,291), link units and codes included, all 14 cover properties and 69 cover points hit | 10dedfc, `make coverage` |
+| SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | 10dedfc, `make formal` |
+| Murphi models | | all three pass: ordering 2,806,379 states, request pipeline 100,811 states, link retry 713,248 states in 143 s with two threads | 10dedfc, `make model` |
+| Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | 10dedfc, `make mutants` |
+| CI on eight cores | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | 10dedfc, `make ci` (from `.ci/run`) |
+| CI on two cores | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes | dcb9abe (before the link units), `make ci` (from `.ci/run`) |
+| Router (`mar_router`) before placement, with the link units | 2.353 ns | +97 ps worst (flop to flop), +188 ps input to flop, +141 ps flop to output, 120,563 cells, 17,498 flop bits, 35 macros | aeed3d0, `make synth` |
+| Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | -1,024 ps from `rst_n` to `s_apb_pready` (see known issues), +169 ps flop to flop, +312 ps on the tile clock, 176,384 cells, 31,095 flop bits | aeed3d0, `make synth` |
+| 6x6 mesh timed from the block models | 2.353 ns | router to router links +344 ps, router to interface +940 ps, interface to router +138 ps, link events +1,518 ps, configuration +138 ps, mesh clock +138 ps, mesh outputs +312 ps, tile clocks +350 ps, hold +3 ps | aeed3d0, `make synth` |
+| Gate-level 2x2 mesh of the router netlist of commit aeed3d0 and a 2x2 interface netlist of commit 665f893 | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | `make gates` |
 
 Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of commit 7dce52f, except `mar_cdc` (commit 627422f) and `mar_qos` (commit d15b358), whose RTL has not changed since.
 
@@ -101,19 +105,18 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 
 | item | reason |
 | --- | --- |
-| Transpose target missed | The lowest tile reaches 0.147 of 0.22 in dual-path mode and 0.219 in XY mode (`make perf`, commit 47fd9aa). Responses stamped with their request's age raised it to 0.171 but lowered the uniform write mean, so that was not adopted. Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
-| Uniform random write target missed | The mean reaches 0.337 of 0.40 in dual-path mode over 32 IDs and 0.343 over 16 (`make perf`, commit 47fd9aa), and 0.407 in XY mode at release 1.0. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
-| Interface is about 1.8 times its planned cell count of about 95,000 | It synthesizes to 175,056 cells (`make synth`), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
-| Interface outputs toward the router keep less than 150 ps of slack before placement | The link and configuration outputs leave straight from flops into the 250 ps send budget (implementation guide, section Synthesis). |
+| Transpose target missed | The lowest tile stays below 0.22 in dual-path mode in `make perf` and `make test` (see results). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
+| Uniform random write target missed | The mean stays below 0.40 in dual-path mode over 32 and over 16 IDs (see results), while XY mode reaches it. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
+| Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,384 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
+| Paths from the interface into the router keep +138 ps before placement | The local link and the configuration toward the router leave the interface straight from flops into the 250 ps send budget, and the mesh timing of `make synth` gives them the least setup slack between blocks (implementation guide, section Synthesis). |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | The mutant table has 19 control rows and 11 data rows, and no row in the link units | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
-| The reorder buffer's release order holds the interface's worst flop-to-flop path | With 32 read groups it has 15,061 cells and keeps +159 ps flop to flop before placement (`make synth`). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles (Formal proofs, section Wait bounds). A loose head, or one that older packets keep outranking, has no proved bound. |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. The link retry model runs two VCs of depth 2, a 3-bit sequence number and a replay buffer of 3, and leaves out the codes, stuck bits, the buffer's ports, the failure counter, the registers and a miscorrected acknowledgement (model guide). |
-| Link protection is not yet synthesized, laid out or run at gate level | `make synth`, `make pnr` and `make gates` were not run on the RTL with the link units. Whether the reverse word fits the credit wire cycle (a five-cycle credit loop) and the decoder fits the link cycle before the buffer write is not measured. The figures in the tables above are from commit 7dce52f, before the link units. |
-| `make perf` was not run with the link units | The perf figures are from commit 47fd9aa, before the link units, and no throughput was measured with corrupted words (1 in 1,000). The link-pair testbench shows a link carrying one flit per cycle at zero error rate. |
+| Link protection is timed only before placement | `make synth` times the link units inside the router, where the receiver decodes a link word and the input port writes its flit in the link cycle, and the sender decodes the reverse word in the credit wire cycle, so the credit loop of a mesh link is five cycles (implementation guide, section Router pipeline). The layouts of the units alone are covered by the layout table and the rows below. |
+| `make perf` was not run with the link units | The `make perf` figures are from commits 47fd9aa and 5bca11d, before the link units. Only the short-window targets of `make test` were measured with them, and no throughput was measured with corrupted words (1 in 1,000). The link-pair testbench shows a link carrying one flit per cycle at zero error rate. |
 | The link pair proof is bounded and rests on one assumption | `link_pair` passes to depth 14 and assumes that a word the receiver does not call uncorrectable carries the control fields as sent. That was proved for the reverse code but not for the 41-bit control code (Formal proofs guide, section Link harness). |
 | A three-way merge can settle at 0.300, 0.300 and 0.401 | With `TIME` in units of 8 cycles, ages of the three flows that fall in one key bucket tie to round robin, which favours the flow that arrives alone. Router `merge_fairness_centre` fails at (2,2), and 6 of 20 other seeds at (2,2) and 2 of 20 at (3,1) settle the same way (known failure, router testbench guide). |
 | The 290-cycle bound of `local_injection_centre` and `local_injection_edge` is not proved by a seed sweep | Both pass at their seeds, but 3 of seeds 21 to 40 wait 300 to 304 cycles. The cause is not traced (router testbench guide). |
