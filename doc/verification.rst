@@ -72,7 +72,7 @@ each.
 Latest run
 ----------
 
-Commit 10dedfc, the first with the link units, ran ``.ci/run`` on an 8-core
+Commit 10dedfc, which has the link units, ran ``.ci/run`` on an 8-core
 machine (``make ci JOBS=8``), and every stage passed in 19 minutes wall and
 111 CPU-minutes. Other load on the machine during the run was not recorded.
 
@@ -104,78 +104,16 @@ grown to 96 runs. CI has not been run on those changes.
 run outside CI, and the README and the implementation guide name the commit
 of each of their figures.
 
-Where the CPU time goes
------------------------
+Runs on fewer cores
+-------------------
 
-The mesh testbench builds of ``dv/tb/run.sh`` below were measured on commit
-96a2f40 under ``/usr/bin/time`` on an 8-core machine at a load average of
-about 21, beside a layout and other builds, so the CPU times (user and sys)
-are the figures to compare.
-
-=====================================  ======================  ======================
-Build                                  Flat                    Libraries
-=====================================  ======================  ======================
-3x3 with coverage, 3 jobs              837 s CPU, 1.22 GB      500 s CPU, 0.42 GB
-6x6 without coverage, 2 jobs           2,420 s CPU, 2.40 GB    1,014 s CPU, 1.03 GB
-=====================================  ======================  ======================
-
-The 3x3 library build splits into 86 s for the router library, 32 s for the
-reorder buffer, 36 s for the clock crossing and 346 s for the mesh. A
-``make ci JOBS=8`` of the same commit, in a fresh clone with an empty HOME,
-used 101 CPU-minutes: lint 193 s, elab 36 s, test 4,173 s (of which the 55
-top-level runs took 1,954 s of simulation, the largest the 6x6 transpose and
-uniform targets at about 260 s each and the three ``tile_reset_lengths`` runs
-at 667 s together), mutants 841 s and formal 831 s. Its coverage stage
-failed there only because lcov was not installed, which ``.ci/run``
-installs. The same simulations run in libraries or flat give the same logs
-line for line.
-
-CI runs
--------
-
-The runs below were made with ``taskset -c 0,1 .ci/run`` on two cores of
-an 8-core machine, from a fresh clone with an empty HOME and compiler cache,
-beside layouts, builds and tests on the other cores. Every run passed. The
-wall time is that of the whole run, and the CPU time is user plus system
-time. Commit 2429dbd is the first with the unit libraries, and its 6x6
-testbench built in 810 s. The peak memory of the runs on commits dcb9abe and
-c510186 was not recorded. Commit dcb9abe ran beside a gate-level run on the
-other cores.
-
-=========  ======  =====  ========  ========  ========  =======  ========  =========  ======
-Commit     Lint    Elab   Test      Coverage  Mutants   Formal   Wall      CPU        Peak
-=========  ======  =====  ========  ========  ========  =======  ========  =========  ======
-dcb9abe    174 s   32 s   2,126 s   5 s       433 s     1,097 s  45.7 min  89.1 min
-6171b96    149 s   29 s   1,994 s   4 s       434 s     961 s    43.1 min  83.8 min   2.5 GB
-2429dbd    166 s   36 s   2,302 s   5 s       392 s     1,306 s  48.0 min  93.3 min   2.5 GB
-86586dc    173 s   34 s   2,589 s   5 s       473 s     995 s    54.1 min  104 min    4.7 GB
-c510186    152 s   27 s   2,355 s   5 s       450 s     619 s    49.5 min  90 min
-=========  ======  =====  ========  ========  ========  =======  ========  =========  ======
-
-The half-hour aim is therefore missed on two cores. On all eight cores of
-the same machine with nothing else running, ``.ci/run`` passed on commit
-e0ab37f, which differs from commit 2429dbd only in documents and a
-testbench report, in 1,020 s. Its stage times were not reported.
-
-Commit 4c36e39 ran with ``taskset -c 2-7 .ci/run``, on six cores, from a
-fresh clone with an empty HOME and compiler cache, beside a layout's
-detailed routing. It passed in 14.7 minutes wall and 67 CPU-minutes, at a
-2.5 GB peak: lint 118 s, elab 22 s, test 609 s, coverage 4 s, mutants 151 s
-and formal 613 s beside them.
-
-Commit dcb9abe, with the new packet format, eight-flit VCs and 32 remap
-groups, ran ``.ci/run`` on all eight cores from a fresh clone with an empty
-HOME and compiler cache, with nothing else running. It passed in 16.3
-minutes wall and 90 CPU-minutes: lint 149 s, elab 26 s, test 642 s, coverage
-6 s, mutants 180 s and formal 782 s beside them. Against commit 4c36e39 the
-formal stage grew by about 170 s, because the router's credit proof takes
-about twice as long with eight-flit buffers, and the test stage by the seven
-new 3x3 tests. Its peak memory was not recorded.
-
-On commit 86586dc the 6x6 testbench took 1,441 s of the test stage to
-build. Commit c510186 came before the end of isolation under load was
-fixed, and the three ``tile_reset_lengths`` tests failed in it as known
-failures.
+On two cores of an 8-core machine (``taskset -c 0,1 .ci/run``), from a fresh
+clone with an empty HOME and compiler cache and beside other jobs, commit
+dcb9abe, before the link units, passed in 45.7 minutes wall and 89.1
+CPU-minutes: lint 174 s, elab 32 s, test 2,126 s, coverage 5 s, mutants
+433 s and formal 1,097 s. The half-hour aim is therefore missed on two
+cores. The unit libraries of the mesh testbench cut the CPU time of the 6x6
+build from 2,420 s to 1,014 s, measured on commit 96a2f40.
 
 Test results
 ============
@@ -631,6 +569,43 @@ layout, the two flat testbenches of ``make perf`` built in 1,458 s (2,381 s
 CPU, 4.8 GB peak), and the 13 runs took 1,911 s (3,505 s CPU). One of the
 6x6 runs reached 4.5 GB, so you should keep them clear of other large jobs.
 
+Link units
+----------
+
+On commit 5107c2d, with the link units and clean links, every ``make perf``
+test except ``perf_uniform_3x3`` was run through ``dv/tb/run.sh`` on the 6x6
+testbench build of ``make test`` (``SKIP_BUILD=1``), two at a time on the
+shared 8-core machine. That build keeps the router and the reorder buffer in
+libraries and so leaves out their slot and allocation probes. The rates and
+the round trip split come from probes that it keeps.
+
+=========================  ==============================================  ========
+Test                       Result                                          Run time
+=========================  ==============================================  ========
+``perf_latency``           3h + 4 for h = 0 to 10                          74 s
+``perf_transpose``         0.147 lowest (tile 21), 0.239 mean              585 s
+``perf_transpose_oe``      0.153 lowest (tile 21), 0.244 mean              417 s
+``perf_transpose_xy``      0.219 lowest (tile 21), 0.279 mean              499 s
+``perf_thresh_0``          0.123 lowest (tile 13), 0.240 mean              183 s
+``perf_thresh_4``          0.141 lowest (tile 14), 0.226 mean              196 s
+``perf_thresh_8``          0.148 lowest (tile 14), 0.236 mean              208 s
+``perf_thresh_10``         0.149 lowest (tile 21), 0.239 mean              206 s
+``perf_thresh_12``         0.151 lowest (tile 15), 0.243 mean              182 s
+``perf_thresh_14``         0.149 lowest (tile 21), 0.240 mean              209 s
+``perf_thresh_16``         0.152 lowest (tile 21), 0.240 mean              193 s
+``perf_uniform``           0.337 mean, 0.202 lowest (tile 10)              638 s
+``perf_uniform_16ids``     0.343 mean, 0.257 lowest (tile 10)              536 s
+``perf_uniform_oe``        0.327 mean, 0.142 lowest (tile 28)              367 s
+``perf_uniform_xy``        0.408 mean, 0.335 lowest (tile 14)              458 s
+``perf_uniform_xy_16ids``  0.396 mean, 0.370 lowest (tile 21)              382 s
+=========================  ==============================================  ========
+
+The transpose figures in all three modes and the dual-path uniform means are
+those of commit 47fd9aa, before the link units, and the round trip of
+tile 21 in ``perf_transpose`` is again 1,462 cycles, of which 354 are spent
+waiting for a target read slot. The README gives these figures as the
+current ones.
+
 Transpose
 ---------
 
@@ -893,31 +868,3 @@ data buffer in 0.395 of cycles, and a write's round trip grew from 599 to
 704 cycles with 32 IDs, so the extra writes in flight only lengthened the
 queue. The injection link refused a request flit for lack of credit in
 0.651 of cycles, and the busiest mesh link carried 0.642 flits per cycle.
-
-Testbench faults found by short resets
-======================================
-
-Short tile resets exposed three faults in the testbench, each now fixed.
-
-* A trial of ``isolation_edge`` with the target reset for four mesh cycles
-  at a tile clock ratio of 1.7 reported ``m_axi`` AW withdrawn before AWREADY
-  and a B, later an R beat, at the target with no outstanding request of its
-  ID. The memory model left reset when the reset input was released, so
-  after a pulse of about two tile cycles it accepted requests that the
-  interface presented before its own synchronized reset began, and answered
-  them after that reset. The model now stays in reset until the
-  synchronized tile reset ends, as the specification asks of a memory that
-  shares the input.
-* Once a reset tile left isolation under load, ``tile_reset_lengths_slow``
-  and ``tile_reset_lengths_fast`` showed that the ``m_axi`` protocol checker
-  counted the burst of an AW when the AW was presented and kept it when the
-  interface withdrew the AW in its own reset. After a reset of 2.9 tile
-  cycles it reported WLAST on the wrong beats and W before its AW, while the
-  memory model saw every burst whole. It now forgets the burst of a
-  withdrawn AW.
-* The AXI manager model recorded an AR that the interface took on the first
-  tile clock edge after the reset input fell and waited for its response,
-  although the specification lets the interface drop such a request
-  unanswered. A later read of the same ID, to another tile, was then matched
-  to it and reported RLAST on the wrong beat and wrong data. The manager now
-  abandons an AR or AW taken after its reset input fell.

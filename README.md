@@ -55,19 +55,19 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the yices, bitw
 
 ## Results
 
-Every figure below names the commit it was measured on and its make target. The verification guide and the implementation guide say how each figure was measured.
+Every figure below names the commit it was measured on and its make target. The `make perf` figures of commit 5107c2d come from its tests run through `dv/tb/run.sh` on the testbench build of `make test`. The verification guide and the implementation guide say how each figure was measured.
 
 The throughput figures come from the 6x6 mesh in dual-path mode unless a row names another mode or size. Every read and write is one 256-byte INCR burst (16 beats of 16 bytes), and a tile presents another one whenever it has fewer than the given number outstanding. The memory latency counts from the AR handshake or the last W beat. The interface specification, section Performance, gives the seed of each test.
 
 | measurement | traffic | target | result | commit and make target |
 | --- | --- | --- | --- | --- |
-| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | One single-beat read with ARID 1 from tile (0, 0) to each tile in turn, each once the one before has completed | at most 3h+4 cycles | exactly 3h+4 for every h | 5107c2d, `make test` (`target_latency_6x6`). Also 47fd9aa, `make perf` (`perf_latency`) |
-| Transpose reads, data flits per cycle at each tile | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean | 47fd9aa, `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
+| Zero-load latency of a single-flit packet over h hops, h = 0 to 10 | One single-beat read with ARID 1 from tile (0, 0) to each tile in turn, each once the one before has completed | at most 3h+4 cycles | exactly 3h+4 for every h | 5107c2d, `make test` (`target_latency_6x6`) and `make perf` (`perf_latency`) |
+| Transpose reads, data flits per cycle at each tile | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | at least 0.22 at the lowest tile in dual-path mode | dual-path 0.147 lowest (tile 21), 0.239 mean, missed. Odd-even 0.153 lowest, 0.244 mean. XY 0.219 lowest, 0.279 mean | 5107c2d, `make perf` (`perf_transpose`, `perf_transpose_oe`, `perf_transpose_xy`) |
 | Transpose reads on the short window of `make test` | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 3,000-cycle window | at least 0.22 at the lowest tile | 0.149 lowest (tile 15), 0.244 mean, missed | 5107c2d, `make test` (`target_transpose_6x6`) |
-| Transpose reads with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 5,000-cycle window | | lowest tile 0.125, 0.146, 0.149, 0.149, 0.149, 0.151 and 0.149 | 5bca11d, `make perf` (`perf_thresh_*`) |
-| Uniform random writes, flits accepted per tile per cycle | 32 writes outstanding per tile on AWIDs 0 to 31, or 0 to 15, memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | at least 0.40 mean in dual-path mode | 32 IDs 0.337 mean, 0.202 lowest (tile 10), missed. 16 IDs 0.343 mean, missed | 47fd9aa, `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
+| Transpose reads with THRESH 0, 4, 8, 10, 12 (reset value), 14 and 16 on every node | 32 reads outstanding per tile on ARIDs 0 to 3, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 5,000-cycle window | | lowest tile 0.123, 0.141, 0.148, 0.149, 0.151, 0.149 and 0.152 | 5107c2d, `make perf` (`perf_thresh_*`) |
+| Uniform random writes, flits accepted per tile per cycle | 32 writes outstanding per tile on AWIDs 0 to 31, or 0 to 15, memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | at least 0.40 mean in dual-path mode | 32 IDs 0.337 mean, 0.202 lowest (tile 10), missed. 16 IDs 0.343 mean, 0.257 lowest (tile 10), missed | 5107c2d, `make perf` (`perf_uniform`, `perf_uniform_16ids`) |
 | Uniform random writes on the short window of `make test` | 32 writes outstanding per tile on AWIDs 0 to 31, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 3,000-cycle window | at least 0.40 mean | 0.334 mean, 0.195 lowest (tile 16), missed | 5107c2d, `make test` (`target_uniform_6x6`) |
-| Uniform random writes in odd-even and XY mode | 32 writes outstanding per tile on AWIDs 0 to 31 (XY also 0 to 15), memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | | odd-even 0.329 mean. XY 0.407 mean over 32 IDs and 0.399 over 16 | 5bca11d, `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`) |
+| Uniform random writes in odd-even and XY mode | 32 writes outstanding per tile on AWIDs 0 to 31 (XY also 0 to 15), memory latency 40 tile cycles with the tile clock at the mesh frequency, 5,000-cycle warm-up, 12,000-cycle window | | odd-even 0.327 mean. XY 0.408 mean over 32 IDs and 0.396 over 16 | 5107c2d, `make perf` (`perf_uniform_oe`, `perf_uniform_xy`, `perf_uniform_xy_16ids`) |
 | Uniform random writes on the 3x3 mesh | 32 writes outstanding per tile on AWIDs 0 to 31, memory latency 40 tile cycles with the tile clock at the mesh frequency, 2,000-cycle warm-up, 4,000-cycle window | | 0.528 mean | 5bca11d, `make perf` (`perf_uniform_3x3`) |
 
 | measurement | target | result | commit and make target |
@@ -106,7 +106,7 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | item | reason |
 | --- | --- |
 | Transpose target missed | The lowest tile stays below 0.22 in dual-path mode in `make perf` and `make test` (see results). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
-| Uniform random write target missed | The mean stays below 0.40 in dual-path mode over 32 and over 16 IDs (see results), while XY mode reaches it. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
+| Uniform random write target missed | The mean stays below 0.40 in dual-path mode over 32 and over 16 IDs (see results), while XY mode over 32 IDs reaches it. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
 | Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,384 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | Paths from the interface into the router keep +138 ps before placement | The local link and the configuration toward the router leave the interface straight from flops into the 250 ps send budget, and the mesh timing of `make synth` gives them the least setup slack between blocks (implementation guide, section Synthesis). |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
@@ -116,7 +116,7 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. The link retry model runs two VCs of depth 2, a 3-bit sequence number and a replay buffer of 3, and leaves out the codes, stuck bits, the buffer's ports, the failure counter, the registers and a miscorrected acknowledgement (model guide). |
 | Link protection is timed only before placement | `make synth` times the link units inside the router, where the receiver decodes a link word and the input port writes its flit in the link cycle, and the sender decodes the reverse word in the credit wire cycle, so the credit loop of a mesh link is five cycles (implementation guide, section Router pipeline). The layouts of the units alone are covered by the layout table and the rows below. |
-| `make perf` was not run with the link units | The `make perf` figures are from commits 47fd9aa and 5bca11d, before the link units. Only the short-window targets of `make test` were measured with them, and no throughput was measured with corrupted words (1 in 1,000). The link-pair testbench shows a link carrying one flit per cycle at zero error rate. |
+| No throughput was measured with corrupted link words | The `make perf` figures with the link units are from clean links. No rate was measured with words corrupted at 1 in 1,000, and `perf_uniform_3x3` was not run with the link units. |
 | The link pair proof is bounded and rests on one assumption | `link_pair` passes to depth 14 and assumes that a word the receiver does not call uncorrectable carries the control fields as sent. That was proved for the reverse code but not for the 41-bit control code (Formal proofs guide, section Link harness). |
 | A three-way merge can settle at 0.300, 0.300 and 0.401 | With `TIME` in units of 8 cycles, ages of the three flows that fall in one key bucket tie to round robin, which favours the flow that arrives alone. Router `merge_fairness_centre` fails at (2,2), and 6 of 20 other seeds at (2,2) and 2 of 20 at (3,1) settle the same way (known failure, router testbench guide). |
 | The 290-cycle bound of `local_injection_centre` and `local_injection_edge` is not proved by a seed sweep | Both pass at their seeds, but 3 of seeds 21 to 40 wait 300 to 304 cycles. The cause is not traced (router testbench guide). |
