@@ -16,9 +16,10 @@ directory that holds ``platforms/asap7`` for all three. Every output goes
 under ``BUILD`` (``build`` by default).
 
 Every figure below names the commit it was measured on. The synthesis and
-gate-level figures are from commit aeed3d0, whose RTL is that of the current
-tree. The cells per unit and the layouts are from earlier commits, which the
-sections name.
+gate-level figures are from commit aeed3d0. The router RTL has not changed
+since, and the interface has since driven PREADY, the armed output and the
+first injection flip toward the router from flops of their own. The cells
+per unit and the layouts are from earlier commits, which the sections name.
 
 Router pipeline
 ===============
@@ -108,12 +109,12 @@ Interface              +169 ps flop to flop, +312 ps on the tile clock, -1,024 p
                        +312 ps, tile clocks +350 ps, hold +3 ps
 =====================  ===========================================================
 
-The negative path of the interface runs through the register block, whose
-PREADY follows its synchronized reset. It is a data path and not a reset
-path, so it is timed on the unbuffered reset net. The interface outputs
-toward the router leave straight from flops into the 250 ps send budget, and
-with the wire they keep +138 ps into the router, the least setup slack
-between blocks.
+The negative path of the interface ran through the register block, whose
+PREADY then followed the synchronized reset over the unbuffered reset net.
+PREADY now leaves from the flop described above, and the interface has not
+been synthesized again since. The interface outputs toward the router leave
+straight from flops into the 250 ps send budget, and with the wire they kept
++138 ps into the router, the least setup slack between blocks.
 
 PSLVERR also leaves from a flop, because the register block judges each
 transfer in its setup phase. With PSLVERR decoded in the access phase,
@@ -566,7 +567,7 @@ Results
 
 ``make gates`` passed both checks with the router netlist of ``make synth``
 on commit aeed3d0, link units included, and a 2x2 interface netlist of
-commit 665f893, whose RTL is the same.
+commit 665f893, whose RTL is that of commit aeed3d0.
 
 * ``burst_kinds`` on the 2x2 mesh matched 10,894 bytes of memory image, and
   no AXI protocol, route or link checker fired over 13,898 handshakes and

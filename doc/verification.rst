@@ -97,8 +97,9 @@ The test stage reported four known failures: the router's
 ``merge_fairness_centre``, ``target_transpose_6x6`` and
 ``target_uniform_6x6``, which miss their targets, and ``link_failure_irq``.
 Since that run the link sender and receiver register their words, the
-register block and the regulator have changed, and the top-level set has
-grown to 96 runs. CI has not been run on those changes.
+register block, the regulator and the reset synchronizer have changed, and
+the top-level set has grown to 104 runs. CI has not been run on those
+changes.
 
 ``make perf``, ``make gates``, ``make synth``, ``make pnr`` and ``make model``
 run outside CI, and the README and the implementation guide name the commit
@@ -264,8 +265,9 @@ flight and the credits owed per VC in every cycle.
 The table gives the results of the link tests before the sender and the
 receiver registered their words (commits 57413e4 and 86b1924), with
 ``smoke_rw`` and ``random_dp`` passing on the same build. A corrupted word
-is one with one or two bits flipped. ``link_failure_thresh_one`` was added
-later and has not been run for this table.
+is one with one or two bits flipped. ``link_failure_thresh_one``,
+``link_failure_later_word`` and the two ``link_log_order`` tests were added
+later and have not been run for this table.
 
 ==========================  =====================================================
 Test                        Result on the integrated design

@@ -80,7 +80,7 @@ The throughput figures come from the 6x6 mesh in dual-path mode unless a row nam
 | CI on eight cores | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | 10dedfc, `make ci` (from `.ci/run`) |
 | CI on two cores | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes | dcb9abe (before the link units), `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement, with the link units | 2.353 ns | +97 ps worst (flop to flop), +188 ps input to flop, +141 ps flop to output, 120,563 cells, 17,498 flop bits, 35 macros | aeed3d0, `make synth` |
-| Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | -1,024 ps from `rst_n` to `s_apb_pready` (see known issues), +169 ps flop to flop, +312 ps on the tile clock, 176,384 cells, 31,095 flop bits | aeed3d0, `make synth` |
+| Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | -1,024 ps from `rst_n` to `s_apb_pready`, before PREADY was driven from a flop, +169 ps flop to flop, +312 ps on the tile clock, 176,384 cells, 31,095 flop bits | aeed3d0, `make synth` |
 | 6x6 mesh timed from the block models | 2.353 ns | router to router links +344 ps, router to interface +940 ps, interface to router +138 ps, link events +1,518 ps, configuration +138 ps, mesh clock +138 ps, mesh outputs +312 ps, tile clocks +350 ps, hold +3 ps | aeed3d0, `make synth` |
 | Gate-level 2x2 mesh of the router netlist of commit aeed3d0 and a 2x2 interface netlist of commit 665f893 | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | `make gates` |
 
@@ -107,8 +107,8 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | --- | --- |
 | Transpose target missed | The lowest tile stays below 0.22 in dual-path mode in `make perf` and `make test` (see results). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
 | Uniform random write target missed | The mean stays below 0.40 in dual-path mode over 32 and over 16 IDs (see results), while XY mode over 32 IDs reaches it. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
-| Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,384 cells, mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
-| Paths from the interface into the router keep +138 ps before placement | The local link and the configuration toward the router leave the interface straight from flops into the 250 ps send budget, and the mesh timing of `make synth` gives them the least setup slack between blocks (implementation guide, section Synthesis). |
+| Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,384 cells (`make synth`, commit aeed3d0), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
+| Paths from the interface into the router keep +138 ps before placement | The local link and the configuration toward the router leave the interface straight from flops into the 250 ps send budget, and the mesh timing of `make synth` on commit aeed3d0 gives them the least setup slack between blocks (implementation guide, section Synthesis). |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | The mutant table has 19 control rows and 11 data rows, and no row in the link units | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
