@@ -79,10 +79,10 @@ The throughput figures come from the 6x6 mesh in dual-path mode unless a row nam
 | Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | 10dedfc, `make mutants` |
 | CI on eight cores | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | 10dedfc, `make ci` (from `.ci/run`) |
 | CI on two cores | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes | dcb9abe (before the link units), `make ci` (from `.ci/run`) |
-| Router (`mar_router`) before placement, with the link units | 2.353 ns | +97 ps worst (flop to flop), +188 ps input to flop, +141 ps flop to output, 120,563 cells, 17,498 flop bits, 35 macros | aeed3d0, `make synth` |
-| Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | -1,024 ps from `rst_n` to `s_apb_pready`, before PREADY was driven from a flop, +169 ps flop to flop, +312 ps on the tile clock, 176,384 cells, 31,095 flop bits | aeed3d0, `make synth` |
-| 6x6 mesh timed from the block models | 2.353 ns | router to router links +344 ps, router to interface +940 ps, interface to router +138 ps, link events +1,518 ps, configuration +138 ps, mesh clock +138 ps, mesh outputs +312 ps, tile clocks +350 ps, hold +3 ps | aeed3d0, `make synth` |
-| Gate-level 2x2 mesh of the router netlist of commit aeed3d0 and a 2x2 interface netlist of commit 665f893 | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | `make gates` |
+| Router (`mar_router`) before placement, with the link units | 2.353 ns | +97 ps worst (flop to flop), +188 ps input to flop, +141 ps flop to output, 120,563 cells, 17,498 flop bits, 35 macros | 6a4d101, `make synth` |
+| Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | +143 ps worst (flop to `m_flit_vc`), +168 ps flop to flop (inside the reorder buffer), +724 ps input to flop, +233 ps on the tile clock, 176,477 cells, 31,109 flop bits, 34 macros | 6a4d101, `make synth` |
+| 6x6 mesh timed from the block models | 2.353 ns | forward link words +344 ps, reverse link words +485 ps, router to interface +939 ps, interface to router +884 ps, link events +1,562 ps, configuration +968 ps, mesh reset to the PREADY flops +1,699 ps, mesh outputs +312 ps, tile clocks +271 ps, hold +3 ps | 6a4d101, `make synth` |
+| Gate-level 2x2 mesh of the router netlist and a 2x2 interface netlist | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | 6a4d101 (both netlists), `make gates` |
 
 Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of commit 7dce52f, except `mar_cdc` (commit 627422f) and `mar_qos` (commit d15b358), whose RTL has not changed since.
 
@@ -107,20 +107,16 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | --- | --- |
 | Transpose target missed | The lowest tile stays below 0.22 in dual-path mode in `make perf` and `make test` (see results). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
 | Uniform random write target missed | The mean stays below 0.40 in dual-path mode over 32 and over 16 IDs (see results), while XY mode over 32 IDs reaches it. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
-| Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,384 cells (`make synth`, commit aeed3d0), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
-| Paths from the interface into the router keep +138 ps before placement | The local link and the configuration toward the router leave the interface straight from flops into the 250 ps send budget, and the mesh timing of `make synth` on commit aeed3d0 gives them the least setup slack between blocks (implementation guide, section Synthesis). |
+| Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,477 cells (`make synth`, commit 6a4d101), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | The mutant table has 19 control rows and 11 data rows, and no row in the link units | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
 | The router's cycle bound for a waiting head holds only among packets of one key | `swa_wait`, `vc_release` and `vca_wait` bound a strict head's wait to 4,832 cycles only when every request carries one key and the neighbours return credits and send within 8 cycles (Formal proofs, section Wait bounds). A loose head, or one that older packets keep outranking, has no proved bound. |
 | The request side's send decision still reaches the write head and the piece registers' enables | The staged read piece took it off the read head's values, but not off the write head's record and the spare slot's enables (implementation guide, section Layout runs, and design review R11-2). |
 | The Murphi models are reduced | The ordering model merges path and lane into two routes per destination, and the pipeline model covers reads only. The link retry model runs two VCs of depth 2, a 3-bit sequence number and a replay buffer of 3, and leaves out the codes, stuck bits, the buffer's ports, the failure counter, the registers and a miscorrected acknowledgement (model guide). |
-| Link protection is timed only before placement | `make synth` times the link units inside the router, where the receiver decodes a link word and the input port writes its flit in the link cycle, and the sender decodes the reverse word in the credit wire cycle, so the credit loop of a mesh link is five cycles (implementation guide, section Router pipeline). The layouts of the units alone are covered by the layout table and the rows below. |
 | No throughput was measured with corrupted link words | The `make perf` figures with the link units are from clean links. No rate was measured with words corrupted at 1 in 1,000, and `perf_uniform_3x3` was not run with the link units. |
 | The link pair proof is bounded and rests on one assumption | `link_pair` passes to depth 14 and assumes that a word the receiver does not call uncorrectable carries the control fields as sent. That was proved for the reverse code but not for the 41-bit control code (Formal proofs guide, section Link harness). |
 | A three-way merge can settle at 0.300, 0.300 and 0.401 | With `TIME` in units of 8 cycles, ages of the three flows that fall in one key bucket tie to round robin, which favours the flow that arrives alone. Router `merge_fairness_centre` fails at (2,2), and 6 of 20 other seeds at (2,2) and 2 of 20 at (3,1) settle the same way (known failure, router testbench guide). |
 | The 290-cycle bound of `local_injection_centre` and `local_injection_edge` is not proved by a seed sweep | Both pass at their seeds, but 3 of seeds 21 to 40 wait 300 to 304 cycles. The cause is not traced (router testbench guide). |
-| `mar_rt_link_rx` laid out alone misses setup by 50 ps | The link cycle after the 750 ps arrival is split between the receiver (decode and correction, to 1,450 ps) and the input port (VC write). Laid out alone with the split at 1,450 ps (an SDC before the committed one, which splits at 1,560 ps), `mar_rt_link_rx` met -50 ps (`make pnr` on the RTL of commit 3a9a31f, and -52 ps in a second run with a setup margin of 80 ps) and `mar_rt_in` +43 ps. Neither was laid out again with the committed split. Each unit-alone layout adds its own port buffers, which the router has not. The whole router meets 2,353 ps with +97 ps worst and +188 ps from the link word to the VC write (`make synth`, commit 02d52cf). |
-| `mar_rt_route` laid out alone misses setup by 50 ps | Its congestion report now leaves the unit unregistered toward the receivers' reverse word registers, and its `remote_measure` input arrives at the decode split. Laid out alone it met -50 ps (`make pnr` on the RTL of commit 3a9a31f, with the same earlier SDC). Synthesized alone with the committed SDC it gives -351 ps, because its `vc_active` and `front_count` inputs keep the unit default budget. The path is met inside the whole router by `make synth`. Not retried. |
 | No test mixes XY and odd-even modes | The rule that every tile runs XY or none is a software rule, and only `STATUS.CHANGE_PENDING` is tested. |
 | A reset of one domain alone must span two edges of its clock | A one-edge asynchronous pulse can be missed by its own domain's synchronizer while the other domain sees it, and the design does not detect a shorter pulse than the specification's minimum. |
