@@ -532,7 +532,7 @@ module mar_ni_tgt_checker #(
     if (!rst_n) begin
       turn_seen <= 1'b0;
       last_turn <= 1'b0;
-    end else if (contended) begin
+    end else if (checking && contended) begin
       turn_seen <= 1'b1;
       last_turn <= m_flit_lane;
       if (turn_seen) mar_tb_pkg::mar_probe::lane_turns++;

@@ -224,6 +224,7 @@ class mar_tests;
       "link_failure_irq": link_tests.failure_irq();
       "link_failure_thresh_one": link_tests.failure_threshold_one();
       "link_errors_mesh_reset": link_tests.errors_mesh_reset();
+      "link_capture_order": link_tests.capture_order();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -1718,6 +1719,15 @@ class mar_tests;
 
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(250);
+
+      // Add traffic while nothing is in flight at or toward the target, since some seeds finish
+      // the eight transactions per tile within the 250 cycles
+      for (int attempt = 1; attempt < reach_attempts && open_around(target) == 0; attempt++) begin
+        env.progress($sformatf("attempt %0d: nothing in flight at or toward tile %0d, adding traffic", attempt, target));
+        random_traffic(`MAR_MODE_DP, 8, 10);
+        env.mesh_cycles(100);
+      end
+
       // The tile input is asynchronous to the tile clock, so it must span two tile clock edges
       env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse + 1));
       tile_before = mar_cover::count("reset_tile_alone_first_cycle_access");
@@ -2959,6 +2969,7 @@ class mar_tests;
   task target_lane_turns();
     int target = env.node(1, 1);
     int sources[4];
+    int cycles;
     longint turns;
     sources = '{env.node(0, 1), env.node(2, 1), env.node(1, 0), env.node(1, 2)};
     env.progress($sformatf("four tiles read and write tile %0d over four groups each", target));
@@ -2969,11 +2980,19 @@ class mar_tests;
       start_feed(sources[index], 1, mar_ref_model::tile_address(target, 40'h4_8000 + 40'(index * 40'h2000)), 5, 4, 0, 8);
     end
     env.mesh_cycles(3000);
+    cycles = 3000;
+
+    // Keep the load in steps of 1,000 cycles until the contention is reached. Over the first
+    // 3,000 cycles it ranges from 7 to 52 turns with the seed.
+    while (mar_probe::lane_turns - turns < 20 && cycles < 15000) begin
+      env.mesh_cycles(1000);
+      cycles += 1000;
+    end
     feeding = 0;
     turns = mar_probe::lane_turns - turns;
 
     // Every target checker asserts the alternation, so the test only has to show contention
-    env.progress($sformatf("%0d response flits sent while both lanes of a target could send", turns));
+    env.progress($sformatf("%0d response flits sent in %0d cycles while both lanes of a target could send", turns, cycles));
     if (turns < 20)
       mar_log::error($sformatf("only %0d response flits met a ready flit on the other lane, so the case was not reached", turns));
   endtask
