@@ -592,4 +592,95 @@ class mar_link_tests;
     env.write_register(receiver, `MAR_REG_IRQ_ENABLE, 32'h0);
     env.write_register(receiver, `MAR_REG_LINK_CTRL, 32'(`MAR_LINK_FAIL_RESET));
   endtask
+
+  // Flip two data bits of one word on each chosen link of a node in the same cycle, with every
+  // log empty, and compare the entry the node captures with the capture order. Bit d of forward
+  // picks the input in direction d, and bit d of reverse the reverse word into output d.
+  task capture_case(int x, int y, string what, bit [3:0] forward, bit [3:0] reverse, bit [1:0] kind,
+                    int direction, int count);
+    int centre = env.node(x, y);
+    int links[$];
+    logic [`MAR_FWD_W-1:0] two_bits = '0;
+    bit [31:0] expected_status;
+    bit [31:0] expected_info;
+    bit [31:0] data;
+    bit [31:0] info;
+    longint counts_before[$];
+    two_bits[0] = 1'b1;
+    two_bits[1] = 1'b1;
+
+    // Corrupt the words of one cycle
+    env.progress($sformatf("node (%0d,%0d): %s in one cycle", x, y, what));
+    @(negedge env.resets.mesh_clk);
+    for (int direction_index = 0; direction_index < `MAR_DIRS; direction_index++) begin
+      int next_x;
+      int next_y;
+      int link;
+      if (!neighbour(x, y, direction_index, next_x, next_y)) continue;
+      if (forward[direction_index]) begin
+        link = mar_link_fault::index(x, y, direction_index);
+        mar_link_fault::forward_stuck[link] = two_bits;
+        links.push_back(link);
+        counts_before.push_back(mar_link_fault::forward_uncorrectable[link]);
+      end
+      if (reverse[direction_index]) begin
+        link = mar_link_fault::index(next_x, next_y, opposite(direction_index));
+        mar_link_fault::reverse_stuck[link] = `MAR_REV_W'(two_bits);
+        links.push_back(-1 - link);
+        counts_before.push_back(mar_link_fault::reverse_uncorrectable[link]);
+      end
+    end
+    @(negedge env.resets.mesh_clk);
+    for (int link = 0; link < mar_link_fault::LINKS; link++) begin
+      mar_link_fault::forward_stuck[link] = '0;
+      mar_link_fault::reverse_stuck[link] = '0;
+    end
+    env.mesh_cycles(40);
+
+    // Check that each chosen word, and only that one, was uncorrectable, all in one cycle
+    foreach (links[index]) begin
+      int link = links[index] < 0 ? -1 - links[index] : links[index];
+      bit reverse_word = links[index] < 0;
+      int now = reverse_word ? mar_link_fault::reverse_uncorrectable[link] : mar_link_fault::forward_uncorrectable[link];
+      if (now != counts_before[index] + 1 || mar_link_fault::last_uncorrectable[link] !=
+          mar_link_fault::last_uncorrectable[links[0] < 0 ? -1 - links[0] : links[0]])
+        mar_log::error($sformatf("%s: %s %s word not corrupted once in the cycle of the others, so the case was not reached",
+                                 what, mar_link_fault::describe(link), reverse_word ? "reverse" : "forward"));
+    end
+
+    // Compare the captured entry, and check that no other node logged anything
+    expected_status = {16'(count), 9'b0, 1'b0, kind, 3'b000, 1'b1};
+    expected_info = 32'(direction) << 16;
+    read_checked(centre, `MAR_REG_ERR_STATUS, data);
+    read_checked(centre, `MAR_REG_ERR_INFO, info);
+    env.progress($sformatf("%s: ERR_STATUS 0x%08h ERR_INFO 0x%08h", what, data, info));
+    if (data != expected_status || info != expected_info)
+      mar_log::error($sformatf("%s: ERR_STATUS 0x%08h ERR_INFO 0x%08h, expected 0x%08h and 0x%08h (TYPE %0d from the %s, COUNT %0d)",
+                               what, data, info, expected_status, expected_info, kind, direction_names[direction],
+                               count));
+    for (int tile = 0; tile < nodes; tile++) begin
+      if (tile == centre) continue;
+      read_checked(tile, `MAR_REG_ERR_STATUS, data);
+      if (data != 0) mar_log::error($sformatf("%s: tile %0d ERR_STATUS 0x%08h, expected an empty log", what, tile, data));
+    end
+    write_expect(centre, `MAR_REG_ERR_STATUS, 32'h1, 0, "log clear");
+  endtask
+
+  // Meet the empty log of the centre with several link errors in one cycle
+  task capture_order();
+    int x = env.mesh_x / 2;
+    int y = env.mesh_y / 2;
+    capture_case(x, y, "uncorrectable forward words on all four inputs", 4'b1111, 4'b0000, `MAR_ERR_TYPE_FWD_WORD,
+                 `MAR_DIR_NORTH, 3);
+    capture_case(x, y, "uncorrectable forward words on the east and south inputs", 4'b0110, 4'b0000,
+                 `MAR_ERR_TYPE_FWD_WORD, `MAR_DIR_EAST, 1);
+    capture_case(x, y, "an uncorrectable forward word on the west input and reverse word on the north output", 4'b1000,
+                 4'b0001, `MAR_ERR_TYPE_FWD_WORD, `MAR_DIR_WEST, 1);
+    capture_case(x, y, "uncorrectable reverse words on the south and west outputs", 4'b0000, 4'b1100,
+                 `MAR_ERR_TYPE_REV_WORD, `MAR_DIR_SOUTH, 1);
+    capture_case(x, y, "uncorrectable reverse words on all four outputs", 4'b0000, 4'b1111, `MAR_ERR_TYPE_REV_WORD,
+                 `MAR_DIR_NORTH, 3);
+    capture_case(x, y, "uncorrectable words on every input and output", 4'b1111, 4'b1111, `MAR_ERR_TYPE_FWD_WORD,
+                 `MAR_DIR_NORTH, 7);
+  endtask
 endclass

@@ -106,6 +106,7 @@ quick_tests=(
   "link_failure_irq 3 link_failure_irq"
   "link_failure_thresh_one 3 link_failure_thresh_one"
   "link_errors_mesh_reset 3 link_errors_mesh_reset +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
+  "link_capture_order 3 link_capture_order"
   "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
