@@ -921,6 +921,17 @@ class mar_tests;
   endfunction
 
   // Fail a reset step that found nothing in flight, as its case needs traffic under way
+  // Add random traffic while nothing is in flight at or toward a tile, or anywhere for tile -1,
+  // because on some seeds eight transactions per tile finish before the reset meant to meet them
+  task add_traffic_until_open(int tile);
+    for (int attempt = 1; attempt < reach_attempts && (tile < 0 ? open_anywhere() : open_around(tile)) == 0; attempt++) begin
+      env.progress($sformatf("attempt %0d: nothing in flight %s, adding traffic", attempt,
+                             tile < 0 ? "anywhere" : $sformatf("at or toward tile %0d", tile)));
+      random_traffic(`MAR_MODE_DP, 8, 10);
+      env.mesh_cycles(100);
+    end
+  endtask
+
   function void require_open(int open, string what);
     env.progress($sformatf("%s with %0d transactions accepted and not answered", what, open));
     if (open == 0) mar_log::error($sformatf("%s found no transaction in flight, so the case was not reached", what));
@@ -1705,6 +1716,7 @@ class mar_tests;
     for (int pulse = 1; pulse <= 2; pulse++) begin
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(250);
+      add_traffic_until_open(-1);
       env.progress($sformatf("mesh reset of %0d cycles", pulse));
       mesh_before = mar_cover::count("reset_mesh_alone_first_cycle_access");
       require_open(open_anywhere(), $sformatf("the %0d-cycle mesh reset", pulse));
@@ -1719,14 +1731,7 @@ class mar_tests;
 
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(250);
-
-      // Add traffic while nothing is in flight at or toward the target, since some seeds finish
-      // the eight transactions per tile within the 250 cycles
-      for (int attempt = 1; attempt < reach_attempts && open_around(target) == 0; attempt++) begin
-        env.progress($sformatf("attempt %0d: nothing in flight at or toward tile %0d, adding traffic", attempt, target));
-        random_traffic(`MAR_MODE_DP, 8, 10);
-        env.mesh_cycles(100);
-      end
+      add_traffic_until_open(target);
 
       // The tile input is asynchronous to the tile clock, so it must span two tile clock edges
       env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse + 1));
@@ -3857,6 +3862,7 @@ class mar_tests;
     // A tile reset alone keeps the tile's registers
     random_traffic(`MAR_MODE_DP, 8, 10);
     env.mesh_cycles(300);
+    add_traffic_until_open(target);
     require_open(open_around(target), $sformatf("the reset of tile %0d alone", target));
     env.reset_tile(target, 40);
     env.wait_isolation_end(target);
@@ -3911,6 +3917,7 @@ class mar_tests;
       end
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(300);
+      add_traffic_until_open(-1);
       require_open(open_anywhere(), $sformatf("the reset of both domains, %s,", reset_orders[order]));
       for (int tile = 0; tile < nodes; tile++) env.assert_tile_reset(tile);
       env.resets.mesh_rst_n <= 1'b0;
