@@ -351,12 +351,66 @@ link_failure_irq            Pass. With the reset threshold the failure showed
                             ``LINK_FAIL``, ``irq`` and the recovery as
                             specified. With ``FAIL_THRESH`` 1 the log captured
                             the link failure (TYPE 2)
+link_capture_order          Pass. In each of the six cases the centre captured
+                            the entry first in the capture order, with COUNT 1,
+                            3 or 7 and every other log empty
 link_errors_random_6x6      Pass in 68 s after a 646 s build. 178 corrected and
                             93 uncorrectable forward words and 307 corrupted
                             reverse words on 120 links. Every count matched,
                             with 93 requests, and 37,186 accepted flits matched
                             their sender
 ==========================  =====================================================
+
+Seed sweep
+----------
+
+The fixed seeds give each test one stimulus. To look for what they miss, the
+random and reset tests of the 3x3 set were run with ``SEED_OFFSET`` from 1
+to 9 (``SEED_OFFSET=n bash dv/tb/run.sh name``), two tests at a time. The
+group of 28 tests is ``random_local``, ``random_dp``, ``random_oe``,
+``random_xy``, ``random_slow_tiles``, ``random_fast_tiles``,
+``link_errors_random_3x3``, ``link_errors_mesh_reset``,
+``both_resets_mid_traffic``, ``mesh_reset_alone``, ``tile_reset_alone``,
+``narrow_sparse``, ``burst_kinds``, ``read_interleave_boundaries``,
+``slow_memory_read_stamp``, ``isolation_edge``, ``tile_reset_reads``,
+``mesh_reset_mid_burst``, ``tile_reset_mid_write``, ``reset_short_pulses``,
+``group_reopen_other_lane``, the three regulator tests, the two APB reset
+tests, ``error_log`` and ``error_log_severity``.
+
+==========  ==================================================  ====  ======
+Offsets     Tests                                               Runs  Failed
+==========  ==================================================  ====  ======
+1           The group and the four ``tile_reset_lengths`` runs  32    0
+2           The whole 3x3 set                                   92    1
+3           The group                                           28    1
+4 to 8      The group, ``target_lane_turns`` and                150   1
+            ``link_capture_order``
+3 and 4     ``tile_reset_lengths`` and its ``_slow`` and        6     0
+            ``_fast`` runs
+9           The whole 3x3 set                                   93    0
+==========  ==================================================  ====  ======
+
+No run showed a design fault. Every failure was a check that the case was
+reached, which failed because the stimulus did not reach it at that seed.
+
+* ``target_lane_turns`` (offset 2) saw 10 turns between two ready response
+  lanes in its 3,000-cycle window, against the 20 it requires. Over offsets
+  0 and 2 to 12 the window gave 7 to 52, and 8 of the 11 offsets other than
+  0 fell short. The test now keeps its load in steps of 1,000 cycles until
+  20 turns are seen, up to 15,000 cycles, and every one of those offsets
+  then reached 20 within 7,000 cycles. The target checker also counted turns before
+  the power-on reset, from the random initial state, so a test without
+  traffic reported 9. It now counts only after the first reset.
+* ``reset_short_pulses`` (offset 3) and ``both_resets_mid_traffic`` (offset
+  6) found nothing in flight at or toward tile 4 when its reset began,
+  because eight transactions per tile had all been answered within the 250
+  or 300 cycles before it. Before each of their mid-traffic resets, both
+  tests now add a round of random traffic while nothing is in flight, up
+  to two more rounds, and both pass at offsets 0, 3 and 6.
+
+The capture order of the error log had no test for several link errors in
+one cycle, so ``link_capture_order`` was added (see `Link protection`_). It
+passes at offsets 0, 2 to 9, 11 and 12.
 
 Coverage
 --------
