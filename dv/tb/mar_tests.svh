@@ -232,6 +232,7 @@ class mar_tests;
       "link_failure_later_word": link_tests.failure_from_later_word();
       "link_log_order_axi_and_link": link_tests.log_order_axi_and_link();
       "link_errors_mesh_reset": link_tests.errors_mesh_reset();
+      "link_capture_order": link_tests.capture_order();
       "perf_latency": perf_latency();
       "perf_transpose": perf_transpose(`MAR_MODE_DP);
       "perf_transpose_oe": perf_transpose(`MAR_MODE_OE);
@@ -928,6 +929,17 @@ class mar_tests;
   endfunction
 
   // Fail a reset step that found nothing in flight, as its case needs traffic under way
+  // Add random traffic while nothing is in flight at or toward a tile, or anywhere for tile -1,
+  // because on some seeds eight transactions per tile finish before the reset meant to meet them
+  task add_traffic_until_open(int tile);
+    for (int attempt = 1; attempt < reach_attempts && (tile < 0 ? open_anywhere() : open_around(tile)) == 0; attempt++) begin
+      env.progress($sformatf("attempt %0d: nothing in flight %s, adding traffic", attempt,
+                             tile < 0 ? "anywhere" : $sformatf("at or toward tile %0d", tile)));
+      random_traffic(`MAR_MODE_DP, 8, 10);
+      env.mesh_cycles(100);
+    end
+  endtask
+
   function void require_open(int open, string what);
     env.progress($sformatf("%s with %0d transactions accepted and not answered", what, open));
     if (open == 0) mar_log::error($sformatf("%s found no transaction in flight, so the case was not reached", what));
@@ -1712,6 +1724,7 @@ class mar_tests;
     for (int pulse = 1; pulse <= 2; pulse++) begin
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(250);
+      add_traffic_until_open(-1);
       env.progress($sformatf("mesh reset of %0d cycles", pulse));
       mesh_before = mar_cover::count("reset_mesh_alone_first_cycle_access");
       require_open(open_anywhere(), $sformatf("the %0d-cycle mesh reset", pulse));
@@ -1726,6 +1739,8 @@ class mar_tests;
 
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(250);
+      add_traffic_until_open(target);
+
       // The tile input is asynchronous to the tile clock, so it must span two tile clock edges
       env.progress($sformatf("tile %0d reset of %0d cycles", target, pulse + 1));
       tile_before = mar_cover::count("reset_tile_alone_first_cycle_access");
@@ -2967,6 +2982,7 @@ class mar_tests;
   task target_lane_turns();
     int target = env.node(1, 1);
     int sources[4];
+    int cycles;
     longint turns;
     sources = '{env.node(0, 1), env.node(2, 1), env.node(1, 0), env.node(1, 2)};
     env.progress($sformatf("four tiles read and write tile %0d over four groups each", target));
@@ -2977,11 +2993,19 @@ class mar_tests;
       start_feed(sources[index], 1, mar_ref_model::tile_address(target, 40'h4_8000 + 40'(index * 40'h2000)), 5, 4, 0, 8);
     end
     env.mesh_cycles(3000);
+    cycles = 3000;
+
+    // Keep the load in steps of 1,000 cycles until the contention is reached. Over the first
+    // 3,000 cycles it ranges from 7 to 52 turns with the seed.
+    while (mar_probe::lane_turns - turns < 20 && cycles < 15000) begin
+      env.mesh_cycles(1000);
+      cycles += 1000;
+    end
     feeding = 0;
     turns = mar_probe::lane_turns - turns;
 
     // Every target checker asserts the alternation, so the test only has to show contention
-    env.progress($sformatf("%0d response flits sent while both lanes of a target could send", turns));
+    env.progress($sformatf("%0d response flits sent in %0d cycles while both lanes of a target could send", turns, cycles));
     if (turns < 20)
       mar_log::error($sformatf("only %0d response flits met a ready flit on the other lane, so the case was not reached", turns));
   endtask
@@ -3846,6 +3870,7 @@ class mar_tests;
     // A tile reset alone keeps the tile's registers
     random_traffic(`MAR_MODE_DP, 8, 10);
     env.mesh_cycles(300);
+    add_traffic_until_open(target);
     require_open(open_around(target), $sformatf("the reset of tile %0d alone", target));
     env.reset_tile(target, 40);
     env.wait_isolation_end(target);
@@ -3900,6 +3925,7 @@ class mar_tests;
       end
       random_traffic(`MAR_MODE_DP, 8, 10);
       env.mesh_cycles(300);
+      add_traffic_until_open(-1);
       require_open(open_anywhere(), $sformatf("the reset of both domains, %s,", reset_orders[order]));
       for (int tile = 0; tile < nodes; tile++) env.assert_tile_reset(tile);
       env.resets.mesh_rst_n <= 1'b0;

@@ -114,6 +114,7 @@ quick_tests=(
   "link_failure_later_word 3 link_failure_later_word"
   "link_log_order_axi_and_link 3 link_log_order_axi_and_link"
   "link_errors_mesh_reset 3 link_errors_mesh_reset +LINK_ERROR_RATE=1000 +LINK_REVERSE_RATE=1000"
+  "link_capture_order 3 link_capture_order"
   "zero_load_latency_3x3 3 perf_latency"
 )
 full_tests=(
