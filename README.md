@@ -32,7 +32,7 @@ Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerat
 | Protocol models in Murphi (`make model`): ordering, request pipeline and link retry | all three pass |
 | Proofs in SymbiYosys (`make formal`) | see results |
 | Whole-mesh synthesis and timing (`make synth`) | built, see results |
-| Layout of each unit (`make pnr`) | see the layout table and known issues |
+| Layout of each unit (`make pnr`) | every unit meets every check, with `mar_ni_req` laid out as its read and write halves and four interface units not laid out again since the constraints changed (see known issues) |
 
 ## Using the repository
 
@@ -84,22 +84,24 @@ The throughput figures come from the 6x6 mesh in dual-path mode unless a row nam
 | 6x6 mesh timed from the block models | 2.353 ns | forward link words +344 ps, reverse link words +485 ps, router to interface +939 ps, interface to router +884 ps, link events +1,562 ps, configuration +968 ps, mesh reset to the PREADY flops +1,699 ps, mesh outputs +312 ps, tile clocks +271 ps, hold +3 ps | 6a4d101, `make synth` |
 | Gate-level 2x2 mesh of the router netlist and a 2x2 interface netlist | node (1,1) leaves reset from X with every control output known, and `burst_kinds` passes | passed. Every control output of node (1,1) was known on all 393 clock edges checked after reset in Icarus, and `burst_kinds` checked 13,898 handshakes and 2,304 heads and matched 10,894 bytes of memory image in Verilator | 6a4d101 (both netlists), `make gates` |
 
-Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of commit 7dce52f, except `mar_cdc` (commit 627422f) and `mar_qos` (commit d15b358), whose RTL has not changed since.
+Each unit was laid out alone with `make pnr PNR_UNITS=<unit>`. The router units and `mar_qos` were laid out from commit 5107c2d, whose router and regulator RTL is that of main, and `mar_regs`, `mar_ni_port` and `mar_ni_tgt` from commit 6a4d101. Four interface units were not laid out again (see known issues), and their rows give their last layouts.
 
-| unit | cells after layout | setup, slow corner | hold, fast corner | DRC | result |
-| --- | --- | --- | --- | --- | --- |
-| `mar_rt_in` | 10,624 | +100 ps | +18 ps | 0 | met |
-| `mar_rt_route` | 6,942 | +58 ps | +56 ps | 0 | met |
-| `mar_rt_vca` | 7,302 | +119 ps | +20 ps | 0 | met |
-| `mar_rt_swa` | 10,634 | +35 ps | +30 ps | 0 | met |
-| `mar_ni_req_rd` | 17,016 | +69 ps | +5 ps | 0 | met |
-| `mar_ni_req_wr` | 33,220 | +315 ps | +5 ps | 0 | met |
-| `mar_ni_rob` | 47,328 | +114 ps | +22 ps | 0 | met |
-| `mar_ni_tgt` | 52,272 | +228 ps | +39 ps | 0 | met |
-| `mar_ni_port` | 3,623 | +98 ps | +24 ps | 0 | met |
-| `mar_regs` | 3,937 | +141 ps | +33 ps | 0 | met |
-| `mar_cdc` | 44,585 | +146 ps | +27 ps | 0 | met |
-| `mar_qos` | 1,582 | +957 ps | +32 ps | 0 | met |
+| unit | cells after layout | setup, slow corner | hold (corner) | DRC | result | commit |
+| --- | --- | --- | --- | --- | --- | --- |
+| `mar_rt_in` | 10,852 | +29 ps | +11 ps (fast) | 0 | met | 5107c2d |
+| `mar_rt_route` | 7,365 | +38 ps | +40 ps (fast) | 0 | met | 5107c2d |
+| `mar_rt_vca` | 7,302 | +119 ps | +20 ps (fast) | 0 | met | 5107c2d |
+| `mar_rt_swa` | 9,234 | +33 ps | +30 ps (fast) | 0 | met | 5107c2d |
+| `mar_rt_link_tx` | 18,259 | +25 ps | +27 ps (fast) | 0 | met | 5107c2d |
+| `mar_rt_link_rx` | 2,778 | +26 ps | +38 ps (fast) | 0 | met | 5107c2d |
+| `mar_qos` | 1,441 | +820 ps | +32 ps (fast) | 0 | met | 5107c2d |
+| `mar_regs` | 5,174 | +81 ps | +10 ps (slow) | 0 | met | 6a4d101 |
+| `mar_ni_port` | 3,623 | +98 ps | +4 ps (fast) | 0 | met | 6a4d101 |
+| `mar_ni_tgt` | 53,154 | +318 ps | +18 ps (fast) | 0 | met | 6a4d101 |
+| `mar_ni_req_rd` | 17,016 | +69 ps | +5 ps (fast) | 0 | met, not laid out again | 7dce52f |
+| `mar_ni_req_wr` | 33,220 | +315 ps | +5 ps (fast) | 0 | met, not laid out again | 7dce52f |
+| `mar_ni_rob` | 47,328 | +114 ps | +22 ps (fast) | 0 | met, not laid out again | 7dce52f |
+| `mar_cdc` | 44,585 | +146 ps | +27 ps (fast) | 0 | met, not laid out again | 627422f |
 
 ## Known issues
 
@@ -108,6 +110,7 @@ Each unit was laid out alone with `make pnr PNR_UNITS=<unit>` from the RTL of co
 | Transpose target missed | The lowest tile stays below 0.22 in dual-path mode in `make perf` and `make test` (see results). Its reads wait for one of the target's four read slots, which stay held until the response network takes the responses (verification guide, section Packet format without head flits). |
 | Uniform random write target missed | The mean stays below 0.40 in dual-path mode over 32 and over 16 IDs (see results), while XY mode over 32 IDs reaches it. W waits for room in the write data buffer, which drains only as fast as the router's local input takes request flits (verification guide, section Uniform random writes). |
 | Interface is about 1.9 times its planned cell count of about 95,000 | It synthesizes to 176,477 cells (`make synth`, commit 6a4d101), mostly tables kept in flops because they are searched or updated every cycle (implementation guide, section Cells per unit). |
+| Four interface units were not laid out again against the committed constraints | `mar_ni_req_rd`, `mar_ni_req_wr`, `mar_ni_rob` and `mar_cdc` keep their layouts of commits 7dce52f and 627422f. Their RTL has not changed since, apart from an unused synchronizer output in `mar_cdc`. The committed interface SDC gives every output a 20 ps hold requirement that those layouts did not have, and it leaves the reset of `mar_cdc` at the unit budget. A new layout of `mar_cdc` on commit 6a4d101 was stopped in detailed routing to leave the machine's memory to the layout of `mar_ni_tgt`. |
 | `mar_ni_req` is laid out as its two halves, not whole | Its read half (`mar_ni_req_rd`) and write half (`mar_ni_req_wr`) meet every check, but the top of the unit (lane choice, route sets and injection multiplexer, about 1,800 cells) is in neither layout. No whole-unit layout has finished on a 24 GB machine (implementation guide, section Layout runs). |
 | The target sends a read response lane's packets 8 flits in 9 cycles | Each lane waits a cycle between packets, but the two lanes interleave on the injection link, which stays full while both have packets (implementation guide, section Target read slots). |
 | The mutant table has 19 control rows and 11 data rows, and no row in the link units | Half the rows should be in control logic, but rows whose lines were rewritten were replaced by later draws, which came out control-heavy. The table only takes added rows (Mutants guide, section Rows replaced). |
