@@ -16,10 +16,9 @@ directory that holds ``platforms/asap7`` for all three. Every output goes
 under ``BUILD`` (``build`` by default).
 
 Every figure below names the commit it was measured on. The synthesis and
-gate-level figures are from commit aeed3d0. The router RTL has not changed
-since, and the interface has since driven PREADY, the armed output and the
-first injection flip toward the router from flops of their own. The cells
-per unit and the layouts are from earlier commits, which the sections name.
+gate-level figures are from commit 6a4d101, whose RTL is the current one.
+The layouts are from commits 5107c2d and 6a4d101, except two units that
+`Layout runs`_ names.
 
 Router pipeline
 ===============
@@ -91,83 +90,89 @@ either side.
      SYN_MACROS="fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46" \
      bash syn/synth.sh mar_ni_req rtl/ni.f syn/mar_ni.sdc
 
-``make synth`` on commit aeed3d0 gave these results (slow corner, before
+``make synth`` on commit 6a4d101 gave these results (slow corner, before
 placement).
 
 =====================  ===========================================================
 Run                    Results
 =====================  ===========================================================
-Router                 +97 ps flop to flop, +188 ps input to flop (link word to
-                       VC write), +141 ps flop to output, 120,563 cells, 17,498
+Router                 +97 ps worst, flop to flop (input port to link
+                       receiver), +188 ps input to flop (link word to VC
+                       write), +141 ps flop to output, 120,563 cells, 17,498
                        flop bits, 35 macros
-Interface              +169 ps flop to flop, +312 ps on the tile clock, -1,024 ps
-                       from ``rst_n`` to ``s_apb_pready``, 176,384 cells, 31,095
-                       flop bits
-6x6 mesh               Router to router +344 ps, router to interface +940 ps,
-                       interface to router +138 ps, link events +1,518 ps,
-                       configuration +138 ps, mesh clock +138 ps, outputs
-                       +312 ps, tile clocks +350 ps, hold +3 ps
+Interface              Mesh clock +143 ps worst, flop to output
+                       (``m_flit_vc``), +168 ps flop to flop, +724 ps input to
+                       flop. Tile clock +233 ps (``s_axi_awvalid`` to
+                       ``s_axi_wready``). 176,477 cells, 31,109 flop bits, 34
+                       macros
+6x6 mesh               Router to router +344 ps on the forward link words and
+                       +485 ps on the reverse words, router to interface
+                       +939 ps, interface to router +884 ps, link events
+                       +1,562 ps, link configuration +968 ps, reset copy to the
+                       interfaces +1,699 ps, mesh outputs +312 ps, tile clocks
+                       +271 ps, hold +3 ps
 =====================  ===========================================================
 
-The negative path of the interface ran through the register block, whose
-PREADY then followed the synchronized reset over the unbuffered reset net.
-PREADY now leaves from the flop described above, and the interface has not
-been synthesized again since. The interface outputs toward the router leave
-straight from flops into the 250 ps send budget, and with the wire they kept
-+138 ps into the router, the least setup slack between blocks.
+No endpoint fails. Less than a tenth of the cycle (235 ps) is left at 1,767
+endpoints of the router and 971 of the interface. Between blocks the forward
+link words have the least setup slack, and the hold figure of the mesh is the
+mesh reset input to the first stage of its synchronizer.
 
 PSLVERR also leaves from a flop, because the register block judges each
-transfer in its setup phase. With PSLVERR decoded in the access phase,
-``make synth`` on commit f7cd834 gave +125 ps from PADDR to PSLVERR in the
-whole interface, and the layout of ``mar_regs`` missed setup by 6 ps (see
-`Layout runs`_).
+transfer in its setup phase.
 
 Cells per unit
 --------------
 
-The cells of each unit below come from ``make synth`` on commit 7dce52f (slow
-ASAP7 corner, before placement), before the link units. A unit's cells
+The cells of each unit below come from the same run. A unit's cells
 include its submodules and leave out its macros.
 
-================  ======  ===========  ===========  ======  ==================================================
-Unit              Copies  Cells, all   Flop bits,   Macros  What the cells are for
-                          copies       all copies
-================  ======  ===========  ===========  ======  ==================================================
-``mar_rt_in``     5       26,309       4,995        35      Four VCs of eight 288-bit flits per port in seven
-                                                            32x46 register-file macros, and the router
-                                                            fields and straight-ahead bits of every slot in
-                                                            flops for the front copies
-``mar_rt_swa``    1       7,714        1,552        0       5x5 crossbar and output registers
-``mar_rt_vca``    1       5,943        220          0       VC allocation ranked by age key
-``mar_rt_route``  1       4,743        80           0       Selection flags in four variants per output
-                                                            pair, free credits, signed measures and report,
-                                                            next-hop set
-``mar_ni_req``    1       49,197       8,392        6       Packing with a packet in progress per request
-                                                            lane and its write strobes in 32x46 register
-                                                            files (16,901), outstanding tables with their
-                                                            address and node in 32x46 register files
-                                                            (two copies, 21,483), remap groups of 32 per
-                                                            direction (9,041)
-``mar_ni_tgt``    1       43,403       7,471        17      Ejection lanes and response heads in 32x46
-                                                            register files, read and write tables, write
-                                                            store, per-lane response queues
-``mar_ni_rob``    1       37,055       5,480        11      Ejection buffers with their data words in 32x46
-                                                            register files, free lists, release order of 32
-                                                            groups (15,061), R unpacking, packet descriptors
-                                                            and slot lists in 128x64 register files
-``mar_cdc``       1       39,267       8,514        0       Ten depth-8 FIFOs with their data in flops
-``mar_regs``      1       3,109        638          0       Register map, error log, counters
-``mar_ni_port``   1       2,203        334          0       Local link multiplexer, request lane choice and
-                                                            credit counters
-``mar_qos``       1       821          94           0       Priority mapping and token buckets
-================  ======  ===========  ===========  ======  ==================================================
+==================  ======  ===========  ===========  ======  ==================================================
+Unit                Copies  Cells, all   Flop bits,   Macros  What the cells are for
+                            copies       all copies
+==================  ======  ===========  ===========  ======  ==================================================
+``mar_rt_link_tx``  4       67,067       11,472       0       Link word encoder and register, replay buffer of
+                                                              eight encoded words in flops, reverse word
+                                                              decoder, sequence and credit state
+``mar_rt_in``       5       28,659       5,083        35      Four VCs of eight 288-bit flits per port in seven
+                                                              32x46 register-file macros, and the router
+                                                              fields and straight-ahead bits of every slot in
+                                                              flops for the front copies
+``mar_rt_link_rx``  4       6,952        188          0       Link word decoder and corrector, sequence check,
+                                                              reverse word fields
+``mar_rt_swa``      1       6,513        380          0       Switch allocation, 5x5 crossbar and the local
+                                                              output register
+``mar_rt_vca``      1       5,973        220          0       VC allocation ranked by age key
+``mar_rt_route``    1       4,691        60           0       Selection flags in four variants per output
+                                                              pair, free credits, signed measures and
+                                                              congestion report, next-hop set
+``mar_ni_req``      1       48,838       8,392        6       Packing with a packet in progress per request
+                                                              lane and its write strobes in 32x46 register
+                                                              files (16,901), outstanding tables with their
+                                                              address and node in 32x46 register files
+                                                              (two copies, 21,170), remap groups of 32 per
+                                                              direction (8,881)
+``mar_ni_tgt``      1       44,084       7,471        17      Ejection lanes and response heads in 32x46
+                                                              register files, read table (17,909), write
+                                                              table (7,249), write store, per-lane response
+                                                              queues
+``mar_cdc``         1       39,528       8,514        0       Ten depth-8 FIFOs with their data in flops
+``mar_ni_rob``      1       36,654       5,480        11      Ejection buffers with their data words in 32x46
+                                                              register files, free lists, release order of 32
+                                                              groups (14,685), R unpacking (4,286), packet
+                                                              descriptors and slot lists in 128x64 register
+                                                              files
+``mar_regs``        1       4,371        848          0       Register map, error log, counters
+``mar_ni_port``     1       2,209        334          0       Local link multiplexer, request lane choice and
+                                                              credit counters
+``mar_qos``         1       792          70           0       Priority mapping and token buckets
+==================  ======  ===========  ===========  ======  ==================================================
 
-The router had 45,374 cells and 6,939 flop bits on commit 7dce52f. The link
-units raised that to 120,563 cells and 17,498 flop bits on commit aeed3d0.
-The four replay buffers alone hold 10,048 bits in flops (eight words of 314
-bits per mesh output). No per-unit count of the link units has been taken.
+The link units hold 74,019 of the router's 120,563 cells. The four replay
+buffers alone hold 10,048 bits in flops (eight words of 314 bits per mesh
+output).
 
-The interface has 176,384 cells, about 1.9 times its planned cell count,
+The interface has 176,477 cells, about 1.9 times its planned cell count,
 mostly in tables that are searched or updated every cycle and so stay in
 flops. The request side's write strobes sit in two 32x46 register files, one
 beside each write data bank.
@@ -214,8 +219,8 @@ results (slow corner, before placement). The eight-slot run took a copy of
 
 At 8 slots the worst path is inside the read table, flop to flop. The
 eight-slot target has not been laid out. The four-slot target already peaked
-at 20.3 GB in its layout (see `Layout runs`_), so an eight-slot target may
-need more memory than a 24 GB machine has.
+at 20.3 GB in its layout on commit 7dce52f, so an eight-slot target may need
+more memory than a 24 GB machine has.
 
 A response of two or more data flits leaves without a head flit. Its head
 record is read from the head file when its slot is released, and the
@@ -341,142 +346,120 @@ layout, which assumes that the mesh clock tree balances the blocks.
 Layout runs
 -----------
 
-Every unit in the table below was laid out with ``make pnr`` from the RTL
-and ``syn/`` files of commit 7dce52f. The runs used a copy of the tree
-that still held one define in the shared header (``MAR_MESH_MAX``) that no
-file uses. Up to four layouts ran at once on 8 cores and 24 GB, with a 16 GB
-swap file beside the memory, and each row gives its own threads
-(``PNR_CORES``), wall time and peak memory. Every unit that met the checks
-had every net routed, no DRC violation, and a minimum and a maximum delay on
-every port. Setup slack is taken at the slow corner and hold slack at the
-fast corner, and cells are counted after layout. The README gives the cells
-and slack of each unit in its results table.
+The units below were laid out with ``make pnr``, the router units and
+``mar_qos`` from the RTL and ``syn/`` files of commit 5107c2d, and the other
+interface units from commit 6a4d101. The RTL and SDC of the router and of
+``mar_qos`` are the same at both commits. Up to five layouts ran at once on
+8 cores and 23 GB with swap space, beside synthesis and simulation, so the
+wall times are longer than those of a layout run alone.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 28 58
+Each unit keeps the defaults of ``syn/pnr/config.mk`` except for these
+settings.
 
-   * - Unit
-     - Settings
-     - Run
-   * - ``mar_rt_in``
-     - 5 um macro halo, 30% core utilization, 20 ps hold margin
-     - Detailed routing left 1,669 violations after its first pass and none
-       at its end, and hold repair added 1,027 buffers. 22 minutes on 2
-       threads at 3.7 GB. The first run without the hold margin (32 minutes,
-       4.4 GB) ended at -2 ps hold at the fast corner, on four paths that met
-       hold by 2 ps at the slow corner, at which the flow repairs.
-   * - ``mar_rt_route``
-     - Default
-     - Detailed routing left 1,240 violations after its first pass and none
-       at its end. 10 minutes on 2 threads at 2.4 GB.
-   * - ``mar_rt_vca``
-     - Default
-     - Detailed routing left 3,650 violations after its first pass and none
-       at its end. 22 minutes on 2 threads at 3.9 GB.
-   * - ``mar_rt_swa``
-     - 20% core utilization, pins one track apart
-     - Detailed routing left 5,715 violations after its first pass and none
-       at its end. 52 minutes on 2 threads at 5.2 GB.
-   * - ``mar_ni_req_rd``
-     - Default
-     - Setup slack was +78 ps after clock tree synthesis and +10 ps after
-       global routing, and hold repair added 21 buffers. Detailed routing
-       left 4,209 violations after its first pass and none at its end. 38
-       minutes on 2 threads at 5.3 GB.
-   * - ``mar_ni_req_wr``
-     - Default
-     - Setup slack was +324 ps after clock tree synthesis and +282 ps after
-       global routing, and hold repair added 132 buffers. Detailed routing
-       left 7,763 violations after its first pass and none at its end. 83
-       minutes on 2 threads at a peak of 10.6 GB, partly in swap.
-   * - ``mar_ni_rob``
-     - 5 um macro halo, 30% core utilization and 0.55 placement density
-     - Setup slack was +200 ps after clock tree synthesis and +97 ps after
-       global routing, and hold repair added 1,382 buffers. Detailed routing
-       left 11,192 violations after its first pass and none at its end. 81
-       minutes on 3 threads at a peak of 17.4 GB, partly in swap.
-   * - ``mar_ni_tgt``
-     - 5 um macro halo, 30% core utilization and 0.55 placement density
-     - Setup slack was +248 ps after clock tree synthesis and +195 ps after
-       global routing, and hold repair added 619 buffers. Detailed routing
-       left 10,575 violations after its first pass and none at its end. 101
-       minutes on 3 threads at a peak of 20.3 GB, partly in swap.
-   * - ``mar_ni_port``
-     - Pins one track apart
-     - Detailed routing left 627 violations after its first pass and none at
-       its end. 12 minutes on 2 threads at 1.9 GB.
-   * - ``mar_regs``
-     - Default
-     - Detailed routing left 1,251 violations after its first pass and none
-       at its end. 22 minutes on 1 thread at 3.5 GB. The first run, on the
-       RTL of commit f7cd834 with PSLVERR decoded in the access phase, missed
-       setup by 6 ps from PWDATA through seven gates to PSLVERR. A second run
-       with ABC mapping for a 400 ps period gave the same netlist, since the
-       flow's speed script maps for delay whatever the period.
+==================================  ==============================================  ============================================
+Units                               Settings                                        Reason
+==================================  ==============================================  ============================================
+``mar_rt_in``                       5 um macro halo, 30% core utilization, 20 ps    Every pin of a register-file macro sits on
+                                    hold margin                                     one edge. The flow repairs hold at the
+                                                                                    slow corner, and paths that met hold there
+                                                                                    by 2 ps missed it at the fast corner.
+``mar_rt_swa``                      20% core utilization, pins one track apart      3,937 pins
+``mar_rt_link_rx``                  20% core utilization                            664 pins on a die of about 1,700 cells
+``mar_ni_port``                     Pins one track apart                            Whole flits on every side
+``mar_cdc``                         28% core utilization, 0.50 placement density    At 40%, detailed routing left thousands of
+                                                                                    violations among the FIFO data flops.
+``mar_ni_rob``, ``mar_ni_tgt``      5 um macro halo, 30% core utilization, 0.55     Register-file macros, as in ``mar_rt_in``,
+                                    placement density                               and a unit of over 40,000 cells
+==================================  ==============================================  ============================================
 
-``mar_cdc`` was laid out on commit 627422f with 28% core utilization and
-0.50 placement density, after two attempts at the default die that stopped
-in detailed routing, and ``mar_qos`` on commit d15b358 with the default
-settings. Both met every check. The RTL of ``mar_cdc`` and its settings have
-not changed since. The regulator of ``mar_qos`` has changed since (it now
-fills an enabled bucket to the DEPTH written with EN), and the unit has not
-been laid out again.
+Every finished layout met every check of ``syn/pnr/check.sh``, so it had
+every net routed, no DRC violation at the end of detailed routing, and a
+minimum and a maximum delay on every port. Setup slack is taken at the slow
+corner, and hold slack at the corner of the worst hold path. Cells are
+counted after layout, and the memory is the peak of the flow's steps.
+
+==================  =======  ===========  ======  =======  ==========  ===========  ======  ===========  ===========
+Unit                Threads  Commit       Wall    Peak     Routing     Hold         Cells   Setup slack  Hold slack
+                                          time    memory   violations  buffers
+                                                           after the
+                                                           first pass
+==================  =======  ===========  ======  =======  ==========  ===========  ======  ===========  ===========
+``mar_rt_link_tx``  2        5107c2d      53 min  6.3 GB   4,468       0            18,259  +25 ps       +27 ps, fast
+``mar_rt_link_rx``  2        5107c2d      6 min   1.7 GB   123         0            2,778   +26 ps       +38 ps, fast
+``mar_rt_in``       2        5107c2d      26 min  4.0 GB   1,853       403          10,852  +29 ps       +11 ps, fast
+``mar_rt_route``    2        5107c2d      17 min  3.3 GB   1,724       0            7,365   +38 ps       +40 ps, fast
+``mar_rt_vca``      2        5107c2d      20 min  4.1 GB   3,650       0            7,302   +119 ps      +20 ps, fast
+``mar_rt_swa``      2        5107c2d      43 min  4.1 GB   6,388       0            9,234   +33 ps       +30 ps, fast
+``mar_qos``         2        5107c2d      4 min   1.3 GB   294         0            1,441   +820 ps      +32 ps, fast
+``mar_regs``        2        6a4d101      13 min  2.4 GB   1,421       0            5,174   +81 ps       +10 ps, slow
+``mar_ni_port``     2        6a4d101      9 min   1.8 GB   627         0            3,623   +98 ps       +4 ps, fast
+``mar_ni_req_wr``   2        7dce52f      83 min  10.6 GB  7,763       132          33,220  +315 ps      +5 ps, fast
+``mar_ni_rob``      3        7dce52f      81 min  17.4 GB  11,192      1,382        47,328  +114 ps      +22 ps, fast
+==================  =======  ===========  ======  =======  ==========  ===========  ======  ===========  ===========
+
+The hold buffers of ``mar_rt_in`` were added after clock tree synthesis
+(386) and after global routing (17).
+
+The layouts of ``mar_cdc`` and ``mar_ni_tgt`` on commit 6a4d101 were still
+in detailed routing, and that of ``mar_ni_req_rd`` had not started, when
+this table was made, so these three units have no figures here.
+
+``mar_ni_rob`` and ``mar_ni_req_wr`` were not laid out again. Their RTL has
+not changed since commit 7dce52f. The committed SDC differs from the one of
+their layouts in that every output now has a hold requirement of 20 ps
+(``set_output_delay -min -20``). The only other change, the unit budget on
+the reset of ``mar_cdc``, does not touch them. Their peaks of 10.6 and
+17.4 GB were reached partly in swap.
 
 Request side
 ~~~~~~~~~~~~
 
-``mar_ni_req`` is laid out as its read half (``mar_ni_req_rd``) and its write
-half (``mar_ni_req_wr``). Each half holds its AR or AW stage, its burst split,
-its outstanding table and its remap groups, and the write half also holds the
-packing stage. The top of the unit is in neither layout. It holds the lane
-choice and send decision, the route sets, the packet and group counters per
-destination and the injection multiplexer, and it has been timed only inside
-the whole interface by ``make synth``. ``make synth`` keeps neither half
-apart, so it gives no cell count for the top alone. The layout flow
-synthesized the halves to 16,386 and 30,972 cells, against 49,197 for the
-whole unit in ``make synth``, so the top is about 1,800 cells. This is
-only an estimate, because the two counts come from different synthesis
-scripts.
+``mar_ni_req`` is laid out as its read half (``mar_ni_req_rd``) and its
+write half (``mar_ni_req_wr``). Each half holds its AR or AW stage, its
+burst split, its outstanding table and its remap groups, and the write half
+also holds the packing stage. The top of the unit is in neither layout. It
+holds the lane choice and send decision, the route sets, the packet and
+group counters per destination and the injection multiplexer, and it is
+timed only inside the whole interface by ``make synth``, which keeps neither
+half apart. On commit 7dce52f, whose request-side RTL is the current one,
+the layout flow synthesized the halves to 16,386 and 30,972 cells, against
+49,197 for the whole unit in ``make synth``, so the top is about 1,800
+cells. This is only an estimate, because the counts come from different
+synthesis scripts.
 
 No layout of the whole unit has finished. The attempts, all on earlier RTL
 and at full width, went as follows.
 
-#. The first attempt, at the default die, had 61,286 cells after synthesis.
-   It met -313 ps worst setup slack after clock tree synthesis, and global
-   routing stopped with 55 overflows (GRT-0116) after 46 minutes. The late
-   paths ran through the burst split (depth 44 to 49, from the AR stage's
-   head pointer through the wrap mask and the first piece).
+#. At the default die the unit had 61,286 cells after synthesis and met
+   -313 ps after clock tree synthesis, through the burst split (depth 44 to
+   49, from the AR stage's head pointer through the wrap mask and the first
+   piece). Global routing stopped with 55 overflows (GRT-0116) after 46
+   minutes.
 #. The split then took the next piece address from the burst type and the
    wrap mask from acceptance, and the write strobes moved into register
-   files (see `Cells per unit`_). A layout at 28% core utilization and 0.50
-   placement density with a 5 um macro halo gave -160 ps after placement and
-   -129 ps after clock tree synthesis, and was stopped in global routing.
-   Its worst paths ran from the link credits through the send decision into
-   the registers of the read piece at the head, because the first piece of
-   a read was cut from the staged AR in the cycle of its admission.
-#. The AR stage then cut the first piece when it accepted the AR and staged
-   it beside the request, and the read and write heads were numbered and
-   routed apart. On commit 4c36e39, with the same settings, the unit had
-   46,641 cells after synthesis. Setup slack was +151 ps after placement,
-   +148 ps after clock tree synthesis and +75 ps after global routing, which
-   left no overflow. Detailed routing left 12,775 violations after its first
-   pass (26 minutes) and 1,715 after its second, at a peak of 20.6 GB, and
-   was stopped in its third pass 68 minutes in.
+   files. At 28% core utilization and 0.50 placement density with a 5 um
+   macro halo the unit met -129 ps after clock tree synthesis, from the link
+   credits through the send decision into the registers of the read piece
+   at the head, and was stopped in global routing.
+#. The AR stage then cut the first piece when it accepted the AR, and the
+   read and write heads were numbered and routed apart. On commit 4c36e39,
+   with the same settings, the unit had 46,641 cells after synthesis and
+   met +75 ps after global routing with no overflow. Detailed routing left
+   12,775 violations after its first pass and 1,715 after its second, at a
+   peak of 20.6 GB, and was stopped in its third pass 68 minutes in.
 
-Since the third attempt the remap table has grown to 32 groups per
-direction, which makes the unit larger than the 46,641 cells of that
-attempt. The detailed routing of a unit of 45,000 to 55,000 cells peaked at
-17.4 to 20.6 GB here, so only one such layout fits on a 24 GB machine, with
-nothing else of size beside it.
+The remap table has since grown to 32 groups per direction, so the unit is
+larger than in the third attempt. The detailed routing of a unit of 45,000
+to 55,000 cells peaked at 17.4 to 20.6 GB in the runs on commit 7dce52f and
+before, so only one such layout fits on a 24 GB machine with nothing else of
+size beside it.
 
-After the third change, the read head's values are formed from registers,
+Since the third change the read head's values are formed from registers,
 while the write head's record still follows the write lane choice, which
 sees the credits. Every output of ``mar_ni_req`` was compared cycle by cycle
-between the versions before and after that change in the loopback testbench
-at four seeds (about 25,000 cycles each, through a temporary bind that is
-not kept), and the traces were identical. The split now starts at the AR
-inputs of the unit, which get a quarter of the cycle outside it when the
+before and after that change in the loopback testbench at four seeds (about
+25,000 cycles each), and the traces were identical. The split starts at the
+AR inputs of the unit, which get a quarter of the cycle outside it when the
 unit is laid out alone.
 
 Gate-level checks
@@ -565,9 +548,8 @@ registers and compares them with their expected values.
 Results
 -------
 
-``make gates`` passed both checks with the router netlist of ``make synth``
-on commit aeed3d0, link units included, and a 2x2 interface netlist of
-commit 665f893, whose RTL is that of commit aeed3d0.
+``make gates`` on commit 6a4d101 passed both checks, with the router netlist
+of ``make synth`` and a 2x2 interface netlist of the same commit.
 
 * ``burst_kinds`` on the 2x2 mesh matched 10,894 bytes of memory image, and
   no AXI protocol, route or link checker fired over 13,898 handshakes and
@@ -610,9 +592,10 @@ These runs have not been made on the current RTL:
 
 * A layout of either whole block, or of the top of ``mar_ni_req``, or of
   ``mar_ni_req`` whole (see `Request side`_).
-* A new layout of ``mar_cdc``, whose RTL and settings are unchanged since its
-  layout on commit 627422f, and of ``mar_qos``, whose regulator has changed
-  since its layout on commit d15b358.
+* A layout of ``mar_ni_rob`` or ``mar_ni_req_wr`` with the committed SDC
+  (see `Layout runs`_).
+* A finished layout of ``mar_cdc``, ``mar_ni_req_rd`` or ``mar_ni_tgt``
+  (see `Layout runs`_).
 * A layout of the target with eight read slots.
 * Timing of the mesh after placement, with clock trees, skew, reset paths or
   the fast corner.
