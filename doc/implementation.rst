@@ -17,8 +17,8 @@ under ``BUILD`` (``build`` by default).
 
 Every figure below names the commit it was measured on. The synthesis and
 gate-level figures are from commit 6a4d101, whose RTL is the current one.
-The layouts are from commits 5107c2d and 6a4d101, except two units that
-`Layout runs`_ names.
+The layouts are from commits 5107c2d and 6a4d101, except those of two
+units, which `Layout runs`_ names.
 
 Router pipeline
 ===============
@@ -219,8 +219,8 @@ results (slow corner, before placement). The eight-slot run took a copy of
 
 At 8 slots the worst path is inside the read table, flop to flop. The
 eight-slot target has not been laid out. The four-slot target already peaked
-at 20.3 GB in its layout on commit 7dce52f, so an eight-slot target may need
-more memory than a 24 GB machine has.
+at 20.0 GB in its layout (see `Layout runs`_), so an eight-slot target may
+need more memory than a 24 GB machine has.
 
 A response of two or more data flits leaves without a head flit. Its head
 record is read from the head file when its slot is released, and the
@@ -378,31 +378,32 @@ minimum and a maximum delay on every port. Setup slack is taken at the slow
 corner, and hold slack at the corner of the worst hold path. Cells are
 counted after layout, and the memory is the peak of the flow's steps.
 
-==================  =======  ===========  ======  =======  ==========  ===========  ======  ===========  ===========
-Unit                Threads  Commit       Wall    Peak     Routing     Hold         Cells   Setup slack  Hold slack
-                                          time    memory   violations  buffers
-                                                           after the
-                                                           first pass
-==================  =======  ===========  ======  =======  ==========  ===========  ======  ===========  ===========
-``mar_rt_link_tx``  2        5107c2d      53 min  6.3 GB   4,468       0            18,259  +25 ps       +27 ps, fast
-``mar_rt_link_rx``  2        5107c2d      6 min   1.7 GB   123         0            2,778   +26 ps       +38 ps, fast
-``mar_rt_in``       2        5107c2d      26 min  4.0 GB   1,853       403          10,852  +29 ps       +11 ps, fast
-``mar_rt_route``    2        5107c2d      17 min  3.3 GB   1,724       0            7,365   +38 ps       +40 ps, fast
-``mar_rt_vca``      2        5107c2d      20 min  4.1 GB   3,650       0            7,302   +119 ps      +20 ps, fast
-``mar_rt_swa``      2        5107c2d      43 min  4.1 GB   6,388       0            9,234   +33 ps       +30 ps, fast
-``mar_qos``         2        5107c2d      4 min   1.3 GB   294         0            1,441   +820 ps      +32 ps, fast
-``mar_regs``        2        6a4d101      13 min  2.4 GB   1,421       0            5,174   +81 ps       +10 ps, slow
-``mar_ni_port``     2        6a4d101      9 min   1.8 GB   627         0            3,623   +98 ps       +4 ps, fast
-``mar_ni_req_wr``   2        7dce52f      83 min  10.6 GB  7,763       132          33,220  +315 ps      +5 ps, fast
-``mar_ni_rob``      3        7dce52f      81 min  17.4 GB  11,192      1,382        47,328  +114 ps      +22 ps, fast
-==================  =======  ===========  ======  =======  ==========  ===========  ======  ===========  ===========
+==================  =======  =======  =======  =======  ==========  =======  ======  ===========  ============
+Unit                Threads  Commit   Wall     Peak     Routing     Hold     Cells   Setup slack  Hold slack
+                                      time     memory   violations  buffers
+                                                        after the
+                                                        first pass
+==================  =======  =======  =======  =======  ==========  =======  ======  ===========  ============
+``mar_rt_link_tx``  2        5107c2d  53 min   6.3 GB   4,468       0        18,259  +25 ps       +27 ps, fast
+``mar_rt_link_rx``  2        5107c2d  6 min    1.7 GB   123         0        2,778   +26 ps       +38 ps, fast
+``mar_rt_in``       2        5107c2d  26 min   4.0 GB   1,853       403      10,852  +29 ps       +11 ps, fast
+``mar_rt_route``    2        5107c2d  17 min   3.3 GB   1,724       0        7,365   +38 ps       +40 ps, fast
+``mar_rt_vca``      2        5107c2d  20 min   4.1 GB   3,650       0        7,302   +119 ps      +20 ps, fast
+``mar_rt_swa``      2        5107c2d  43 min   4.1 GB   6,388       0        9,234   +33 ps       +30 ps, fast
+``mar_qos``         2        5107c2d  4 min    1.3 GB   294         0        1,441   +820 ps      +32 ps, fast
+``mar_regs``        2        6a4d101  13 min   2.4 GB   1,421       0        5,174   +81 ps       +10 ps, slow
+``mar_ni_port``     2        6a4d101  9 min    1.8 GB   627         0        3,623   +98 ps       +4 ps, fast
+``mar_ni_tgt``      3        6a4d101  110 min  20.0 GB  10,628      825      53,154  +318 ps      +18 ps, fast
+``mar_ni_req_wr``   2        7dce52f  83 min   10.6 GB  7,763       132      33,220  +315 ps      +5 ps, fast
+``mar_ni_rob``      3        7dce52f  81 min   17.4 GB  11,192      1,382    47,328  +114 ps      +22 ps, fast
+==================  =======  =======  =======  =======  ==========  =======  ======  ===========  ============
 
 The hold buffers of ``mar_rt_in`` were added after clock tree synthesis
 (386) and after global routing (17).
 
-The layouts of ``mar_cdc`` and ``mar_ni_tgt`` on commit 6a4d101 were still
-in detailed routing, and that of ``mar_ni_req_rd`` had not started, when
-this table was made, so these three units have no figures here.
+The layout of ``mar_cdc`` on commit 6a4d101 was stopped in detailed
+routing, and that of ``mar_ni_req_rd`` was not started, so these two units
+have no figures here.
 
 ``mar_ni_rob`` and ``mar_ni_req_wr`` were not laid out again. Their RTL has
 not changed since commit 7dce52f. The committed SDC differs from the one of
@@ -450,9 +451,8 @@ and at full width, went as follows.
 
 The remap table has since grown to 32 groups per direction, so the unit is
 larger than in the third attempt. The detailed routing of a unit of 45,000
-to 55,000 cells peaked at 17.4 to 20.6 GB in the runs on commit 7dce52f and
-before, so only one such layout fits on a 24 GB machine with nothing else of
-size beside it.
+to 55,000 cells peaked at 17.4 to 20.6 GB here, so only one such layout
+fits on a 24 GB machine with nothing else of size beside it.
 
 Since the third change the read head's values are formed from registers,
 while the write head's record still follows the write lane choice, which
@@ -594,8 +594,8 @@ These runs have not been made on the current RTL:
   ``mar_ni_req`` whole (see `Request side`_).
 * A layout of ``mar_ni_rob`` or ``mar_ni_req_wr`` with the committed SDC
   (see `Layout runs`_).
-* A finished layout of ``mar_cdc``, ``mar_ni_req_rd`` or ``mar_ni_tgt``
-  (see `Layout runs`_).
+* A finished layout of ``mar_cdc`` or ``mar_ni_req_rd`` (see
+  `Layout runs`_).
 * A layout of the target with eight read slots.
 * Timing of the mesh after placement, with clock trees, skew, reset paths or
   the fast corner.
