@@ -396,21 +396,22 @@ Unit                Threads  Commit   Wall     Peak     Routing     Hold     Cel
 ``mar_ni_tgt``      3        6a4d101  110 min  20.0 GB  10,628      825      53,154  +318 ps      +18 ps, fast
 ``mar_ni_req_wr``   2        7dce52f  83 min   10.6 GB  7,763       132      33,220  +315 ps      +5 ps, fast
 ``mar_ni_rob``      3        7dce52f  81 min   17.4 GB  11,192      1,382    47,328  +114 ps      +22 ps, fast
+``mar_ni_req_rd``   2        7dce52f  38 min   5.3 GB   4,209       21       17,016  +69 ps       +5 ps, fast
 ==================  =======  =======  =======  =======  ==========  =======  ======  ===========  ============
 
 The hold buffers of ``mar_rt_in`` were added after clock tree synthesis
 (386) and after global routing (17).
 
-The layout of ``mar_cdc`` on commit 6a4d101 was stopped in detailed
-routing, and that of ``mar_ni_req_rd`` was not started, so these two units
-have no figures here.
-
-``mar_ni_rob`` and ``mar_ni_req_wr`` were not laid out again. Their RTL has
-not changed since commit 7dce52f. The committed SDC differs from the one of
-their layouts in that every output now has a hold requirement of 20 ps
-(``set_output_delay -min -20``). The only other change, the unit budget on
-the reset of ``mar_cdc``, does not touch them. Their peaks of 10.6 and
-17.4 GB were reached partly in swap.
+``mar_ni_rob``, ``mar_ni_req_wr``, ``mar_ni_req_rd`` and ``mar_cdc`` were
+not laid out again. Their RTL has not changed since their layouts, apart
+from an unused synchronizer output in ``mar_cdc``. The committed SDC differs
+from the one of their layouts in that every output now has a hold
+requirement of 20 ps (``set_output_delay -min -20``), and the reset of
+``mar_cdc`` keeps the unit budget. ``mar_cdc`` last met every check on
+commit 627422f with 44,585 cells, +146 ps setup and +27 ps hold. A new
+layout of it on commit 6a4d101 was stopped in detailed routing to leave the
+memory to ``mar_ni_tgt``. The peaks of ``mar_ni_req_wr`` and ``mar_ni_rob``
+were reached partly in swap.
 
 Request side
 ~~~~~~~~~~~~
@@ -592,10 +593,8 @@ These runs have not been made on the current RTL:
 
 * A layout of either whole block, or of the top of ``mar_ni_req``, or of
   ``mar_ni_req`` whole (see `Request side`_).
-* A layout of ``mar_ni_rob`` or ``mar_ni_req_wr`` with the committed SDC
-  (see `Layout runs`_).
-* A finished layout of ``mar_cdc`` or ``mar_ni_req_rd`` (see
-  `Layout runs`_).
+* A layout of ``mar_ni_rob``, ``mar_ni_req_wr``, ``mar_ni_req_rd`` or
+  ``mar_cdc`` with the committed SDC (see `Layout runs`_).
 * A layout of the target with eight read slots.
 * Timing of the mesh after placement, with clock trees, skew, reset paths or
   the fast corner.
