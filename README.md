@@ -1,6 +1,6 @@
 # Marostica-NoC
 
-Version 1.0.
+Version 1.1.
 
 Marostica-NoC is a 6x6 mesh network on chip for a datacenter inference accelerator. Every node holds one router and one network interface. A tile reaches the fabric through a 128-bit AXI4 subordinate port, the fabric reaches the tile's memory through a 128-bit AXI4 manager port, and software configures each node through an APB4 port. Packets travel as 288-bit flits (256 data bits and 32 byte strobes) in two message classes of two virtual channels each, routed by dual-path odd-even adaptive routing, and the interfaces restore AXI per-ID order. The design is hand-written Verilog-2005. The interface specification, the verification guide, the implementation guide and the design review are in `doc/`, and software uses the register header `sw/mar_regs.h`.
 
@@ -72,13 +72,13 @@ The throughput figures come from the 6x6 mesh in dual-path mode unless a row nam
 
 | measurement | target | result | commit and make target |
 | --- | --- | --- | --- |
-| Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 89 passed and 3 known failures (the two 6x6 throughput targets and `link_failure_irq`) | 10dedfc, `make test` |
-| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,370 of 2,371), 95.9% of branches (6,032 of 6,291), link units and codes included, all 14 cover properties and 69 cover points hit | 10dedfc, `make coverage` |
+| Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 103 passed and 2 known failures (`target_transpose_6x6` and `target_uniform_6x6`) | f5b4ee8, `make test` (from `.ci/run`) |
+| Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,414 of 2,415), 96.1% of branches (6,081 of 6,328), link units and codes included, all 17 cover properties and 69 cover points hit | f5b4ee8, `make coverage` (from `.ci/run`) |
 | SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | 10dedfc, `make formal` |
 | Murphi models | | all three pass: ordering 2,806,379 states, request pipeline 100,811 states, link retry 713,248 states in 143 s with two threads | 10dedfc, `make model` |
-| Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | 10dedfc, `make mutants` |
+| Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | f5b4ee8, `make mutants` (from `.ci/run`) |
 | CI on eight cores | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | 10dedfc, `make ci` (from `.ci/run`) |
-| CI on two cores | within 120 minutes | passed in 45.7 minutes, 89 CPU-minutes | dcb9abe (before the link units), `make ci` (from `.ci/run`) |
+| CI on two cores | within 120 minutes | passed in 76 minutes, 147 CPU-minutes, with the run pinned to two cores while layouts and a second CI run shared the machine. Lint 220 s, elab 43 s, test 3,880 s, coverage 9 s, mutants 440 s, formal 3,869 s beside them | aaa5ebf, `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement, with the link units | 2.353 ns | +97 ps worst (flop to flop), +188 ps input to flop, +141 ps flop to output, 120,563 cells, 17,498 flop bits, 35 macros | 6a4d101, `make synth` |
 | Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | +143 ps worst (flop to `m_flit_vc`), +168 ps flop to flop (inside the reorder buffer), +724 ps input to flop, +233 ps on the tile clock, 176,477 cells, 31,109 flop bits, 34 macros | 6a4d101, `make synth` |
 | 6x6 mesh timed from the block models | 2.353 ns | forward link words +344 ps, reverse link words +485 ps, router to interface +939 ps, interface to router +884 ps, link events +1,562 ps, configuration +968 ps, mesh reset to the PREADY flops +1,699 ps, mesh outputs +312 ps, tile clocks +271 ps, hold +3 ps | 6a4d101, `make synth` |
