@@ -74,10 +74,10 @@ The throughput figures come from the 6x6 mesh in dual-path mode unless a row nam
 | --- | --- | --- | --- |
 | Unit testbenches and the top-level set (3x3 and 6x6) | | units 331 passed and 1 known failure (router 89 and `merge_fairness_centre`, reorder buffer and loopback 41, clock crossing 140, target write table 3, SECDED codes 27, link pair 31). Top level 103 passed and 2 known failures (`target_transpose_6x6` and `target_uniform_6x6`) | f5b4ee8, `make test` (from `.ci/run`) |
 | Line and branch coverage of the RTL, cover properties and cover points | 90% each | 99.9% of lines (2,414 of 2,415), 96.1% of branches (6,081 of 6,328), link units and codes included, all 17 cover properties and 69 cover points hit | f5b4ee8, `make coverage` (from `.ci/run`) |
-| SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | 10dedfc, `make formal` |
+| SymbiYosys proofs | | 14 passed, among them the router's credit proof driven through link peers and the link pair proof (bounded, depth 14, see known issues) | f5b4ee8, `make formal` (from `.ci/run`) |
 | Murphi models | | all three pass: ordering 2,806,379 states, request pipeline 100,811 states, link retry 713,248 states in 143 s with two threads | 10dedfc, `make model` |
 | Mutant table (deliberate test bugs) | 30 rows | 26 killed, 3 proved equivalent, 1 waived | f5b4ee8, `make mutants` (from `.ci/run`) |
-| CI on eight cores | aiming at 30 minutes | passed in 19 minutes, 111 CPU-minutes. Lint 177 s, elab 29 s, test 781 s, coverage 7 s, mutants 173 s, formal 914 s beside them | 10dedfc, `make ci` (from `.ci/run`) |
+| CI on eight cores | aiming at 30 minutes | passed in 47 minutes, 152 CPU-minutes, while a layout on three threads and the two-core CI run below shared the machine. Lint 193 s, elab 35 s, test 1,077 s, coverage 10 s, mutants 206 s, formal 2,768 s beside them. The last run with the machine to itself took 19 minutes, on commit 10dedfc | f5b4ee8, `make ci` (from `.ci/run`) |
 | CI on two cores | within 120 minutes | passed in 76 minutes, 147 CPU-minutes, with the run pinned to two cores while layouts and a second CI run shared the machine. Lint 220 s, elab 43 s, test 3,880 s, coverage 9 s, mutants 440 s, formal 3,869 s beside them | aaa5ebf, `make ci` (from `.ci/run`) |
 | Router (`mar_router`) before placement, with the link units | 2.353 ns | +97 ps worst (flop to flop), +188 ps input to flop, +141 ps flop to output, 120,563 cells, 17,498 flop bits, 35 macros | 6a4d101, `make synth` |
 | Interface (`mar_ni`) before placement, mesh clock and tile clock | 2.353 ns | +143 ps worst (flop to `m_flit_vc`), +168 ps flop to flop (inside the reorder buffer), +724 ps input to flop, +233 ps on the tile clock, 176,477 cells, 31,109 flop bits, 34 macros | 6a4d101, `make synth` |
