@@ -708,52 +708,45 @@ module mar_regs #(
   assign inject_clear = inject_late_reg || |(link_inject_done & cfg_inject_arm);
   assign inject_armed_next = inject_arm_reg && !inject_late_reg;
 
+  // Keep the armed output in a flop of its own beside ARM
+  // It leaves the block toward the router's link sender within the send budget, so the
+  // direction is decoded as the write is taken. The first flip is kept the same way below.
   always @(posedge clk) begin
     if (!rst_n) begin
-      inject_arm_reg  <= 1'b0;
-      inject_late_reg <= 1'b0;
-    end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
-      inject_arm_reg  <= link_inject_value[INJECT_ARM];
-      inject_late_reg <= 1'b0;
-    end else if (inject_arm_reg && inject_clear) begin
-      inject_arm_reg  <= 1'b0;
-      inject_late_reg <= 1'b0;
-    end else if (inject_arm_reg) begin
-      inject_late_reg <= 1'b1;
-    end
-  end
-
-  // Keep the armed output and the first flip in flops of their own
-  // Both leave the block toward the router's link sender within the send budget, so they are
-  // decoded as the write is taken rather than after the field registers.
-  always @(posedge clk) begin
-    if (!rst_n) begin
+      inject_arm_reg    <= 1'b0;
+      inject_late_reg   <= 1'b0;
       inject_output_reg <= {`MAR_DIRS{1'b0}};
-      inject_flip_a_reg <= BIT_NONE;
     end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
+      inject_arm_reg    <= link_inject_value[INJECT_ARM];
+      inject_late_reg   <= 1'b0;
       inject_output_reg <= link_inject_value[INJECT_ARM] ?
           (`MAR_DIRS'd1 << link_inject_value[INJECT_DIR_LSB+:DIR_W]) : {`MAR_DIRS{1'b0}};
-      inject_flip_a_reg <= link_inject_value[INJECT_EN_A] ?
-          link_inject_value[INJECT_BIT_A_LSB+:BIT_W] : BIT_NONE;
     end else if (inject_arm_reg && inject_clear) begin
+      inject_arm_reg    <= 1'b0;
+      inject_late_reg   <= 1'b0;
       inject_output_reg <= {`MAR_DIRS{1'b0}};
+    end else if (inject_arm_reg) begin
+      inject_late_reg <= 1'b1;
     end
   end
 
   // Injection fields
   always @(posedge clk) begin
     if (!rst_n) begin
-      inject_en_a_reg  <= 1'b0;
-      inject_en_b_reg  <= 1'b0;
-      inject_dir_reg   <= {DIR_W{1'b0}};
-      inject_bit_a_reg <= {BIT_W{1'b0}};
-      inject_bit_b_reg <= {BIT_W{1'b0}};
+      inject_en_a_reg   <= 1'b0;
+      inject_en_b_reg   <= 1'b0;
+      inject_dir_reg    <= {DIR_W{1'b0}};
+      inject_bit_a_reg  <= {BIT_W{1'b0}};
+      inject_bit_b_reg  <= {BIT_W{1'b0}};
+      inject_flip_a_reg <= BIT_NONE;
     end else if (accept && (offset == `MAR_REG_LINK_INJECT)) begin
-      inject_en_a_reg  <= link_inject_value[INJECT_EN_A];
-      inject_en_b_reg  <= link_inject_value[INJECT_EN_B];
-      inject_dir_reg   <= link_inject_value[INJECT_DIR_LSB+:DIR_W];
-      inject_bit_a_reg <= link_inject_value[INJECT_BIT_A_LSB+:BIT_W];
-      inject_bit_b_reg <= link_inject_value[INJECT_BIT_B_LSB+:BIT_W];
+      inject_en_a_reg   <= link_inject_value[INJECT_EN_A];
+      inject_en_b_reg   <= link_inject_value[INJECT_EN_B];
+      inject_dir_reg    <= link_inject_value[INJECT_DIR_LSB+:DIR_W];
+      inject_bit_a_reg  <= link_inject_value[INJECT_BIT_A_LSB+:BIT_W];
+      inject_bit_b_reg  <= link_inject_value[INJECT_BIT_B_LSB+:BIT_W];
+      inject_flip_a_reg <= link_inject_value[INJECT_EN_A] ?
+          link_inject_value[INJECT_BIT_A_LSB+:BIT_W] : BIT_NONE;
     end
   end
 
