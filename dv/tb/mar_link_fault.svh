@@ -31,7 +31,6 @@ class mar_link_fault;
   static int reverse_rate[LINKS];
   static int flip_bits = 0;
   static logic [`MAR_FWD_W-1:0] forward_stuck[LINKS];
-  static logic [`MAR_REV_W-1:0] reverse_stuck[LINKS];
 
   // Flips for the coming cycles of a link, one entry per cycle, taken ahead of the rates
   static logic [`MAR_FWD_W-1:0] forward_script[LINKS][$];
@@ -99,7 +98,6 @@ class mar_link_fault;
       forward_rate[link] = 0;
       reverse_rate[link] = 0;
       forward_stuck[link] = '0;
-      reverse_stuck[link] = '0;
     end
     if ($value$plusargs("LINK_ERROR_RATE=%d", rate)) set_rates(rate, -1);
     if ($value$plusargs("LINK_REVERSE_RATE=%d", rate)) set_rates(-1, rate);
@@ -192,7 +190,6 @@ class mar_link_fault;
 
   static function logic [`MAR_REV_W-1:0] next_reverse(int link);
     if (reverse_script[link].size() != 0) return reverse_script[link].pop_front();
-    if (reverse_stuck[link] != 0) return reverse_stuck[link];
     if (!enabled || reverse_rate[link] == 0 || $urandom_range(999_999) >= reverse_rate[link]) return '0;
     return `MAR_REV_W'(random_flips(`MAR_REV_W));
   endfunction

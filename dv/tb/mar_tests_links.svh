@@ -929,22 +929,20 @@ class mar_link_tests;
       if (!neighbour(x, y, direction_index, next_x, next_y)) continue;
       if (forward[direction_index]) begin
         link = mar_link_fault::index(x, y, direction_index);
-        mar_link_fault::forward_stuck[link] = two_bits;
+        mar_link_fault::script_forward(link, 0, two_bits);
         links.push_back(link);
         counts_before.push_back(mar_link_fault::forward_uncorrectable[link]);
       end
       if (reverse[direction_index]) begin
         link = mar_link_fault::index(next_x, next_y, opposite(direction_index));
-        mar_link_fault::reverse_stuck[link] = `MAR_REV_W'(two_bits);
+        mar_link_fault::script_reverse(link, 0, `MAR_REV_W'(two_bits));
         links.push_back(-1 - link);
         counts_before.push_back(mar_link_fault::reverse_uncorrectable[link]);
       end
     end
     @(negedge env.resets.mesh_clk);
-    for (int link = 0; link < mar_link_fault::LINKS; link++) begin
-      mar_link_fault::forward_stuck[link] = '0;
-      mar_link_fault::reverse_stuck[link] = '0;
-    end
+    if (!mar_link_fault::scripts_done())
+      mar_log::error($sformatf("%s: the flips were not all taken in the next cycle", what));
     env.mesh_cycles(40);
 
     // Check that each chosen word, and only that one, was uncorrectable, all in one cycle
